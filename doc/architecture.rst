@@ -1,0 +1,194 @@
+Watzmann-ME architecture
+========================
+
+Watzmann-ME is built as ten units around one in-order search pipeline. ``wme_ctl``
+owns the registers and the job table, ``wme_sched`` walks the current job and issues
+searches, and each search then passes through ``wme_mvp`` (predictors), ``wme_ime``
+(integer search), ``wme_fme`` (fractional search) and ``wme_bip`` (bi-prediction) to
+``wme_wdma``, which writes its record. ``wme_swm`` and ``wme_cur`` hold the reference
+windows and current blocks that the search engines read, and ``wme_rdma`` serves all
+reads. Nothing reorders searches after sched, so every unit on the search path sees
+searches in walk order, and a unit can tie its bookkeeping to that order instead of
+tagging it.
+
+::
+
+   AXI4-Lite --> ctl --job table--> sched --stripe--> mvp --search+preds--> ime --> fme --> bip --> wdma --> AXI4 W
+                  ^                   |                 ^                     ^  ^     |                 |
+                  |                   +--window cmd--> swm ---19x16 region----+  |     +--24x4 region----+
+                  |                   +--cur cmd-----> cur ---current block------+
+                  +--descriptors--+   |
+                                  rdma <-- tile, block and record reads --> AXI4 AR/R
+
+The rest of this page is written for a designer joining the team. The external
+behaviour is specified in the interface specification; this page explains how the
+units produce it and fixes the rules of every link between units.
+
+Walk order
+----------
+
+sched walks a job stripe by stripe and, in a stripe, column by column. In one column
+the order is top block, bottom block (Level C+), then picture A before picture B, then
+list 0 before list 1, so bip sees both lists of a block back to back. With pairing
+off, a pair job is walked twice, all of picture A and then all of picture B.
+
+Windows are rings of 16-column slots, eight per window or sixteen when two windows
+are chained. A ring is named by its first window. Fills of a ring are numbered by a
+16-bit sequence number that counts up over every stripe command of that ring, from
+zero after reset or abort. Fill k of a ring goes to slot ``k mod capacity``. sched
+keeps the same count, so it can give every search the sequence numbers of the
+leftmost and rightmost tile columns of its range.
+
+Link rules
+----------
+
+Every link is a valid/ready handshake carrying a struct of ``wme_pkg``, except where
+the table says otherwise. A valid stays high with its payload stable until ready.
+Every unit flushes its work while ``abort`` is high, accepts nothing new, and raises
+``idle`` once it holds no work and expects no data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Rule
+   * - ctl to all, job table
+     - ``job_entry_t`` per slot. An entry is fixed from fetch to retirement. ``runnable``
+       means validated and ready to be considered; an invalid job is ``done`` and
+       ``failed`` at once and is never started. Units look up job fields by slot.
+   * - sched to ctl and wdma, job start
+     - A one-cycle pulse with the slot and whether a producer failed. wdma clears the
+       slot's watermark.
+   * - clients to rdma, read requests
+     - One 64-byte burst per request, with the job slot for error attribution and a
+       12-bit tag of the client's own.
+   * - rdma to clients, read beats
+     - Valid only, no ready: a client sinks one beat every cycle. Beats of one burst
+       arrive in order (``beat`` 0 to 3); bursts interleave. During abort beats are
+       discarded. An error response is delivered with ``error`` set and also reported
+       once per burst on ``read_error`` with its slot (not for ctl's own reads).
+   * - sched to mvp, stripe request
+     - One per stripe and walk, with the searches of that walk. mvp answers each with
+       one ``stripe_center_t`` in order, after it has fetched and stored the stripe's
+       source vectors. sched sends a stripe request only once the stripe's producers are
+       ready. mvp holds the vectors of at least two stripes.
+   * - mvp to sched, stripe centre
+     - Clamped integer centres of each search in the mask. sched forms shared centres
+       of a pair itself.
+   * - sched to swm, window command
+     - One per stripe and ring: reference, picture geometry, first tile column (may be
+       negative), tile column count, first window row in picture rows (may be
+       negative) and row count. swm fetches the in-picture tiles and writes replicated
+       pixels for the rest. A command for a ring whose windows were used by a ring of
+       another layout starts filling only after that ring has issued its last fill.
+   * - swm to ime, filled sequence
+     - Per ring, the number of leading fills complete (modulo 2^16). A search may read
+       its range once ``seq_right`` is below it.
+   * - fme to swm, release
+     - After fme has read the last pixels of a search that carries ``release_valid``,
+       it sends that search's ring and ``release_seq``: fills below it may be reused.
+   * - ime and fme to swm, region reads
+     - Valid only, one request a cycle, in ring coordinates (column 0 to 255 across a
+       chained pair, window row 0 to 79). Data returns ``SwmImeLatency`` or
+       ``SwmFmeLatency`` cycles later. Fills never stall either port.
+   * - sched to cur, block command
+     - One per block and picture. cur returns blocks to ime in command order; ime pops a
+       block for each search with ``cur_new`` and reuses it otherwise.
+   * - sched to mvp to ime, search
+     - ``search_t`` as issued; mvp adds the clamped integer predictors and the cost
+       predictor. ``row_end`` marks the last search of a stripe in the final walk and
+       carries the number of block rows complete after it.
+   * - ime to sched, done
+     - One pulse per search when ime has finished with the window for it.
+   * - ime to fme to bip to wdma
+     - One result per search in order. ime's vectors are quarter pel (integer times
+       four). fme carries the current block and its 16x16 prediction to bip.
+   * - wdma to ctl, job done
+     - When the write response of a job's ``last`` record arrives, with the job's
+       write error and cost sums. Watermarks move on the response of each ``row_end``
+       record.
+   * - ctl to wdma, completion
+     - One completion entry write; its response comes back on ``completion_done``.
+
+Units
+-----
+
+wme_ctl
+~~~~~~~
+
+ctl decodes AXI4-Lite accesses into the register file, fetches descriptors two
+bursts at a time into a free job table entry, validates them, and writes completion
+entries in ring order once a job is done and the completion ring has room. It keeps
+the failure status of the last sixteen retired jobs by ring index, which sched uses
+for producers that have left the table, and the group and layer of the last fifteen
+fetched descriptors for the producer rule. Counters are 64-bit and count events
+from the units.
+
+wme_sched
+~~~~~~~~~
+
+sched picks the next job by the start rule, assigns windows (one per distinct
+reference, chained when a job has at most two references and a range above 32 or is
+merged), requests stripe centres from mvp one stripe ahead, sends window and block
+commands, and issues searches. It overlaps the next job's stripe request and first
+fills with the previous job's last columns.
+
+wme_rdma
+~~~~~~~~
+
+rdma arbitrates the four clients round robin, gives each burst a free ARID from a
+free list, and remembers client, tag and slot per ID. Returning beats go straight to
+the client by ID; there is no reorder buffer.
+
+wme_swm
+~~~~~~~
+
+swm holds four windows of 80 rows by 128 columns in two copies. The IME copy is
+16 row banks by 4 column banks of 8-pixel words, so any 19x16 region reads in one
+cycle. The FME copy is 4 row banks by 4 column banks and returns a 24x4 region a
+cycle. Each slot has its own state (free, filling, valid) and owner ring, which is
+what lets a merged job be followed directly by a job with a different window map.
+
+wme_cur
+~~~~~~~
+
+cur fetches the four tiles of each current block ahead of the walk, replicates
+pixels past the right and bottom edges, and hands whole blocks to ime in order.
+
+wme_mvp
+~~~~~~~
+
+mvp reads the source records of a stripe, scales the vectors (spatial by the rung
+ratio, temporal by picture distance through a reciprocal table), averages the
+primary predictors into the stripe centre with a per-job reciprocal of the block
+count, and later attaches the rounded and clamped predictors to each search.
+
+wme_ime
+~~~~~~~
+
+ime evaluates four horizontally adjacent candidates a cycle with 1,024 absolute
+differences, a carry-save tree to the sixteen 4x4 sums and on to the nine partition
+SADs, and nine running minima keyed by the ordering key of ``wme_pkg``. A search is
+its predictor pass and then its refinement region. The next search's predictor pass
+is issued before the current refinement only when its region is already filled, so
+ime holds two current blocks and two sets of minima.
+
+wme_fme
+~~~~~~~
+
+fme runs the half-pel passes of all four partition levels and then their quarter-pel
+passes, 64 cycles a search, from half-pel planes computed by the separable filter and
+double-buffered across searches. It keeps the winning 16x16 prediction for bip.
+
+wme_bip
+~~~~~~~
+
+bip holds the list-0 prediction of a block until its list-1 search arrives, averages
+the two, adds the two vector costs, and packs every search's record.
+
+wme_wdma
+~~~~~~~~
+
+wdma queues records and completion entries, writes them on one AXI ID, counts write
+responses per job, keeps the written-row watermark of each job slot, and sums the
+costs reported in the completion entry.

@@ -1,0 +1,570 @@
+Watzmann-ME interface specification
+===================================
+
+Watzmann-ME searches the pictures of an adaptive-bitrate ladder for motion. Software
+writes picture jobs into a descriptor ring in memory and rings a doorbell. The block
+fetches each job, searches every 16x16 block of its current picture (or pair of
+pictures) against each reference, writes one 64-byte record per block and reference,
+and then writes one completion entry per job into a completion ring. This document
+defines everything that can be observed at the ports: the registers, the memory
+formats, the exact motion search result, the order of memory traffic where it matters,
+and the behaviour under errors, abort and reset. The reference model and the tests
+are written from this document alone.
+
+Ports
+-----
+
+The block has one clock and one active-low asynchronous reset. Both bus ports run on
+the core clock.
+
+=============  =========  ==========================================================
+Port           Direction  Description
+=============  =========  ==========================================================
+``clk_i``      in         Core clock, 480 MHz nominal
+``rst_ni``     in         Asynchronous reset, active low, released synchronously
+``reg_req_i``  in         AXI4-Lite slave request, 12-bit address, 32-bit data
+``reg_rsp_o``  out        AXI4-Lite slave response
+``mem_req_o``  out        AXI4 master request, 40-bit address, 128-bit data
+``mem_rsp_i``  in         AXI4 master response
+``irq_o``      out        Level interrupt, high while any enabled interrupt is pending
+=============  =========  ==========================================================
+
+The bus ports are packed structs (``lite_req_t``, ``lite_rsp_t``, ``axi_req_t`` and
+``axi_rsp_t`` of ``wme_pkg``) passed to ``wme_top`` as type parameters. Their fields
+carry the AXI signal of the same name (``ar_valid`` is ARVALID, ``r.data`` is RDATA).
+
+AXI4 master
+~~~~~~~~~~~
+
+Every read is one 64-byte burst (ARLEN 3, ARSIZE 4, ARBURST INCR) at a 64-byte
+aligned address. Up to ``Cfg.ReadBursts`` reads are outstanding, each with its own
+ARID from 0 to ``Cfg.ReadBursts - 1``. An ARID is reused only after the last beat
+of its burst has been accepted. Read data may return in any ID order and interleaved
+beat by beat. RREADY is high whenever the block is out of reset.
+
+The requirement names 32 outstanding bursts. At 300 cycles of memory latency, 32
+bursts deliver at most 6.8 bytes per cycle, while the top rungs of the target
+workload need about 9.4 bytes per cycle for a 64-cycle search. The default is
+therefore 64 outstanding bursts (13.6 bytes per cycle) and a 6-bit ARID. With
+``Cfg.ReadBursts`` set to 32 and a 5-bit ID the block works unchanged but the top
+rungs become port bound.
+
+Writes use AWID 0, so their responses return in order. A record is one 64-byte burst
+(AWLEN 3) and a completion entry one 32-byte burst (AWLEN 1), both with AWSIZE 4 and
+INCR. Write data never precedes the handshake of its write address. WSTRB is all
+ones, except for records dropped by an abort (see Abort), which are sent with WSTRB
+zero. Every VALID on the master, once asserted, stays asserted with its payload
+unchanged until its handshake. AxCACHE, AxPROT, AxQOS and AxLOCK are zero.
+
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+The slave accepts one write (address and data together) and one read at a time; a
+read and a write can be accepted in the same cycle and are independent. A read in
+the cycle of a write to the same register returns the value before the write. WSTRB
+selects the bytes that are written. Unmapped offsets respond OKAY, read as zero and
+ignore writes. Reserved bits read as zero.
+
+Memory formats
+--------------
+
+Pictures
+~~~~~~~~
+
+A picture is 8-bit luma stored in tiles of 16 columns by 4 rows, 64 bytes each,
+row-major inside the tile. Pixel (x, y) of a picture at base ``B`` with tile-row
+stride ``S`` (in 64-byte units) lies at::
+
+  B + (y / 4) * S * 64 + (x / 16) * 64 + (y % 4) * 16 + (x % 16)
+
+Width ``W`` is 16 to 4096 and height ``H`` 16 to 2304. ``S`` must be at least
+``ceil(W / 16)``. Tile pixels past the right or bottom edge are never used.
+
+Record fields
+~~~~~~~~~~~~~
+
+Each search (one current picture against one reference) writes a record field:
+``ceil(W/16) * ceil(H/16)`` records of 64 bytes in block raster order, so the record
+of block (bx, by) lies at ``base + (by * ceil(W/16) + bx) * 64``.
+
+Bit ``i`` of a record is bit ``i % 8`` of byte ``i / 8``.
+
+==============================  ==================================================
+Bits                            Field
+==============================  ==================================================
+``32p+15 : 32p``                Vector x of partition p, quarter pel, signed
+``32p+31 : 32p+16``             Vector y of partition p, quarter pel, signed
+``288+20p+19 : 288+20p``        Cost of partition p
+``487 : 468``                   Bi-prediction cost
+``488``                         Bi-prediction cost valid
+``489``                         Fractional search was on
+``511 : 490``                   Zero
+==============================  ==================================================
+
+Partitions are numbered p = 0 to 8: 16x16; 16x8 top and bottom; 8x16 left and
+right; 8x8 top-left, top-right, bottom-left and bottom-right.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is 128 bytes, 32 little-endian words. Addresses of pictures and fields
+are given in 64-byte units (the byte address shifted right by six). A job has up to
+four searches, numbered s = 0 to 3: picture A list 0, picture A list 1, picture B
+list 0 and picture B list 1. Search s is present when ``s % 2 < refs_a`` (s < 2) or
+``pair`` is set and ``s % 2 < refs_b`` (s >= 2). Per-search fields of absent
+searches are ignored.
+
+=======  ========  ==================  ============================================
+Word     Bits      Field               Meaning
+=======  ========  ==================  ============================================
+0        1:0       ``layer``           Rung, 0 is the smallest
+0        2         ``pair``            Two current pictures A and B
+0        3         ``level_cplus``     Two-block-row stripes (Level C+)
+0        4         ``pairing``         Shared windows for equal references
+0        5         ``merged``          Merged windows, range x up to 96
+0        6         ``frac_enable``     Half- and quarter-pel refinement
+0        15:8      ``pred_enable``     Predictor enables, bit i is predictor i
+0        17:16     ``refs_a``          References of picture A, 1 or 2
+0        19:18     ``refs_b``          References of picture B, 1 or 2, 0 without pair
+0        22:20     ``gop_log2``        GOP size is 2^gop_log2, at most 16
+0        27:24     ``gop_level``       Level in the GOP, at most gop_log2
+1        12:0      ``width``           Width in pixels
+1        27:16     ``height``          Height in pixels
+2        6:0       ``range_x``         Window range x (Rx)
+2        12:8      ``range_y``         Window range y (Ry)
+2        22:16     ``refine_x``        Refinement range x (rx)
+2        28:24     ``refine_y``        Refinement range y (ry)
+3        11:0      ``lambda``          Lambda, unsigned with four fraction bits
+3        31:16     ``stride``          Tile-row stride of all pictures, 64-byte units
+4        11:0      ``mv_scale_x``      Spatial vector scale x, unsigned 4.8
+4        27:16     ``mv_scale_y``      Spatial vector scale y, unsigned 4.8
+5        15:0      ``pos_scale_x``     Spatial position scale x, unsigned 0.16
+5        31:16     ``pos_scale_y``     Spatial position scale y, unsigned 0.16
+6        8:0       ``src_blocks_x``    Blocks per row of the spatial source field
+6        23:16     ``src_blocks_y``    Block rows of the spatial source field
+6        31:24     ``group``           Picture group tag
+7        8s+7:8s   ``spatial_prod[s]`` Producer offset of the spatial source
+8        8s+7:8s   ``temporal_prod[s]`` Producer offset of the temporal source
+9        8s+5:8s   ``dist_cur[s]``     Distance current to reference, signed
+10       8s+5:8s   ``dist_src[s]``     Distance of the temporal source, signed
+11       31:0      ``cur_a``           Picture A
+12       31:0      ``cur_b``           Picture B
+13+s     31:0      ``ref[s]``          Reference of search s
+17+s     31:0      ``record[s]``       Record field of search s
+21+s     31:0      ``spatial[s]``      Spatial source field of search s
+25+s     31:0      ``temporal[s]``     Temporal source field of search s
+31       31:0      ``cookie``          Returned in the completion entry
+=======  ========  ==================  ============================================
+
+Unlisted bits and words 29 and 30 are reserved and must be zero. A producer offset
+is a signed byte: -15 to -1 names an earlier ring entry, 1 to 3 a later one, and
+``0x80`` means the source field was complete before submission.
+
+Completion entry
+~~~~~~~~~~~~~~~~
+
+A completion entry is 32 bytes, eight little-endian words.
+
+====  ======  ===============  ====================================================
+Word  Bits    Field            Meaning
+====  ======  ===============  ====================================================
+0     15:0    ``index``        Ring index of the job's descriptor
+0     23:16   ``status``       Status bits, below
+0     31:24   ``reason``       Validation reason code, zero for a valid job
+1     31:0    ``cookie``       Copied from the descriptor
+2+s   31:0    ``cost_sum[s]``  Sum of the 16x16 cost of every record of search s
+6     31:0    ``bi_sum_a``     Sum of the bi-prediction cost of picture A
+7     31:0    ``bi_sum_b``     Sum of the bi-prediction cost of picture B
+====  ======  ===============  ====================================================
+
+Sums saturate at 2^32 - 1 and are zero for absent searches and invalid jobs.
+
+======  ====================  ======================================================
+Bit     Status                Meaning
+======  ====================  ======================================================
+0       valid                 Always one
+1       invalid               The descriptor failed validation, no records written
+2       read error            SLVERR or DECERR on a picture or source read
+3       write error           SLVERR or DECERR on a record write
+4       source failed         A producer of this job completed with an error
+======  ====================  ======================================================
+
+Records of a job with a read or write error are undefined; the cost sums are still
+reported as computed.
+
+Registers
+---------
+
+All registers are 32 bits. Offsets are bytes from the slave base.
+
+======  ==================  ======  ===========  ============================================
+Offset  Name                Access  Reset        Fields
+======  ==================  ======  ===========  ============================================
+0x000   ``ID``              RO      0x574D0100   Block tag and version 1.0
+0x004   ``CTRL``            RW      0            0 ENABLE, 1 ABORT (W1S), 2 INIT (W1),
+                                                 3 CLEAR_COUNTERS (W1)
+0x008   ``STATUS``          RO      0            0 BUSY, 1 HALTED, 2 ABORTING,
+                                                 3 COMPLETION_FULL
+0x00C   ``IRQ_STATUS``      W1C     0            0 COMPLETION, 1 JOB_ERROR, 2 ABORT_DONE,
+                                                 3 FAULT
+0x010   ``IRQ_ENABLE``      RW      0            Enables of the IRQ_STATUS bits
+0x014   ``FAULT_STATUS``    RO      0            0 descriptor read, 1 completion write,
+                                                 3:2 response code
+0x018   ``FAULT_ADDR_LO``   RO      0            Address of the faulting burst, 31:0
+0x01C   ``FAULT_ADDR_HI``   RO      0            Address bits 39:32
+0x020   ``DESC_BASE_LO``    RW      0            Descriptor ring base 31:6
+0x024   ``DESC_BASE_HI``    RW      0            Base bits 39:32
+0x028   ``DESC_SIZE``       RW      0            Entries, 2 to 4096
+0x02C   ``DESC_PROD``       RW      0            Next entry software will write (doorbell)
+0x030   ``DESC_CONS``       RO      0            Oldest entry without a completion
+0x040   ``CMPL_BASE_LO``    RW      0            Completion ring base 31:5
+0x044   ``CMPL_BASE_HI``    RW      0            Base bits 39:32
+0x048   ``CMPL_SIZE``       RW      0            Entries, 2 to 4096
+0x04C   ``CMPL_PROD``       RO      0            Next entry the block will write
+0x050   ``CMPL_CONS``       RW      0            Next entry software will read
+0x060   ``FILTER_TAPS0``    RW      0x14FB0100   Taps 0 to 3, signed bytes
+0x064   ``FILTER_TAPS1``    RW      0x0001FB14   Taps 4 to 7, signed bytes
+0x068   ``FILTER_CTRL``     RW      0x65         3:0 shift s, 7:4 length N
+0x080   ``RD_REF_LO/HI``    RO      0            Reference bytes read (0x084 high word)
+0x088   ``RD_CUR_LO/HI``    RO      0            Current-picture bytes read
+0x090   ``RD_PRED_LO/HI``   RO      0            Predictor source bytes read
+0x098   ``RD_DESC_LO/HI``   RO      0            Descriptor bytes read
+0x0A0   ``WR_LO/HI``        RO      0            Bytes written with a non-zero strobe
+0x0A8   ``BUSY_CYC_LO/HI``  RO      0            Cycles the SAD array evaluated a candidate
+0x0B0   ``STRIPE_CYC_LO/HI`` RO     0            Cycles a stripe was active
+0x100   ``COST_TABLE[i]``   RW      0            7:0 entry i of the vector-cost table,
+                                                 at 0x100 + 4i, i = 0 to 63
+======  ==================  ======  ===========  ============================================
+
+Counters are 64 bits. Reading a low word captures the high word, and the next read
+of the high word returns the captured value. Read bytes are counted as read beats
+delivered to the units (16 bytes each, by the unit that asked for them), so beats
+discarded during an abort are not counted. Written bytes are counted as W beats
+accepted with a non-zero strobe.
+The array-busy counter counts cycles in which the IME evaluated at least one
+candidate. The stripe counter counts cycles from the issue of the first window fill
+of a stripe to the end of the last IME search of that stripe, counting overlapping
+stripes once.
+
+The reset value of the filter is the six-tap filter (0, 1, -5, 20, 20, -5, 1, 0) with
+shift 5 and length 6. The vector-cost table, filter and lambda of a job must not be
+changed while STATUS.BUSY is set; records of jobs in flight are undefined if they are.
+The ring registers must only be written while CTRL.ENABLE is clear and STATUS.BUSY is
+clear, except DESC_PROD and CMPL_CONS, which may be written at any time.
+
+Control bits
+~~~~~~~~~~~~
+
+ENABLE allows descriptor fetch. Clearing it stops fetch; jobs already fetched run to
+completion. INIT, when STATUS.BUSY is clear, sets DESC_CONS and CMPL_PROD to zero and
+clears HALTED and the fault registers; it is ignored while busy. CLEAR_COUNTERS sets
+all counters to zero; an event in the same cycle is lost. ABORT starts an abort (see
+Abort); it reads as one until the abort is done.
+
+BUSY is set while any descriptor is fetched but not completed, or any unit holds
+work. COMPLETION_FULL is set while a completion entry waits for space in the
+completion ring.
+
+Interrupts
+~~~~~~~~~~
+
+COMPLETION is set when CMPL_PROD moves; JOB_ERROR when an entry with any of status
+bits 1 to 4 is written; ABORT_DONE when an abort ends; FAULT when the block halts on
+a fault. A W1C write and a set in the same cycle leave the bit set. ``irq_o`` is the
+OR of IRQ_STATUS AND IRQ_ENABLE and follows the registers one cycle later.
+
+Rings
+-----
+
+The descriptor ring holds DESC_SIZE entries of 128 bytes at DESC_BASE; entry i lies at
+``DESC_BASE + 128 i``. Software writes entries from DESC_PROD on and then advances
+DESC_PROD modulo DESC_SIZE. While ENABLE is set, the block fetches entries from its
+fetch index up to DESC_PROD, keeping at most four fetched jobs that have no
+completion. The fetch index starts at DESC_CONS when ENABLE is set. DESC_CONS moves
+past an entry when its completion entry has been written. Software must not rewrite
+entries from DESC_CONS up to DESC_PROD.
+
+The completion ring holds CMPL_SIZE entries of 32 bytes at CMPL_BASE. The block
+writes entry CMPL_PROD and advances CMPL_PROD modulo CMPL_SIZE after the entry's write
+response. The ring is full when ``(CMPL_PROD + 1) % CMPL_SIZE == CMPL_CONS``; the block
+then waits with COMPLETION_FULL set until software advances CMPL_CONS, so at most
+CMPL_SIZE - 1 entries are unread. Jobs behind the waiting entry still run, but no
+descriptor is fetched beyond the four-job table.
+
+Validation
+----------
+
+A fetched descriptor is checked before it may start. The first failing rule, in the
+order of the table, gives the reason code. A job that fails completes in ring order
+with status valid and invalid, its reason, zero sums, and writes no records. The
+engine goes on with the next job.
+
+======  ============  ======================================================================
+Code    Reason        Rule that fails
+======  ============  ======================================================================
+1       size          width outside 16 to 4096 or height outside 16 to 2304
+2       stride        stride below ceil(width / 16)
+3       references    refs_a not 1 or 2; with pair, refs_b not 1 or 2; without pair,
+                      refs_b not 0
+4       range         range_y above 24, or range_x above 48 (96 with merged)
+5       refinement    refine_x above range_x or refine_y above range_y
+6       merged        merged and pairing, and more than two distinct reference addresses
+                      among the present searches
+7       GOP           gop_log2 above 4 or gop_level above gop_log2
+8       layer         layer 0 with any of predictors 2 to 6 enabled
+9       scale         a spatial predictor enabled and src_blocks_x outside 1 to 256 or
+                      src_blocks_y outside 1 to 144
+10      own field     a present search with an enabled source whose field address equals
+                      the record field address of any present search of the job
+11      distance      predictor 7 enabled and, for a present search, dist_cur or dist_src
+                      zero or of magnitude above 16
+12      producer      for a present search and an enabled source, a producer offset other
+                      than 0x80 outside -15 to -1 and 1 to 3; a negative offset naming an
+                      entry of the same group whose layer is not lower; a positive offset
+                      naming an entry that is not of the same group with a lower layer
+======  ============  ======================================================================
+
+A source is enabled when any of predictors 2 to 6 is enabled (spatial) or predictor 7
+is enabled (temporal). A group is a run of consecutive ring entries with equal
+``group``. The producer rule for a positive offset is checked when that entry has
+been fetched; the job waits for it. The own-field and producer rules are why a pair
+(P8, B4) takes its temporal predictor from the previous GOP.
+
+Job order
+---------
+
+Among the fetched valid jobs that have not started, the block picks the oldest
+group that has one and, in it, the lowest layer whose producers have all started
+(ties go to the older entry). A producer is the entry at ring index ``p + offset``
+for the job at index p. An invalid job counts as started and completed with an
+error. One job at a time is walked, so the next job starts when the previous one has
+issued its last search.
+
+Before a stripe of a job reads a source field whose producer is in flight, the block
+waits until the producer's records covering the needed block rows have their write
+responses. Rows are needed from the top of the source field through the row below
+the stripe's last co-located row (clamped to the field). A producer that has
+completed is ready. When any producer of a job completed with an error status, the
+job still runs and its completion carries source failed.
+
+Completion entries are written in ring order. A job's entry is written after every
+record write of the job has its response, and CMPL_PROD and the interrupt move after
+the entry's own response. The order of record writes within and across jobs is free,
+but a record is written once per job.
+
+Motion search
+-------------
+
+The block computes, for each present search and each 16x16 block, the nine
+partition minima defined below. The windows, slots, stripes in memory and schedule
+change only the traffic and timing, except where a rule below names the stripe.
+
+Coordinates and edges
+~~~~~~~~~~~~~~~~~~~~~
+
+Block (bx, by) has its top-left pixel at (X0, Y0) = (16 bx, 16 by), for bx below
+``bw = ceil(W/16)`` and by below ``bh = ceil(H/16)``. Current pixels past the right or
+bottom edge repeat the last column or row: ``cur(x, y) = pic(min(x, W-1), min(y,
+H-1))``. Reference samples at any integer position are replicated from the nearest
+edge pixel: ``ref(x, y) = pic(clamp(x, 0, W-1), clamp(y, 0, H-1))``. Vectors are in
+quarter pel unless stated as integer.
+
+Stripes
+~~~~~~~
+
+A stripe is one block row with Level C and two block rows with Level C+ (the last
+stripe of an odd bh has one). Stripe t starts at block row r0 (``y0 = 16 r0``) and has
+``h`` pixel rows (16 or 32) and n = bw times its block rows blocks.
+
+Predictors
+~~~~~~~~~~
+
+Each present search has eight predictors, used when its bit of ``pred_enable`` is set.
+
+====  ====================  ===================================================
+i     Predictor             Value before rounding (quarter pel)
+====  ====================  ===================================================
+0     zero                  (0, 0)
+1     window centre         (4 cx, 4 cy)
+2     spatial co-located    scaled vector of source block (sbx, sby)
+3     spatial left          scaled vector of (max(sbx-1, 0), sby)
+4     spatial right         scaled vector of (min(sbx+1, src_blocks_x-1), sby)
+5     spatial up            scaled vector of (sbx, max(sby-1, 0))
+6     spatial down          scaled vector of (sbx, min(sby+1, src_blocks_y-1))
+7     temporal co-located   scaled vector of block (bx, by) of the temporal field
+====  ====================  ===================================================
+
+The source vector of a block is the partition 0 vector of its record in the source
+field. The spatial co-located block is
+``sbx = min(((16 bx + 8) * pos_scale_x) >> 20, src_blocks_x - 1)`` and likewise sby with
+``pos_scale_y`` and ``src_blocks_y``; the spatial field's records are in raster order
+with ``src_blocks_x`` records per row. A spatial vector v is scaled to
+``sat16((v.x * mv_scale_x + 128) >>> 8)`` and likewise y. A temporal vector is scaled
+with ``f = dist_cur * sign(dist_src) * recip[|dist_src|]`` to ``sat16((v.x * f + 8192)
+>>> 14)``, where ``recip[k] = round(16384 / k)``:
+
+  16384, 8192, 5461, 4096, 3277, 2731, 2341, 2048, 1820, 1638, 1489, 1365, 1260,
+  1170, 1092, 1024 for k = 1 to 16.
+
+``>>>`` is an arithmetic shift (rounding toward minus infinity) and ``sat16``
+saturates to -32768 to 32767.
+
+The primary predictor P of a block is predictor 2 when enabled, else predictor 7
+when enabled, else (0, 0). P is also the block's cost predictor.
+
+Window centre
+~~~~~~~~~~~~~
+
+For each stripe and present search, the block averages the primary predictors of
+the stripe's n blocks. With ``Sx`` the sum of their x components,
+``R = floor(2^24 / n)`` and ``Ax = (Sx * R) >>> 24``, the unclamped centre is
+``cx = 16 * ((Ax + 32) >>> 6)``; likewise ``cy = 4 * ((Ay + 8) >>> 4)``. The centre is
+then clamped so that every block column's search range and the window rows overlap
+the picture:
+
+* cx to ``[16 * ceil((-Rx - 15) / 16), 16 * floor((W - 1 - 16 (bw - 1) + Rx) / 16)]``
+* cy to ``[4 * ceil(-(y0 + h + Ry - 1) / 4), 4 * floor((H - 1 - y0 + Ry) / 4)]``
+
+In a pair job with pairing set, two present searches whose reference addresses are
+equal share a window. Their common centre is ``16 * floor((cxA + cxB) / 32)`` and
+``4 * floor((cyA + cyB) / 8)``, from the clamped centres of the two searches, and both
+searches use it. With pairing clear, or for references that differ, each search uses
+its own centre.
+
+Search range and candidates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The range of a block is the integer vectors ``cx - Rx <= vx <= cx + Rx`` and
+``cy - Ry <= vy <= cy + Ry``. Its window area is the pixels ``X0 + cx - Rx`` to
+``X0 + cx + Rx + 15`` by ``Y0 + cy - Ry`` to ``Y0 + cy + Ry + 15``.
+
+Each enabled predictor is rounded to integer pel, ``(q + 2) >>> 2`` per component, and
+clamped into the range. The best predictor b is the enabled predictor with the least
+16x16 key (below); with no predictor enabled, b is the centre. The refinement region
+is ``(2 rx + 1)`` by ``(2 ry + 1)`` integer vectors with its top-left corner at
+``clamp(b.x - rx, cx - Rx, cx + Rx - 2 rx)`` and ``clamp(b.y - ry, cy - Ry, cy + Ry - 2 ry)``.
+When rx equals Rx and ry equals Ry the region is the whole range.
+
+The integer candidate set is the enabled predictors together with the region. For
+each partition, the integer best is the candidate with the least key for that
+partition.
+
+Cost and key
+~~~~~~~~~~~~
+
+The SAD of a partition at an integer vector v sums ``|cur(X0 + u, Y0 + w) - ref(X0 +
+u + v.x, Y0 + w + v.y)|`` over the partition's pixels. The cost is the SAD plus the
+vector cost of the quarter-pel vector q against the cost predictor P::
+
+  LT[i]  = lambda * COST_TABLE[i]                   (20 bits)
+  dx     = min(|q.x - P.x|, 63), dy = min(|q.y - P.y|, 63)
+  mvcost = (LT[dx] + LT[dy] + 8) >> 4
+  cost   = SAD + mvcost
+
+The key orders candidates by cost, then by ``|q.x| + |q.y|``, then by q.y, then by q.x,
+each smaller first. Two candidates with the same vector have equal keys.
+
+Fractional refinement
+~~~~~~~~~~~~~~~~~~~~~
+
+With ``frac_enable`` clear, each partition reports its integer best (times four) and
+its cost. With it set, each partition is refined on its own in two passes. The half
+pass compares the integer best with its eight neighbours at ±2 quarter pel in x, y
+or both; the least key is the half-pel best. The quarter pass compares the half-pel
+best with its eight neighbours at ±1 quarter pel; the least key is reported.
+
+Samples at fractional positions come from the filter with taps ``c[k]``, k = -3 to 4
+(FILTER_TAPS bytes 0 to 7), length N and shift s. Only taps with
+``-(N/2 - 1) <= k <= N/2`` are used; the others count as zero. With ``I`` the
+replicated reference:
+
+* ``Hraw(x, y) = sum c[k] I(x + k, y)``; horizontal half sample ``H = clip((Hraw + 2^(s-1)) >> s)``
+  at (x + 1/2, y)
+* vertical half sample ``V = clip((sum c[k] I(x, y + k) + 2^(s-1)) >> s)`` at (x, y + 1/2)
+* diagonal half sample ``D = clip((sum c[m] Hraw(x, y + m) + 2^(2s-1)) >> 2s)`` at
+  (x + 1/2, y + 1/2)
+
+where ``clip`` limits to 0 to 255 and ``>>`` is arithmetic. At a quarter position (a, b),
+in quarter units, with one or both components odd, the sample is the rounded average
+``(S1 + S2 + 1) >> 1`` of two even positions: (a - 1, b) and (a + 1, b) when only a is
+odd; (a, b - 1) and (a, b + 1) when only b is odd; (a - 1, b - 1) and (a + 1, b + 1)
+when both are odd.
+
+A fractional candidate is used only if every integer sample it needs lies in the
+block's window area. Per axis, a candidate with a fractional component uses the
+samples from ``N/2 - 1`` before to ``N/2`` after the integer part of the partition's
+pixels, and one with an integer component uses exactly the partition's pixels.
+
+Bi-prediction
+~~~~~~~~~~~~~
+
+For a picture with two references, the block forms ``B = (P0 + P1 + 1) >> 1`` per pixel
+from the 16x16 predictions at the reported 16x16 vectors of list 0 and list 1, and its
+cost ``SAD(cur, B) + mvcost(q0, P of list 0) + mvcost(q1, P of list 1)``. The list-1
+record carries this cost with bi valid set. List-0 records and records of pictures
+with one reference have bi valid clear and a zero bi cost.
+
+Traffic rules
+-------------
+
+The tests count traffic at the AXI port through the counters above.
+
+Each window fill of a stripe reads the tiles of its reference that lie in the
+picture, for tile columns ``cx/16 - ceil(Rx/16)`` to ``bw - 1 + cx/16 + ceil(Rx/16)``
+and tile rows ``floor((y0 + cy - Ry) / 4)`` to ``floor((y0 + h + cy + Ry - 1) / 4)``,
+each tile once per stripe and window. A search's window is its own, or the shared
+window of a pair. Current blocks read their four tiles once per block and picture,
+clamped to the picture. A source record is read at most once per stripe and search.
+Descriptors are read as two bursts each.
+
+Errors
+------
+
+A SLVERR or DECERR response on a picture or source read marks the job with read
+error; on a record write, write error. The job still runs to its end with the data
+that arrived, and later jobs are unaffected. An error on a descriptor read or a
+completion write is a fault: the block sets FAULT_STATUS, FAULT_ADDR, HALTED and the
+FAULT interrupt, leaves CMPL_PROD and DESC_CONS unchanged, and stops fetching and
+completing until INIT. Jobs already fetched keep running and their records are
+written.
+
+Abort
+-----
+
+Writing CTRL.ABORT sets STATUS.ABORTING and clears ENABLE. The block stops fetching
+descriptors and issuing reads and searches, drops the work of every job that has no
+completion entry yet, and discards read data that returns. Write addresses already
+accepted get their data; records not yet sent are sent with WSTRB zero. A completion
+entry whose address was accepted is completed normally and moves CMPL_PROD if its
+response is OKAY. When every read and write burst has its last beat and response,
+the abort ends: ABORTING clears, ABORT_DONE is set, the job table is empty, and
+DESC_CONS names the first job without a completion entry. Setting ENABLE then resumes
+fetch from DESC_CONS. Records of aborted jobs are undefined.
+
+Requests that meet
+------------------
+
+* Register write and a hardware update of the same register in one cycle: for
+  IRQ_STATUS the set wins; for counters CLEAR_COUNTERS wins; for CTRL.ABORT the write
+  takes effect and ENABLE clears.
+* DESC_PROD and CMPL_CONS written while the block uses them: the new value is seen in
+  the next cycle.
+* A source field read and the producer's record writes: ordered by the write
+  responses as in Job order.
+* Two jobs writing the same record field: the records of the later job in ring
+  order are written last, because writes leave in issue order on one ID.
+* Software reading a completion entry: the entry is complete before CMPL_PROD moves.
+* A source field that overlaps a record field of a job in flight without naming it as
+  a producer gives undefined predictors.
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``rst_ni`` is low, every ready and
+valid output is low and ``irq_o`` is low, and no transfer is accepted. After reset all
+registers hold their reset values, the rings are at index zero, the job table is empty
+and no burst is outstanding. Reset may be asserted at any time. The interconnect
+must be reset with the block, or must complete every burst that was outstanding at
+reset without presenting its beats or responses to the block after reset is
+released. A register access and a descriptor doorbell in the first cycle after
+reset are accepted normally.

@@ -1,0 +1,81 @@
+// One-read one-write RAM wrapper with a registered read port.
+// Arrays above 4,096 bits map to the ASAP7 register-file macros when
+// WME_ASAP7_MACROS is defined; everything else is a behavioural array.
+// A read of the address written in the same cycle returns undefined data.
+module wme_ram_1r1w #(
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Width = 64,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input logic clk_i,
+
+    input logic                 read_enable_i,
+    input logic [AddrWidth-1:0] read_addr_i,
+    output logic [Width-1:0]    read_data_o,
+
+    input logic                 write_enable_i,
+    input logic [AddrWidth-1:0] write_addr_i,
+    input logic [Width-1:0]     write_data_i
+);
+
+`ifdef WME_ASAP7_MACROS
+  localparam bit UseMacro = (Depth * Width > 4096);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : gen_macro
+    // Tiles of 128 words by 64 bits
+    localparam int unsigned MacroDepth = 128;
+    localparam int unsigned MacroWidth = 64;
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowSelWidth = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [Cols*MacroWidth-1:0] write_wide;
+    logic [Rows-1:0][Cols*MacroWidth-1:0] read_wide;
+    logic [RowSelWidth-1:0] read_row_q;
+
+    assign write_wide = (Cols * MacroWidth)'(write_data_i);
+
+    always_ff @(posedge clk_i) begin
+      if (read_enable_i) read_row_q <= RowSelWidth'(read_addr_i >> 7);
+    end
+
+    for (genvar row = 0; row < Rows; row++) begin : gen_row
+      for (genvar col = 0; col < Cols; col++) begin : gen_col
+        fakeregfile_128x64 u_macro (
+            .rclk(clk_i),
+            .wclk(clk_i),
+            .ren_in(read_enable_i && ((read_addr_i >> 7) == row)),
+            .raddr_in(read_addr_i[6:0]),
+            .rdata_out(read_wide[row][col*MacroWidth+:MacroWidth]),
+            .wen_in(write_enable_i && ((write_addr_i >> 7) == row)),
+            .waddr_in(write_addr_i[6:0]),
+            .wdata_in(write_wide[col*MacroWidth+:MacroWidth]),
+            .wmask_in({MacroWidth{1'b1}})
+        );
+      end
+    end
+
+    assign read_data_o = Width'(read_wide[read_row_q]);
+  end else begin : gen_model
+    logic [Width-1:0] storage_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (write_enable_i) storage_q[write_addr_i] <= write_data_i;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (read_enable_i) read_data_o <= storage_q[read_addr_i];
+    end
+  end
+
+`ifndef SYNTHESIS
+  read_addr_in_range :
+  assert property (@(posedge clk_i) read_enable_i |-> read_addr_i < AddrWidth'(Depth));
+  write_addr_in_range :
+  assert property (@(posedge clk_i) write_enable_i |-> write_addr_i < AddrWidth'(Depth));
+`endif
+
+endmodule
