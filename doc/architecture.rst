@@ -55,10 +55,12 @@ Every unit flushes its work while ``abort`` is high, accepts nothing new, and ra
    * - ctl to all, job table
      - ``job_entry_t`` per slot. An entry is fixed from fetch to retirement. ``runnable``
        means validated and ready to be considered; an invalid job is ``done`` and
-       ``failed`` at once and is never started. Units look up job fields by slot.
+       ``failed`` at once and is never started. ctl also resolves each producer offset
+       to a ring index (modulo DESC_SIZE). Units look up job fields by slot.
    * - sched to ctl and wdma, job start
-     - A one-cycle pulse with the slot and whether a producer failed. wdma clears the
-       slot's watermark.
+     - A one-cycle pulse with the slot. wdma clears the slot's watermark. ctl works out
+       the source-failed status itself when it writes the completion, because every
+       producer has finished by then.
    * - clients to rdma, read requests
      - One 64-byte burst per request, with the job slot for error attribution and a
        12-bit tag of the client's own.
