@@ -1,0 +1,3 @@
+-f rtl/common/files.f
+-f rtl/sched/files.f
+dv/unit/sched/tb_wme_sched.sv

@@ -1,0 +1,1280 @@
+// Unit testbench of wme_sched
+module tb_wme_sched;
+
+  import wme_pkg::*;
+
+  localparam wme_cfg_t Cfg = WmeDefaultCfg;
+  localparam int MaxJobs = 64;
+  localparam int NumJobs = 40;
+  localparam int StartLatency = 4;
+  localparam int HistoryLength = 8;
+  localparam int WatchdogCycles = 20000;
+  localparam int MaxCycles = 600000;
+  localparam int StartMissLimit = 16;
+  localparam int StripeMissLimit = 40;
+  localparam int MaxReported = 20;
+
+  logic clk;
+  logic rst_n;
+
+  job_entry_t [JobSlots-1:0] job_table;
+  logic [HistoryDepth-1:0] failure_history;
+  block_coord_t [JobSlots-1:0] watermark;
+  logic job_start_valid;
+  slot_t job_start_slot;
+  logic stripe_req_valid;
+  logic stripe_req_ready;
+  stripe_req_t stripe_req;
+  logic stripe_center_valid;
+  logic stripe_center_ready;
+  stripe_center_t stripe_center;
+  logic window_cmd_valid;
+  logic window_cmd_ready;
+  window_cmd_t window_cmd;
+  logic cur_cmd_valid;
+  logic cur_cmd_ready;
+  cur_cmd_t cur_cmd;
+  logic search_valid;
+  logic search_ready;
+  search_t search;
+  logic ime_done_valid;
+  search_t ime_done;
+  logic stripe_active;
+  logic abort;
+  logic idle;
+
+  wme_sched #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .job_table_i(job_table),
+      .failure_history_i(failure_history),
+      .watermark_i(watermark),
+      .job_start_valid_o(job_start_valid),
+      .job_start_slot_o(job_start_slot),
+      .stripe_req_valid_o(stripe_req_valid),
+      .stripe_req_ready_i(stripe_req_ready),
+      .stripe_req_o(stripe_req),
+      .stripe_center_valid_i(stripe_center_valid),
+      .stripe_center_ready_o(stripe_center_ready),
+      .stripe_center_i(stripe_center),
+      .window_cmd_valid_o(window_cmd_valid),
+      .window_cmd_ready_i(window_cmd_ready),
+      .window_cmd_o(window_cmd),
+      .cur_cmd_valid_o(cur_cmd_valid),
+      .cur_cmd_ready_i(cur_cmd_ready),
+      .cur_cmd_o(cur_cmd),
+      .search_valid_o(search_valid),
+      .search_ready_i(search_ready),
+      .search_o(search),
+      .ime_done_valid_i(ime_done_valid),
+      .ime_done_i(ime_done),
+      .stripe_active_o(stripe_active),
+      .abort_i(abort),
+      .idle_o(idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Results and run state
+  int passed;
+  int failed;
+  int cycle;
+  int last_progress;
+  int start_miss;
+  int stripe_miss;
+  int abort_at_job;
+  int abort_left;
+  bit abort_armed;
+  int abort_quiet;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MaxReported) $display("MISMATCH at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // Scenario: the descriptor ring
+  int ring_size;
+  int num_jobs;
+  job_t jobs[MaxJobs];
+  int job_ring[MaxJobs];
+  bit job_invalid[MaxJobs];
+  int job_spatial_offset[MaxJobs][NumSearches];
+  int job_temporal_offset[MaxJobs][NumSearches];
+
+  function automatic int floor_div(int a, int b);
+    if (a >= 0) return a / b;
+    return -((-a + b - 1) / b);
+  endfunction
+
+  function automatic int ceil_div(int a, int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  function automatic int blocks_x(job_t job);
+    return ceil_div(int'(job.width), 16);
+  endfunction
+
+  function automatic int blocks_y(job_t job);
+    return ceil_div(int'(job.height), 16);
+  endfunction
+
+  function automatic bit present(job_t job, int s);
+    if (s < 2) return (s % 2) < int'(job.refs_a);
+    return job.pair && ((s % 2) < int'(job.refs_b));
+  endfunction
+
+  function automatic bit source_enabled(job_t job, int source);
+    return (source == 0) ? (|job.pred_enable[6:2]) : job.pred_enable[7];
+  endfunction
+
+  function automatic logic [7:0] offset_byte(int offset);
+    if (offset == 0) return ProducerNone;
+    return 8'(offset);
+  endfunction
+
+  function automatic ring_index_t resolve(int ring, int offset);
+    return ring_index_t'((ring + offset + 16 * ring_size) % ring_size);
+  endfunction
+
+  // One job of a group; producers are offsets into the ring, zero for none
+  function automatic void make_job(int n, int group, int layer, int spatial_offset,
+                                   int temporal_offset, int src_rows);
+    job_t job;
+    int refs_pool[3];
+    int bare_picture;
+    job = '0;
+    job.layer = 2'(layer);
+    job.group = 8'(group);
+    job.level_cplus = $urandom_range(0, 1);
+    job.pair = $urandom_range(0, 1);
+    job.pairing = job.pair && $urandom_range(0, 1);
+    job.merged = ($urandom_range(0, 3) == 0);
+    job.frac_enable = $urandom_range(0, 1);
+    job.refs_a = 2'($urandom_range(1, 2));
+    job.refs_b = job.pair ? 2'($urandom_range(1, 2)) : 2'd0;
+    case ($urandom_range(
+        0, 5
+    ))
+      0: begin
+        job.width  = 13'($urandom_range(1, 16));
+        job.height = 12'($urandom_range(1, 16));
+      end
+      1: begin
+        job.width  = 13'(16 * $urandom_range(1, 12));
+        job.height = 12'(16 * $urandom_range(1, 6));
+      end
+      default: begin
+        job.width  = 13'($urandom_range(17, 300));
+        job.height = 12'($urandom_range(17, 120));
+      end
+    endcase
+    job.range_x = 7'($urandom_range(0, job.merged ? 96 : 48));
+    job.range_y = 5'($urandom_range(0, 24));
+    job.refine_x = 7'($urandom_range(0, int'(job.range_x)));
+    job.refine_y = 5'($urandom_range(0, int'(job.range_y)));
+    job.lambda = 12'($urandom);
+    job.stride = 16'(blocks_x(job) + $urandom_range(0, 4));
+    job.pred_enable = 8'($urandom);
+    if (layer == 0) job.pred_enable[6:2] = '0;
+    if (spatial_offset != 0 && job.pred_enable[6:2] == '0) job.pred_enable[2] = 1'b1;
+    if (temporal_offset != 0) job.pred_enable[7] = 1'b1;
+    job.mv_scale_x = 12'h200;
+    job.mv_scale_y = 12'h200;
+    job.src_blocks_x = 9'($urandom_range(1, 256));
+    job.src_blocks_y = 8'(src_rows);
+    job.pos_scale_x = 16'($urandom);
+    job.pos_scale_y = 16'($urandom_range(1 << 12, 65535));
+    job.gop_log2 = 3'd2;
+    job.gop_level = 4'd1;
+    job.cookie = 32'(n);
+
+    // Few distinct references, so equal addresses are common
+    refs_pool[0] = 32'h1000 + 64 * $urandom_range(0, 3);
+    refs_pool[1] = 32'h1000 + 64 * $urandom_range(0, 3);
+    refs_pool[2] = 32'h1000 + 64 * $urandom_range(0, 3);
+    for (int s = 0; s < NumSearches; s++) begin
+      job.ref_addr[s] = line_addr_t'(refs_pool[$urandom_range(0, 2)]);
+      job.record_addr[s] = line_addr_t'(32'h80000 + 4096 * n + 1024 * s);
+      job.spatial_addr[s] = line_addr_t'(32'h40000 + 1024 * s);
+      job.temporal_addr[s] = line_addr_t'(32'h50000 + 1024 * s);
+      job.dist_cur[s] = 6'd1;
+      job.dist_src[s] = 6'd2;
+    end
+    job.cur_a_addr = 32'h2000;
+    job.cur_b_addr = 32'h3000;
+
+    // Absent searches carry producer offsets that name real entries; they must be ignored.
+    // In some pair jobs one picture has no spatial producer.
+    bare_picture   = job.pair ? $urandom_range(0, 2) : 0;
+    for (int s = 0; s < NumSearches; s++) begin
+      if (!present(job, s)) begin
+        job_spatial_offset[n][s]  = -1;
+        job_temporal_offset[n][s] = -1;
+      end else begin
+        job_spatial_offset[n][s] = (s == 1 && $urandom_range(0, 3) == 0) ? 0 : spatial_offset;
+        if ((s < 2 && bare_picture == 1) || (s >= 2 && bare_picture == 2)) begin
+          job_spatial_offset[n][s] = 0;
+        end
+        job_temporal_offset[n][s] = temporal_offset;
+      end
+      job.spatial_producer[s]  = offset_byte(job_spatial_offset[n][s]);
+      job.temporal_producer[s] = offset_byte(job_temporal_offset[n][s]);
+    end
+
+    // Merged and paired jobs have at most two distinct references
+    if (job.merged && job.pairing) begin
+      for (int s = 0; s < NumSearches; s++) job.ref_addr[s] = line_addr_t'(refs_pool[s%2]);
+    end
+    jobs[n] = job;
+    job_invalid[n] = 1'b0;
+  endfunction
+
+  // Groups of the ring. Some put a lower layer later in the ring than the job that uses it.
+  function automatic void make_scenario();
+    int n;
+    int group;
+    int kind;
+    int start;
+    int base;
+    int index;
+    ring_size = $urandom_range(7, 12);
+    num_jobs = NumJobs;
+    n = 0;
+    base = $urandom_range(0, 200);
+    index = 0;
+    while (n < num_jobs) begin
+      // Tags alternate, so a later group can carry the tag of the oldest one
+      group = base + index % 2;
+      index++;
+      start = n;
+      kind  = $urandom_range(0, 9);
+      if (n + 3 > num_jobs) kind = 0;
+      case (kind)
+        1: begin
+          // L0, L1, L2 each using the one before
+          make_job(n, group, 0, 0, temporal_back(n, start), 4);
+          make_job(n + 1, group, 1, -1, 0, blocks_y(jobs[n]));
+          make_job(n + 2, group, 2, -1, temporal_back(n + 2, start), blocks_y(jobs[n+1]));
+          n += 3;
+        end
+        2: begin
+          // L1 ahead of its producer L0
+          make_job(n + 1, group, 0, 0, 0, 4);
+          make_job(n, group, 1, 1, 0, blocks_y(jobs[n+1]));
+          n += 2;
+        end
+        3: begin
+          // L2, L1, L0, each using the next
+          make_job(n + 2, group, 0, 0, temporal_back(n + 2, start), 4);
+          make_job(n + 1, group, 1, 1, 0, blocks_y(jobs[n+2]));
+          make_job(n, group, 2, 1, 0, blocks_y(jobs[n+1]));
+          n += 3;
+        end
+        4: begin
+          // L0, L2, L1: L2 uses L1 after it, L1 uses L0 before
+          make_job(n, group, 0, 0, 0, 4);
+          make_job(n + 2, group, 1, -2, 0, blocks_y(jobs[n]));
+          make_job(n + 1, group, 2, 1, 0, blocks_y(jobs[n+2]));
+          n += 3;
+        end
+        5: begin
+          // L1 and L0 without producers, the lower layer later in the ring
+          make_job(n, group, 1, 0, 0, 3);
+          make_job(n + 1, group, 0, 0, 0, 3);
+          n += 2;
+        end
+        6: begin
+          // L2 using L0 two entries on, L1 free in between
+          make_job(n + 2, group, 0, 0, 0, 4);
+          make_job(n + 1, group, 1, 0, 0, 3);
+          make_job(n, group, 2, 2, 0, blocks_y(jobs[n+2]));
+          n += 3;
+        end
+        7: begin
+          // Equal layers go in ring order
+          make_job(n, group, 1, 0, 0, 3);
+          make_job(n + 1, group, 1, 0, 0, 3);
+          make_job(n + 2, group, 0, 0, 0, 3);
+          n += 3;
+        end
+        8: begin
+          // Three one-job groups, the first and last with the same tag
+          make_job(n, group, 1, 0, 0, 3);
+          make_job(n + 1, base + index % 2, 1, 0, 0, 3);
+          index++;
+          make_job(n + 2, base + index % 2, 0, 0, 0, 3);
+          index++;
+          n += 3;
+        end
+        default: begin
+          make_job(n, group, $urandom_range(0, 1), 0, temporal_back(n, start), 3);
+          if ($urandom_range(0, 5) == 0) job_invalid[n] = 1'b1;
+          n += 1;
+        end
+      endcase
+    end
+    for (int i = 0; i < num_jobs; i++) job_ring[i] = i % ring_size;
+  endfunction
+
+  // Temporal producer in an earlier group, or none
+  function automatic int temporal_back(int n, int group_start);
+    int back;
+    if (group_start == 0 || $urandom_range(0, 2) == 0) return 0;
+    back = n - group_start + $urandom_range(1, 2);
+    if (back > ring_size - 4 || back > n || job_invalid[n-back]) return 0;
+    return -back;
+  endfunction
+
+  // Fake ctl: the job table
+  job_entry_t tbl[JobSlots];
+  int slot_job[JobSlots];
+  longint slot_seq[JobSlots];
+  int slot_ready_at[JobSlots];
+  int slot_done_at[JobSlots];
+  int slot_retire_at[JobSlots];
+  bit retired[MaxJobs];
+  bit searches_done[MaxJobs];
+  int fetch_next;
+  int fetch_wait;
+  longint fetch_seq;
+  int pending_start_slot;
+
+  function automatic bit all_retired();
+    for (int i = 0; i < num_jobs; i++) if (!retired[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic int table_count();
+    int count = 0;
+    for (int i = 0; i < JobSlots; i++) if (tbl[i].valid) count++;
+    return count;
+  endfunction
+
+  function automatic void fetch_job(int slot, int n);
+    job_entry_t entry;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.done = job_invalid[n];
+    entry.failed = job_invalid[n];
+    entry.ring_index = ring_index_t'(job_ring[n]);
+    for (int s = 0; s < NumSearches; s++) begin
+      entry.spatial_source_index[s]  = resolve(job_ring[n], job_spatial_offset[n][s]);
+      entry.temporal_source_index[s] = resolve(job_ring[n], job_temporal_offset[n][s]);
+    end
+    entry.job = jobs[n];
+    tbl[slot] = entry;
+    slot_job[slot] = n;
+    slot_seq[slot] = fetch_seq++;
+    slot_ready_at[slot] = cycle + $urandom_range(1, 6);
+    slot_done_at[slot] = -1;
+    slot_retire_at[slot] = -1;
+  endfunction
+
+  // Positive producers must be in the table before the job is runnable
+  function automatic bit forward_producers_fetched(int n);
+    for (int s = 0; s < NumSearches; s++) begin
+      if (!present(jobs[n], s)) continue;
+      if (source_enabled(
+              jobs[n], 0
+          ) && job_spatial_offset[n][s] > 0 && fetch_next <= n + job_spatial_offset[n][s])
+        return 1'b0;
+      if (source_enabled(
+              jobs[n], 1
+          ) && job_temporal_offset[n][s] > 0 && fetch_next <= n + job_temporal_offset[n][s])
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Expected start pick from one table state, by fetch age
+  typedef struct packed {
+    job_entry_t [JobSlots-1:0] entry;
+    logic [JobSlots-1:0][63:0] seq;
+  } table_state_t;
+
+  table_state_t history[HistoryLength];
+
+  function automatic bit eligible(job_entry_t entry);
+    return entry.valid && entry.runnable && !entry.started && !entry.done;
+  endfunction
+
+  function automatic bit producers_started(table_state_t state, int i);
+    job_t job;
+    job = state.entry[i].job;
+    for (int s = 0; s < NumSearches; s++) begin
+      if (!present(job, s)) continue;
+      for (int source = 0; source < 2; source++) begin
+        logic [7:0] offset;
+        ring_index_t index;
+        offset = (source == 0) ? job.spatial_producer[s] : job.temporal_producer[s];
+        index = (source == 0) ? state.entry[i].spatial_source_index[s] :
+            state.entry[i].temporal_source_index[s];
+        if (!source_enabled(job, source) || offset == ProducerNone) continue;
+        for (int k = 0; k < JobSlots; k++) begin
+          if (state.entry[k].valid && state.entry[k].ring_index == index &&
+              !state.entry[k].started && !state.entry[k].done)
+            return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int expected_pick(table_state_t state);
+    int oldest;
+    int best;
+    logic [7:0] group;
+    oldest = -1;
+    for (int i = 0; i < JobSlots; i++) begin
+      if (eligible(state.entry[i]) && (oldest < 0 || state.seq[i] < state.seq[oldest])) oldest = i;
+    end
+    if (oldest < 0) return -1;
+    group = state.entry[oldest].job.group;
+    best  = -1;
+    for (int i = 0; i < JobSlots; i++) begin
+      bit in_run;
+      if (!eligible(state.entry[i]) || state.seq[i] < state.seq[oldest]) continue;
+      in_run = (state.entry[i].job.group == group);
+      for (int k = 0; k < JobSlots; k++) begin
+        if (state.entry[k].valid && state.seq[k] > state.seq[oldest] &&
+            state.seq[k] < state.seq[i] && state.entry[k].job.group != group)
+          in_run = 1'b0;
+      end
+      if (!in_run || !producers_started(state, i)) continue;
+      if (best < 0 || state.entry[i].job.layer < state.entry[best].job.layer ||
+          (state.entry[i].job.layer == state.entry[best].job.layer &&
+           state.seq[i] < state.seq[best]))
+        best = i;
+    end
+    return best;
+  endfunction
+
+  // Expected traffic of the walked job
+  typedef struct packed {
+    int job;
+    int slot;
+    int walk;
+    logic [3:0] mask;
+    int row0;
+    int rows;
+    bit final_walk;
+    bit job_last;
+  } stripe_plan_t;
+
+  typedef struct packed {
+    window_cmd_t cmd;
+    bit first;
+    int stripe;
+  } window_expect_t;
+
+  typedef struct packed {
+    search_t search;
+    bit stripe_first;
+    bit stripe_last;
+    int stripe;
+  } search_expect_t;
+
+  typedef struct packed {
+    search_t search;
+    bit stripe_last;
+    int due;
+  } ime_entry_t;
+
+  stripe_req_t expect_stripe_req[$];
+  stripe_plan_t expect_stripe_plan[$];
+  stripe_plan_t centre_plan[$];
+  cur_cmd_t expect_cur[$];
+  window_expect_t expect_window[$];
+  search_expect_t expect_search[$];
+  int ring_fill[NumWindows];
+  int stripe_serial;
+  int open_stripes;
+  int walked_job;
+  int job_stripes_requested;
+  int job_stripes_searched;
+  bit walk_active;
+  bit first_pending;
+
+  function automatic logic [3:0] walk_mask(job_t job, int walk, bit two_walks);
+    logic [3:0] mask;
+    for (int s = 0; s < NumSearches; s++) begin
+      mask[s] = present(job, s);
+      if (two_walks && ((walk == 0) != (s < 2))) mask[s] = 1'b0;
+    end
+    return mask;
+  endfunction
+
+  // Stripe requests, stripe plans and current blocks of one job
+  function automatic void plan_job(int n, int slot);
+    job_t job;
+    bit   two_walks;
+    int   bw;
+    int   bh;
+    job = jobs[n];
+    two_walks = job.pair && !job.pairing;
+    bw = blocks_x(job);
+    bh = blocks_y(job);
+    for (int walk = 0; walk < (two_walks ? 2 : 1); walk++) begin
+      logic [3:0] mask;
+      mask = walk_mask(job, walk, two_walks);
+      for (int row0 = 0; row0 < bh;) begin
+        int rows;
+        stripe_req_t req;
+        stripe_plan_t plan;
+        rows = (job.level_cplus && row0 + 1 < bh) ? 2 : 1;
+        req = '0;
+        req.slot = slot_t'(slot);
+        req.picture = two_walks && walk == 1;
+        req.search_mask = mask;
+        req.row0 = block_coord_t'(row0);
+        req.two_rows = (rows == 2);
+        req.first = (row0 == 0);
+        req.last = (row0 + rows >= bh);
+        expect_stripe_req.push_back(req);
+        plan.job = n;
+        plan.slot = slot;
+        plan.walk = walk;
+        plan.mask = mask;
+        plan.row0 = row0;
+        plan.rows = rows;
+        plan.final_walk = !two_walks || walk == 1;
+        plan.job_last = plan.final_walk && (row0 + rows >= bh);
+        expect_stripe_plan.push_back(plan);
+        for (int bx = 0; bx < bw; bx++) begin
+          for (int b = 0; b < rows; b++) begin
+            for (int picture = 0; picture < 2; picture++) begin
+              cur_cmd_t cmd;
+              if (!(|(picture == 0 ? mask[1:0] : mask[3:2]))) continue;
+              cmd.slot = slot_t'(slot);
+              cmd.picture = picture[0];
+              cmd.bx = block_coord_t'(bx);
+              cmd.by = block_coord_t'(row0 + b);
+              expect_cur.push_back(cmd);
+            end
+          end
+        end
+        row0 += rows;
+      end
+    end
+  endfunction
+
+  // Window commands and searches of a stripe once its centres are known
+  function automatic void expect_stripe(stripe_plan_t plan, mv_t [NumSearches-1:0] centre);
+    job_t job;
+    int window_of[NumSearches];
+    int first_search[NumSearches];
+    int partner[NumSearches];
+    bit taken[2];
+    int windows;
+    bit chained;
+    int ring[NumSearches];
+    int cx[NumSearches];
+    int cy[NumSearches];
+    int tile_col0[NumSearches];
+    int row0[NumSearches];
+    int base[NumSearches];
+    int tiles;
+    int num_cols;
+    int bw;
+    int last_search;
+    int serial;
+    bit stripe_first;
+
+    job = jobs[plan.job];
+    bw = blocks_x(job);
+    tiles = ceil_div(int'(job.range_x), 16);
+    num_cols = bw + 2 * tiles;
+    serial = stripe_serial++;
+
+    // Windows in order of first appearance; a B search joins an A search on the same reference
+    windows = 0;
+    taken[0] = 1'b0;
+    taken[1] = 1'b0;
+    for (int s = 0; s < NumSearches; s++) begin
+      window_of[s] = -1;
+      if (!plan.mask[s]) continue;
+      if (job.pair && job.pairing && s >= 2) begin
+        for (int a = 0; a < 2; a++) begin
+          if (window_of[s] < 0 && plan.mask[a] && !taken[a] &&
+              job.ref_addr[a] == job.ref_addr[s]) begin
+            taken[a] = 1'b1;
+            window_of[s] = window_of[a];
+            partner[window_of[a]] = s;
+          end
+        end
+      end
+      if (window_of[s] < 0) begin
+        window_of[s] = windows;
+        first_search[windows] = s;
+        partner[windows] = -1;
+        windows++;
+      end
+      last_search = s;
+    end
+    chained = (windows <= 2) && (job.merged || job.range_x > 32);
+
+    for (int k = 0; k < windows; k++) begin
+      window_expect_t item;
+      int a;
+      a = first_search[k];
+      ring[k] = chained ? 2 * k : k;
+      cx[k] = int'(centre[a].x);
+      cy[k] = int'(centre[a].y);
+      if (partner[k] >= 0) begin
+        cx[k] = 16 * floor_div(int'(centre[a].x) + int'(centre[partner[k]].x), 32);
+        cy[k] = 4 * floor_div(int'(centre[a].y) + int'(centre[partner[k]].y), 8);
+      end
+      tile_col0[k] = floor_div(cx[k], 16) - tiles;
+      row0[k] = 16 * plan.row0 + cy[k] - int'(job.range_y);
+      base[k] = ring_fill[ring[k]];
+      ring_fill[ring[k]] = (ring_fill[ring[k]] + num_cols) % 65536;
+
+      item = '0;
+      item.cmd.slot = slot_t'(plan.slot);
+      item.cmd.window = window_id_t'(ring[k]);
+      item.cmd.chained = chained;
+      item.cmd.ref_base = addr_t'(job.ref_addr[a]) * 64;
+      item.cmd.stride = job.stride;
+      item.cmd.width = job.width;
+      item.cmd.height = job.height;
+      item.cmd.tile_col0 = pel_coord_t'(tile_col0[k]);
+      item.cmd.num_cols = 9'(num_cols);
+      item.cmd.row0 = pel_coord_t'(row0[k]);
+      item.cmd.num_rows = 7'(16 * plan.rows + 2 * int'(job.range_y));
+      item.first = (k == 0);
+      item.stripe = serial;
+      expect_window.push_back(item);
+    end
+
+    stripe_first = 1'b1;
+    for (int bx = 0; bx < bw; bx++) begin
+      for (int b = 0; b < plan.rows; b++) begin
+        for (int s = 0; s < NumSearches; s++) begin
+          search_expect_t item;
+          search_t srch;
+          int k;
+          bit later_same_window;
+          bit first_of_picture;
+          if (!plan.mask[s]) continue;
+          k = window_of[s];
+          later_same_window = 1'b0;
+          for (int t = s + 1; t < NumSearches; t++) begin
+            if (plan.mask[t] && window_of[t] == k) later_same_window = 1'b1;
+          end
+          first_of_picture = (s % 2 == 0) || !plan.mask[s-1];
+          srch = '0;
+          srch.slot = slot_t'(plan.slot);
+          srch.search = search_id_t'(s);
+          srch.bx = block_coord_t'(bx);
+          srch.by = block_coord_t'(plan.row0 + b);
+          srch.window = window_id_t'(ring[k]);
+          srch.chained = chained;
+          srch.seq_left = seq_t'(base[k] + bx);
+          srch.seq_right = seq_t'(base[k] + bx + 2 * tiles);
+          srch.win_x0 = pel_coord_t'(16 * (tile_col0[k] + bx));
+          srch.win_y0 = pel_coord_t'(row0[k]);
+          srch.center.x = mv_comp_t'(cx[k]);
+          srch.center.y = mv_comp_t'(cy[k]);
+          srch.cur_new = first_of_picture;
+          srch.release_valid = (b == plan.rows - 1) && !later_same_window;
+          srch.release_seq = (bx == bw - 1) ? seq_t'(base[k] + num_cols) : seq_t'(base[k] + bx + 1);
+          srch.bi_pair = (s % 2 == 1) && plan.mask[s-1];
+          srch.block_index = 16'((plan.row0 + b) * bw + bx);
+          srch.row_end = plan.final_walk && bx == bw - 1 && b == plan.rows - 1 && s == last_search;
+          srch.rows_done = block_coord_t'(plan.row0 + plan.rows);
+          srch.first = first_pending;
+          srch.last = plan.job_last && bx == bw - 1 && b == plan.rows - 1 && s == last_search;
+          first_pending = 1'b0;
+          item.search = srch;
+          item.stripe_first = stripe_first;
+          stripe_first = 1'b0;
+          item.stripe_last = (bx == bw - 1) && (b == plan.rows - 1) && (s == last_search);
+          item.stripe = serial;
+          expect_search.push_back(item);
+        end
+      end
+    end
+  endfunction
+
+  // Rows each producer must have written before a stripe is requested
+  function automatic bit stripe_producers_ready(stripe_plan_t plan, output bit in_flight);
+    job_t job;
+    int   last_row;
+    int   bh;
+    bit   ready;
+    job = jobs[plan.job];
+    bh = blocks_y(job);
+    last_row = plan.row0 + plan.rows - 1;
+    ready = 1'b1;
+    in_flight = 1'b0;
+    for (int s = 0; s < NumSearches; s++) begin
+      if (!plan.mask[s]) continue;
+      for (int source = 0; source < 2; source++) begin
+        int offset;
+        int need;
+        ring_index_t index;
+        offset = (source == 0) ? job_spatial_offset[plan.job][s] : job_temporal_offset[plan.job][s];
+        if (!source_enabled(job, source) || offset == 0) continue;
+        index = resolve(job_ring[plan.job], offset);
+        if (source == 1) begin
+          need = (last_row + 2 < bh) ? last_row + 2 : bh;
+        end else begin
+          longint product;
+          int sby;
+          product = longint'(16 * last_row + 8) * longint'(job.pos_scale_y);
+          sby = int'(product >> 20);
+          if (sby > int'(job.src_blocks_y) - 1) sby = int'(job.src_blocks_y) - 1;
+          need = (sby + 2 < int'(job.src_blocks_y)) ? sby + 2 : int'(job.src_blocks_y);
+        end
+        for (int k = 0; k < JobSlots; k++) begin
+          if (job_table[k].valid && job_table[k].ring_index == index && !job_table[k].done) begin
+            in_flight = 1'b1;
+            if (int'(watermark[k]) < need) ready = 1'b0;
+          end
+        end
+      end
+    end
+    return ready;
+  endfunction
+
+  // Fake mvp, swm, cur, ime and wdma state
+  stripe_req_t mvp_pending[$];
+  int mvp_due[$];
+  bit centre_busy;
+  ime_entry_t ime_queue[$];
+  int ime_last_due;
+  int wm_due[$];
+  int wm_slot[$];
+  int wm_rows[$];
+  int wm_job[$];
+  block_coord_t wm[JobSlots];
+
+  // Coverage of the cases the test is meant to reach
+  int stall_cycles;
+  int in_flight_stripes;
+  int reordered_starts;
+  int shared_windows;
+  int chained_stripes;
+  int aborts_done;
+  int starts;
+  int started_level_cplus;
+  int started_level_c;
+  int started_one_block;
+  int started_ragged;
+  int started_paired;
+  int started_two_walks;
+  int started_two_refs;
+  int started_one_ref;
+
+
+  function automatic void clear_after_abort();
+    expect_stripe_req.delete();
+    expect_stripe_plan.delete();
+    centre_plan.delete();
+    expect_cur.delete();
+    expect_window.delete();
+    expect_search.delete();
+    mvp_pending.delete();
+    mvp_due.delete();
+    ime_queue.delete();
+    wm_due.delete();
+    wm_slot.delete();
+    wm_rows.delete();
+    wm_job.delete();
+    centre_busy = 1'b0;
+    for (int r = 0; r < NumWindows; r++) ring_fill[r] = 0;
+    for (int i = 0; i < JobSlots; i++) begin
+      tbl[i] = '0;
+      wm[i]  = '0;
+    end
+    open_stripes = 0;
+    walk_active = 1'b0;
+    first_pending = 1'b0;
+    ime_last_due = 0;
+    // Fetch resumes at the first job without a completion
+    fetch_next = num_jobs;
+    for (int i = num_jobs - 1; i >= 0; i--) begin
+      if (!retired[i]) fetch_next = i;
+    end
+    for (int i = 0; i < num_jobs; i++) begin
+      searches_done[i] = 1'b0;
+    end
+  endfunction
+
+  // Values the fake units drive in the next cycle
+  logic next_stripe_req_ready;
+  logic next_center_valid;
+  stripe_center_t next_center;
+  logic next_window_ready;
+  logic next_cur_ready;
+  logic next_search_ready;
+  logic next_done_valid;
+  search_t next_done;
+  logic next_abort;
+
+  // Checks on everything that happened in the cycle that just ended
+  task automatic observe();
+    table_state_t state;
+    int pick;
+
+    cycle++;
+    for (int h = HistoryLength - 1; h > 0; h--) history[h] = history[h-1];
+    state.entry = job_table;
+    for (int i = 0; i < JobSlots; i++) state.seq[i] = 64'(slot_seq[i]);
+    history[0] = state;
+
+    // Stripe activity, from the events of earlier cycles
+    if (!abort) check(stripe_active == (open_stripes > 0), "stripe_active");
+
+    // Job start
+    if (job_start_valid) begin
+      int slot;
+      last_progress = cycle;
+      slot = int'(job_start_slot);
+      pick = expected_pick(history[StartLatency]);
+      check(!abort, "start during abort");
+      check(!walk_active && expect_cur.size() == 0, "start while a job is walked");
+      if (pick != slot) check(1'b0, $sformatf("start slot %0d, expected %0d", slot, pick));
+      else check(1'b1, "");
+      check(eligible(history[1].entry[slot]), "start of an ineligible entry");
+      for (int i = 0; i < JobSlots; i++) begin
+        if (eligible(
+                history[StartLatency].entry[i]
+            ) && history[StartLatency].seq[i] < history[StartLatency].seq[slot]) begin
+          reordered_starts++;
+          break;
+        end
+      end
+      tbl[slot].started = 1'b1;
+      wm[slot] = '0;
+      walked_job = slot_job[slot];
+      walk_active = 1'b1;
+      first_pending = 1'b1;
+      job_stripes_requested = 0;
+      job_stripes_searched = 0;
+      starts++;
+      begin
+        job_t job;
+        job = jobs[slot_job[slot]];
+        if (job.level_cplus) started_level_cplus++;
+        else started_level_c++;
+        if (blocks_x(job) == 1 && blocks_y(job) == 1) started_one_block++;
+        if (job.width % 16 != 0 && job.height % 16 != 0) started_ragged++;
+        if (job.pair && job.pairing) started_paired++;
+        if (job.pair && !job.pairing) started_two_walks++;
+        if (job.refs_a == 2) started_two_refs++;
+        else started_one_ref++;
+      end
+      plan_job(slot_job[slot], slot);
+    end
+
+    // Stripe requests
+    if (expect_stripe_plan.size() > 0 && !abort) begin
+      bit in_flight;
+      if (!stripe_producers_ready(expect_stripe_plan[0], in_flight)) stall_cycles++;
+    end
+    if (stripe_req_valid && stripe_req_ready && !abort) begin
+      last_progress = cycle;
+      if (expect_stripe_req.size() == 0) begin
+        check(1'b0, "unexpected stripe request");
+      end else begin
+        stripe_req_t want;
+        stripe_plan_t plan;
+        bit in_flight;
+        want = expect_stripe_req.pop_front();
+        plan = expect_stripe_plan.pop_front();
+        if (stripe_req != want) begin
+          check(1'b0, $sformatf("stripe request %p, expected %p", stripe_req, want));
+        end else begin
+          check(1'b1, "");
+        end
+        check(stripe_producers_ready(plan, in_flight), "stripe requested before its producers");
+        check(job_stripes_requested <= job_stripes_searched + 2,
+              "stripe requested more than two stripes ahead of the searches");
+        job_stripes_requested++;
+        if (in_flight) in_flight_stripes++;
+        centre_plan.push_back(plan);
+        mvp_pending.push_back(stripe_req);
+        mvp_due.push_back(cycle + $urandom_range(1, 12));
+      end
+    end
+
+    // Centres
+    if (stripe_center_valid && stripe_center_ready) begin
+      stripe_plan_t plan;
+      last_progress = cycle;
+      if (centre_plan.size() == 0) begin
+        check(1'b0, "centre without a stripe");
+      end else begin
+        plan = centre_plan.pop_front();
+        if (jobs[plan.job].pair && jobs[plan.job].pairing) shared_windows++;
+        if (jobs[plan.job].merged || jobs[plan.job].range_x > 32) chained_stripes++;
+        expect_stripe(plan, stripe_center.center);
+      end
+      centre_busy = 1'b0;
+    end
+
+    // Window commands
+    if (window_cmd_valid && window_cmd_ready && !abort) begin
+      last_progress = cycle;
+      if (expect_window.size() == 0) begin
+        check(1'b0, "unexpected window command");
+      end else begin
+        window_expect_t want;
+        want = expect_window.pop_front();
+        if (window_cmd != want.cmd) begin
+          check(1'b0, $sformatf("window command %p, expected %p", window_cmd, want.cmd));
+        end else begin
+          check(1'b1, "");
+        end
+        if (want.first) open_stripes++;
+      end
+    end
+
+    // Current blocks
+    if (cur_cmd_valid && cur_cmd_ready && !abort) begin
+      last_progress = cycle;
+      if (expect_cur.size() == 0) begin
+        check(1'b0, "unexpected current block command");
+      end else begin
+        cur_cmd_t want;
+        want = expect_cur.pop_front();
+        if (cur_cmd != want) begin
+          check(1'b0, $sformatf("cur command %p, expected %p", cur_cmd, want));
+        end else begin
+          check(1'b1, "");
+        end
+      end
+    end
+
+    // Searches
+    if (search_valid && search_ready && !abort) begin
+      last_progress = cycle;
+      if (expect_search.size() == 0) begin
+        check(1'b0, "unexpected search");
+      end else begin
+        search_expect_t want;
+        ime_entry_t entry;
+        want = expect_search.pop_front();
+        check(expect_window.size() == 0 || expect_window[0].stripe > want.stripe,
+              "search ahead of its window commands");
+        if (search != want.search) begin
+          check(1'b0, $sformatf("search %p, expected %p", search, want.search));
+        end else begin
+          check(1'b1, "");
+        end
+        if (want.stripe_first) job_stripes_searched++;
+        entry.search = search;
+        entry.stripe_last = want.stripe_last;
+        ime_last_due = (ime_last_due > cycle ? ime_last_due : cycle) + $urandom_range(1, 4);
+        entry.due = ime_last_due;
+        ime_queue.push_back(entry);
+        if (search.last) begin
+          walk_active = 1'b0;
+        end
+      end
+    end
+
+    // Finished searches
+    if (ime_done_valid && ime_queue.size() > 0) begin
+      ime_entry_t entry;
+      entry = ime_queue.pop_front();
+      if (entry.stripe_last) open_stripes--;
+      if (entry.search.row_end) begin
+        wm_due.push_back(cycle + $urandom_range(0, 200));
+        wm_slot.push_back(int'(entry.search.slot));
+        wm_rows.push_back(int'(entry.search.rows_done));
+        wm_job.push_back(slot_job[entry.search.slot]);
+      end
+      if (entry.search.last) searches_done[slot_job[entry.search.slot]] = 1'b1;
+    end
+
+    // Abort: outputs go quiet and the unit reports idle
+    if (abort) begin
+      abort_quiet++;
+      if (abort_quiet > 1) begin
+        check(
+            !stripe_req_valid && !window_cmd_valid && !cur_cmd_valid && !search_valid &&
+              !job_start_valid && !stripe_center_ready,
+            "outputs during abort");
+        check(idle, "idle during abort");
+      end
+    end
+
+    // A stripe whose producers are ready must be requested soon
+    if (expect_stripe_plan.size() > 0 && !abort && mvp_pending.size() < 3 &&
+        job_stripes_requested < job_stripes_searched + 2 &&
+        !(stripe_req_valid && stripe_req_ready)) begin
+      bit in_flight;
+      if (stripe_producers_ready(expect_stripe_plan[0], in_flight)) stripe_miss++;
+      else stripe_miss = 0;
+    end else begin
+      stripe_miss = 0;
+    end
+    if (stripe_miss == StripeMissLimit) begin
+      check(1'b0, "no stripe request although its producers are ready");
+    end
+
+    // A ready job must start soon once the walk is over
+    pick = expected_pick(history[0]);
+    if (!walk_active && expect_cur.size() == 0 && !abort && pick >= 0 && !job_start_valid) begin
+      start_miss++;
+    end else begin
+      start_miss = 0;
+    end
+    if (start_miss == StartMissLimit) check(1'b0, "no start although a job is ready");
+  endtask
+
+  // Fake ctl and wdma
+  task automatic drive_ctl();
+    // Watermarks move on the write responses of row_end records
+    while (wm_due.size() > 0 && wm_due[0] <= cycle) begin
+      int slot;
+      slot = wm_slot.pop_front();
+      if (slot_job[slot] == wm_job[0]) wm[slot] = block_coord_t'(wm_rows[0]);
+      void'(wm_due.pop_front());
+      void'(wm_rows.pop_front());
+      void'(wm_job.pop_front());
+    end
+    if (abort) return;
+
+    // Fetch into a free slot
+    if (fetch_wait > 0) fetch_wait--;
+    if (fetch_wait == 0 && fetch_next < num_jobs && table_count() < JobSlots) begin
+      int slot;
+      slot = -1;
+      for (int i = 0; i < JobSlots; i++) begin
+        if (!tbl[i].valid && (slot < 0 || $urandom_range(0, 1) == 0)) slot = i;
+      end
+      fetch_job(slot, fetch_next);
+      fetch_next++;
+      fetch_wait = $urandom_range(1, 30);
+    end
+
+    for (int i = 0; i < JobSlots; i++) begin
+      int n;
+      if (!tbl[i].valid) continue;
+      n = slot_job[i];
+      // Validation
+      if (!tbl[i].runnable && !tbl[i].done && cycle >= slot_ready_at[i] &&
+          forward_producers_fetched(
+              n
+          )) begin
+        tbl[i].runnable = 1'b1;
+      end
+      // Done after the last record's response
+      if (!tbl[i].done && searches_done[n] && slot_done_at[i] < 0) begin
+        bit pending;
+        pending = 1'b0;
+        foreach (wm_job[w]) if (wm_job[w] == n) pending = 1'b1;
+        if (!pending) slot_done_at[i] = cycle + $urandom_range(1, 20);
+      end
+      if (!tbl[i].done && slot_done_at[i] >= 0 && cycle >= slot_done_at[i]) tbl[i].done = 1'b1;
+    end
+
+    // Completions in ring order
+    begin
+      int oldest;
+      oldest = -1;
+      for (int i = 0; i < JobSlots; i++) begin
+        if (tbl[i].valid && (oldest < 0 || slot_seq[i] < slot_seq[oldest])) oldest = i;
+      end
+      if (oldest >= 0 && tbl[oldest].done) begin
+        if (slot_retire_at[oldest] < 0) slot_retire_at[oldest] = cycle + $urandom_range(1, 10);
+        if (cycle >= slot_retire_at[oldest]) begin
+          tbl[oldest].valid = 1'b0;
+          retired[slot_job[oldest]] = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  // Fake mvp, swm, cur and ime
+  task automatic drive_units();
+    next_stripe_req_ready = !abort && (mvp_pending.size() < 3) && ($urandom_range(0, 3) != 0);
+    next_window_ready = ($urandom_range(0, 2) != 0);
+    next_cur_ready = ($urandom_range(0, 1) != 0);
+    next_search_ready = ($urandom_range(0, 4) != 0);
+
+    // Centres of the oldest request, held until taken
+    next_center = stripe_center;
+    if (!abort && !centre_busy && mvp_pending.size() > 0 && mvp_due[0] <= cycle) begin
+      stripe_req_t req;
+      req = mvp_pending.pop_front();
+      void'(mvp_due.pop_front());
+      next_center = '0;
+      next_center.slot = req.slot;
+      next_center.search_mask = req.search_mask;
+      for (int s = 0; s < NumSearches; s++) begin
+        if (req.search_mask[s]) begin
+          next_center.center[s].x = mv_comp_t'(16 * ($urandom_range(0, 8) - 4));
+          next_center.center[s].y = mv_comp_t'(4 * ($urandom_range(0, 12) - 6));
+        end else begin
+          next_center.center[s] = mv_t'($urandom);
+        end
+      end
+      centre_busy = 1'b1;
+    end
+    next_center_valid = centre_busy && !abort;
+
+    // ime finishes searches in order
+    next_done_valid = 1'b0;
+    next_done = ime_done;
+    if (!abort && ime_queue.size() > 0 && ime_queue[0].due <= cycle) begin
+      next_done_valid = 1'b1;
+      next_done = ime_queue[0].search;
+      ime_queue[0].due = 1 << 30;
+    end
+  endtask
+
+  // One abort in the middle of a walk
+  task automatic drive_abort();
+    next_abort = abort;
+    if (abort_left > 0) begin
+      abort_left--;
+      // The table is empty when the abort ends
+      if (abort_left == 2) begin
+        for (int i = 0; i < JobSlots; i++) tbl[i] = '0;
+      end
+      if (abort_left == 0) begin
+        clear_after_abort();
+        next_abort = 1'b0;
+        aborts_done++;
+      end
+    end else if (abort_armed && walk_active && walked_job >= abort_at_job &&
+                 expect_search.size() > 0 && $urandom_range(
+            0, 40
+        ) == 0) begin
+      abort_armed = 1'b0;
+      abort_left  = $urandom_range(4, 16);
+      abort_quiet = 0;
+      next_abort  = 1'b1;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stripe_req_ready <= 1'b0;
+      stripe_center_valid <= 1'b0;
+      stripe_center <= '0;
+      window_cmd_ready <= 1'b0;
+      cur_cmd_ready <= 1'b0;
+      search_ready <= 1'b0;
+      ime_done_valid <= 1'b0;
+      ime_done <= '0;
+      abort <= 1'b0;
+    end else begin
+      observe();
+      drive_ctl();
+      drive_units();
+      drive_abort();
+      if (cycle - last_progress > WatchdogCycles) begin
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "watchdog: no progress for %0d cycles", WatchdogCycles);
+      end
+      stripe_req_ready <= next_stripe_req_ready;
+      stripe_center_valid <= next_center_valid;
+      stripe_center <= next_center;
+      window_cmd_ready <= next_window_ready;
+      cur_cmd_ready <= next_cur_ready;
+      search_ready <= next_search_ready;
+      ime_done_valid <= next_done_valid;
+      ime_done <= next_done;
+      abort <= next_abort;
+      for (int i = 0; i < JobSlots; i++) begin
+        job_table[i] <= tbl[i];
+        watermark[i] <= wm[i];
+      end
+    end
+  end
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    last_progress = 0;
+    start_miss = 0;
+    stripe_miss = 0;
+    stall_cycles = 0;
+    in_flight_stripes = 0;
+    reordered_starts = 0;
+    shared_windows = 0;
+    chained_stripes = 0;
+    aborts_done = 0;
+    starts = 0;
+    started_level_cplus = 0;
+    started_level_c = 0;
+    started_one_block = 0;
+    started_ragged = 0;
+    started_paired = 0;
+    started_two_walks = 0;
+    started_two_refs = 0;
+    started_one_ref = 0;
+    stripe_serial = 0;
+    fetch_seq = 0;
+    fetch_wait = 5;
+    abort_left = 0;
+    abort_armed = 1'b1;
+    failure_history = '0;
+    make_scenario();
+    abort_at_job = num_jobs / 3 + $urandom_range(0, num_jobs / 3);
+    for (int i = 0; i < MaxJobs; i++) begin
+      retired[i] = 1'b0;
+      searches_done[i] = 1'b0;
+    end
+    clear_after_abort();
+    for (int h = 0; h < HistoryLength; h++) history[h] = '0;
+    for (int i = 0; i < JobSlots; i++) begin
+      slot_job[i] = -1;
+      slot_seq[i] = 0;
+    end
+    job_table = '0;
+    watermark = '0;
+    // A reset edge before the first clock, so a random start state is cleared
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    while (!all_retired() && cycle < MaxCycles) @(posedge clk);
+    repeat (50) @(posedge clk);
+
+    check(all_retired(), "every job completed");
+    check(idle, "idle at the end");
+    check(!stripe_active, "no stripe active at the end");
+    check(
+        expect_search.size() == 0 && expect_window.size() == 0 && expect_cur.size() == 0 &&
+          expect_stripe_req.size() == 0,
+        "every expected command seen");
+    check(stall_cycles > 0, "watermark stalls were exercised");
+    check(in_flight_stripes > 0, "stripes with producers in flight were exercised");
+    check(reordered_starts > 0, "starts out of ring order were exercised");
+    check(started_level_c > 0 && started_level_cplus > 0, "Level C and C+ were exercised");
+    check(started_one_block > 0 && started_ragged > 0, "picture sizes were exercised");
+    check(started_paired > 0 && started_two_walks > 0, "pair jobs were exercised");
+    check(started_one_ref > 0 && started_two_refs > 0, "reference counts were exercised");
+    check(chained_stripes > 0, "chained windows were exercised");
+    check(aborts_done == 1, "abort was exercised");
+    $display(
+        "coverage: %0d starts, %0d reordered, %0d stall cycles, %0d stripes with producers in flight, %0d paired stripes, %0d chained stripes, ring size %0d",
+        starts, reordered_starts, stall_cycles, in_flight_stripes, shared_windows, chained_stripes,
+        ring_size);
+    $display(
+        "jobs: %0d Level C, %0d Level C+, %0d one-block, %0d ragged, %0d paired, %0d walked twice, %0d one reference, %0d two references",
+        started_level_c, started_level_cplus, started_one_block, started_ragged, started_paired,
+        started_two_walks, started_one_ref, started_two_refs);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_wme_sched failed");
+    $finish;
+  end
+
+endmodule
