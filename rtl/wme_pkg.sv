@@ -1,6 +1,9 @@
 // Shared definitions of the Watzmann-ME motion estimation block
 package wme_pkg;
 
+  // Shared constants: each unit uses its own subset
+  /* verilator lint_off UNUSEDPARAM */
+
   // Fixed geometry
   localparam int unsigned BlockSize = 16;
   localparam int unsigned TileCols = 16;
@@ -205,6 +208,8 @@ package wme_pkg;
     logic done;
     logic failed;
     ring_index_t ring_index;
+    ring_index_t [NumSearches-1:0] spatial_source_index;
+    ring_index_t [NumSearches-1:0] temporal_source_index;
     job_t job;
   } job_entry_t;
 
@@ -475,5 +480,7 @@ package wme_pkg;
     sum = (LambdaCostWidth + 1)'(cost_x) + (LambdaCostWidth + 1)'(cost_y) + 'd8;
     return CostWidth'(sum >> 4);
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

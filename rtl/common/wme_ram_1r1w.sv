@@ -73,9 +73,9 @@ module wme_ram_1r1w #(
 
 `ifndef SYNTHESIS
   read_addr_in_range :
-  assert property (@(posedge clk_i) read_enable_i |-> read_addr_i < AddrWidth'(Depth));
+  assert property (@(posedge clk_i) read_enable_i |-> int'(read_addr_i) < int'(Depth));
   write_addr_in_range :
-  assert property (@(posedge clk_i) write_enable_i |-> write_addr_i < AddrWidth'(Depth));
+  assert property (@(posedge clk_i) write_enable_i |-> int'(write_addr_i) < int'(Depth));
 `endif
 
 endmodule

@@ -67,7 +67,7 @@ module wme_ram_1rw #(
 
 `ifndef SYNTHESIS
   addr_in_range :
-  assert property (@(posedge clk_i) enable_i |-> addr_i < AddrWidth'(Depth));
+  assert property (@(posedge clk_i) enable_i |-> int'(addr_i) < int'(Depth));
 `endif
 
 endmodule
