@@ -1,0 +1,1 @@
+rtl/cur/wme_cur.sv
