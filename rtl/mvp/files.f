@@ -1,0 +1,4 @@
+rtl/mvp/wme_mvp_pkg.sv
+rtl/mvp/wme_mvp_records.sv
+rtl/mvp/wme_mvp_search.sv
+rtl/mvp/wme_mvp.sv
