@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+"""Independent motion search for the model self-test.
+
+Generates crosscheck_expected.txt: the records of small jobs whose pictures are
+defined by formulas, computed straight from the interface specification.
+"""
+import os
+
+RECIP = [0, 16384, 8192, 5461, 4096, 3277, 2731, 2341, 2048, 1820, 1638, 1489, 1365,
+         1260, 1170, 1092, 1024]
+PARTS = [(0, 0, 16, 16), (0, 0, 16, 8), (0, 8, 16, 8), (0, 0, 8, 16), (8, 0, 8, 16),
+         (0, 0, 8, 8), (8, 0, 8, 8), (0, 8, 8, 8), (8, 8, 8, 8)]
+
+
+def ref_formula(kind, x, y):
+    if kind == 0:
+        return (x * 37 + y * 91 + ((x * y) % 13) * 7) & 255
+    return (x * 23 + y * 59 + ((x + 3 * y) % 11) * 13) & 255
+
+
+def clampv(v, lo, hi):
+    return max(lo, min(hi, v))
+
+
+def floor_div(a, b):
+    return a // b
+
+
+def ceil_div(a, b):
+    return -((-a) // b)
+
+
+class Job:
+    def __init__(self, w, h, cplus, frac, refs, taps, shift, length, rx, ry, srx, sry,
+                 lam, table, pred, temporal):
+        self.w, self.h, self.cplus, self.frac, self.refs = w, h, cplus, frac, refs
+        self.taps, self.shift, self.length = taps, shift, length
+        self.rx, self.ry, self.srx, self.sry = rx, ry, srx, sry
+        self.lam, self.table, self.pred, self.temporal = lam, table, pred, temporal
+
+    def ref(self, kind, x, y):
+        return ref_formula(kind, clampv(x, 0, self.w - 1), clampv(y, 0, self.h - 1))
+
+    def cur(self, x, y):
+        x, y = min(x, self.w - 1), min(y, self.h - 1)
+        return (ref_formula(0, min(x + 2, self.w - 1), max(y - 1, 0)) + ((x ^ y) & 3)) & 255
+
+    def used(self, k):
+        return -(self.length // 2 - 1) <= k <= self.length // 2
+
+    def hraw(self, kind, x, y):
+        return sum(self.taps[k + 3] * self.ref(kind, x + k, y) for k in range(-3, 5)
+                   if self.used(k))
+
+    def rnd(self, v, s):
+        return (v + (1 << (s - 1))) >> s if s > 0 else v
+
+    def even(self, kind, a, b):
+        x, y = a >> 2, b >> 2
+        half_x, half_y = (a & 3) == 2, (b & 3) == 2
+        if not half_x and not half_y:
+            return self.ref(kind, x, y)
+        if half_x and not half_y:
+            return clampv(self.rnd(self.hraw(kind, x, y), self.shift), 0, 255)
+        if not half_x:
+            v = sum(self.taps[k + 3] * self.ref(kind, x, y + k) for k in range(-3, 5)
+                    if self.used(k))
+            return clampv(self.rnd(v, self.shift), 0, 255)
+        v = sum(self.taps[m + 3] * self.hraw(kind, x, y + m) for m in range(-3, 5)
+                if self.used(m))
+        return clampv(self.rnd(v, 2 * self.shift), 0, 255)
+
+    def sample(self, kind, a, b):
+        odd_a, odd_b = a & 1, b & 1
+        if not odd_a and not odd_b:
+            return self.even(kind, a, b)
+        if odd_a and not odd_b:
+            return (self.even(kind, a - 1, b) + self.even(kind, a + 1, b) + 1) >> 1
+        if odd_b and not odd_a:
+            return (self.even(kind, a, b - 1) + self.even(kind, a, b + 1) + 1) >> 1
+        return (self.even(kind, a - 1, b - 1) + self.even(kind, a + 1, b + 1) + 1) >> 1
+
+    def mvcost(self, q, p):
+        dx = min(abs(q[0] - p[0]), 63)
+        dy = min(abs(q[1] - p[1]), 63)
+        return (self.lam * self.table[dx] + self.lam * self.table[dy] + 8) >> 4
+
+    def key(self, cost, q):
+        return (cost, abs(q[0]) + abs(q[1]), q[1], q[0])
+
+
+def scale_t(v, dist_cur, dist_src):
+    f = dist_cur * (1 if dist_src > 0 else -1) * RECIP[abs(dist_src)]
+    return clampv((v * f + 8192) >> 14, -32768, 32767)
+
+
+def run(job):
+    bw, bh = (job.w + 15) // 16, (job.h + 15) // 16
+    P = (scale_t(job.temporal[0], 1, 1), scale_t(job.temporal[1], 1, 1)) \
+        if job.pred & 0x80 else (0, 0)
+    rows = 2 if job.cplus else 1
+    out = {}
+    for r0 in range(0, bh, rows):
+        nrows = min(rows, bh - r0)
+        n, hgt, y0 = bw * nrows, 16 * nrows, 16 * r0
+        R = (1 << 24) // n
+        ax = (P[0] * n * R) >> 24
+        ay = (P[1] * n * R) >> 24
+        cx = 16 * ((ax + 32) >> 6)
+        cy = 4 * ((ay + 8) >> 4)
+        cx = clampv(cx, 16 * ceil_div(-job.rx - 15, 16),
+                    16 * floor_div(job.w - 1 - 16 * (bw - 1) + job.rx, 16))
+        cy = clampv(cy, 4 * ceil_div(-(y0 + hgt + job.ry - 1), 4),
+                    4 * floor_div(job.h - 1 - y0 + job.ry, 4))
+        for by in range(r0, r0 + nrows):
+            for bx in range(bw):
+                X0, Y0 = 16 * bx, 16 * by
+                recs = []
+                for kind in range(job.refs):
+                    recs.append(search(job, kind, X0, Y0, cx, cy, P))
+                if job.refs == 2:
+                    q0, q1 = recs[0][0][0], recs[1][0][0]
+                    sad = 0
+                    for w in range(16):
+                        for u in range(16):
+                            p0 = job.sample(0, 4 * (X0 + u) + q0[0], 4 * (Y0 + w) + q0[1])
+                            p1 = job.sample(1, 4 * (X0 + u) + q1[0], 4 * (Y0 + w) + q1[1])
+                            sad += abs(job.cur(X0 + u, Y0 + w) - ((p0 + p1 + 1) >> 1))
+                    bi = sad + job.mvcost(q0, P) + job.mvcost(q1, P)
+                else:
+                    bi = None
+                for kind in range(job.refs):
+                    out[(kind, by * bw + bx)] = (recs[kind], bi if kind == 1 else None)
+    return out, bw * bh
+
+
+def sad_at(job, kind, X0, Y0, part, q):
+    u0, w0, pw, ph = PARTS[part]
+    return sum(abs(job.cur(X0 + u, Y0 + w) -
+                   job.sample(kind, 4 * (X0 + u) + q[0], 4 * (Y0 + w) + q[1]))
+               for w in range(w0, w0 + ph) for u in range(u0, u0 + pw))
+
+
+def search(job, kind, X0, Y0, cx, cy, P):
+    xlo, xhi, ylo, yhi = cx - job.rx, cx + job.rx, cy - job.ry, cy + job.ry
+    preds = []
+    if job.pred & 1:
+        preds.append((0, 0))
+    if job.pred & 2:
+        preds.append((4 * cx, 4 * cy))
+    if job.pred & 0x80:
+        preds.append(P)
+    cands = [(clampv((p[0] + 2) >> 2, xlo, xhi), clampv((p[1] + 2) >> 2, ylo, yhi))
+             for p in preds]
+    best_pred = (cx, cy)
+    if cands:
+        best_pred = min(cands, key=lambda v: job.key(
+            sad_at(job, kind, X0, Y0, 0, (4 * v[0], 4 * v[1])) +
+            job.mvcost((4 * v[0], 4 * v[1]), P), (4 * v[0], 4 * v[1])))
+    left = clampv(best_pred[0] - job.srx, xlo, xhi - 2 * job.srx)
+    top = clampv(best_pred[1] - job.sry, ylo, yhi - 2 * job.sry)
+    cands += [(x, y) for y in range(top, top + 2 * job.sry + 1)
+              for x in range(left, left + 2 * job.srx + 1)]
+    result = []
+    for part in range(9):
+        scored = []
+        for v in cands:
+            q = (4 * v[0], 4 * v[1])
+            c = sad_at(job, kind, X0, Y0, part, q) + job.mvcost(q, P)
+            scored.append((job.key(c, q), q, c))
+        best = min(scored)
+        if job.frac:
+            for step in (2, 1):
+                centre = best
+                for dy in (-step, 0, step):
+                    for dx in (-step, 0, step):
+                        if dx == 0 and dy == 0:
+                            continue
+                        q = (centre[1][0] + dx, centre[1][1] + dy)
+                        if not inside(job, q[0], X0 + PARTS[part][0], PARTS[part][2],
+                                      X0 + xlo, X0 + xhi + 15):
+                            continue
+                        if not inside(job, q[1], Y0 + PARTS[part][1], PARTS[part][3],
+                                      Y0 + ylo, Y0 + yhi + 15):
+                            continue
+                        c = sad_at(job, kind, X0, Y0, part, q) + job.mvcost(q, P)
+                        if job.key(c, q) < best[0]:
+                            best = (job.key(c, q), q, c)
+        result.append((best[1], best[2]))
+    return result
+
+
+def inside(job, q, start, size, lo, hi):
+    first = start + (q >> 2)
+    last = first + size - 1
+    if q & 3:
+        first -= job.length // 2 - 1
+        last += job.length // 2
+    return lo <= first and last <= hi
+
+
+def main():
+    table = [(i * 3) & 255 for i in range(64)]
+    h264 = [0, 1, -5, 20, 20, -5, 1, 0]
+    hevc = [-1, 4, -11, 40, 40, -11, 4, -1]
+    jobs = [
+        Job(40, 24, 0, 1, 2, h264, 5, 6, 6, 4, 2, 2, 20, table, 0x83, (9, -5)),
+        Job(40, 40, 1, 1, 1, hevc, 6, 8, 8, 4, 3, 1, 7, table, 0x81, (-30, 14)),
+        Job(24, 18, 0, 0, 2, h264, 5, 6, 5, 3, 5, 3, 40, table, 0x02, (0, 0)),
+    ]
+    lines = ["# Generated by crosscheck.py, do not edit",
+             "# job block list vx vy cost per partition, then bi cost or -1"]
+    for j, job in enumerate(jobs):
+        out, blocks = run(job)
+        for b in range(blocks):
+            for kind in range(job.refs):
+                rec, bi = out[(kind, b)]
+                fields = " ".join(f"{q[0]} {q[1]} {c}" for q, c in rec)
+                lines.append(f"{j} {b} {kind} {fields} {bi if bi is not None else -1}")
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "crosscheck_expected.txt")
+    with open(path, "w") as f:
+        f.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

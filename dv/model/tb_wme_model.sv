@@ -1,0 +1,604 @@
+// Self-test of the reference model on hand-worked cases
+module tb_wme_model;
+  import wme_model_pkg::*;
+
+  int passed;
+  int failed;
+  wme_model model;
+  byte unsigned texture[];
+
+  // Checks
+  function automatic void check(string what, longint seen, longint expected);
+    if (seen == expected) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s: expected %0d, seen %0d", what, expected, seen);
+    end
+  endfunction
+
+  function automatic maddr_t pixel_addr(bit [31:0] base, int stride, int x, int y);
+    return (maddr_t'(base) << 6) + maddr_t'((y / 4) * stride * 64 + (x / 16) * 64 + (y % 4) * 16
+                                            + (x % 16));
+  endfunction
+
+  // Random texture, replicated at the edges
+  function automatic int tex(int w, int h, int x, int y);
+    if (x < 0) x = 0;
+    if (x > w - 1) x = w - 1;
+    if (y < 0) y = 0;
+    if (y > h - 1) y = h - 1;
+    return int'(texture[y*w+x]);
+  endfunction
+
+  function automatic void make_texture(int w, int h);
+    texture = new[w * h];
+    foreach (texture[i]) texture[i] = byte'($urandom_range(0, 255));
+  endfunction
+
+  function automatic void write_texture(bit [31:0] base, int stride, int w, int h);
+    for (int y = 0; y < h; y++)
+    for (int x = 0; x < w; x++) model.mem.write8(pixel_addr(base, stride, x, y), texture[y*w+x]);
+  endfunction
+
+  function automatic void write_flat(bit [31:0] base, int stride, int w, int h, int value);
+    for (int y = 0; y < h; y++)
+    for (int x = 0; x < w; x++) model.mem.write8(pixel_addr(base, stride, x, y), byte'(value));
+  endfunction
+
+  function automatic void write_vector(bit [31:0] field, int block, int vx, int vy);
+    model.mem.write32((maddr_t'(field) << 6) + maddr_t'(block) * 64, {vy[15:0], vx[15:0]});
+  endfunction
+
+  // Descriptor at ring entry index
+  function automatic void put_desc(int index, wme_desc d);
+    bit [31:0] w[32];
+    d.pack(w);
+    for (int i = 0; i < 32; i++)
+    model.mem.write32(model.desc_base + maddr_t'(index) * 128 + 4 * i, w[i]);
+  endfunction
+
+  function automatic wme_desc base_desc(int w, int h);
+    wme_desc d;
+    d = new();
+    d.width = w;
+    d.height = h;
+    d.stride = (w + 15) / 16;
+    d.refs_a = 1;
+    d.range_x = 8;
+    d.range_y = 8;
+    d.refine_x = 8;
+    d.refine_y = 8;
+    d.lambda = 16;
+    d.pred_enable = 8'h01;
+    d.cur_a = 32'h1000;
+    d.ref_pic[0] = 32'h2000;
+    d.ref_pic[1] = 32'h3000;
+    d.record[0] = 32'h4000;
+    d.record[1] = 32'h4100;
+    d.record[2] = 32'h4200;
+    d.record[3] = 32'h4300;
+    d.temporal[0] = 32'h5000;
+    d.temporal[1] = 32'h5100;
+    d.spatial[0] = 32'h6000;
+    d.spatial[1] = 32'h6100;
+    d.cookie = 32'hC0DE0000;
+    return d;
+  endfunction
+
+  function automatic void fresh_model();
+    model = new();
+    model.desc_base = 64'h1000_0000;
+    model.desc_size = 16;
+    for (int i = 0; i < 64; i++) model.cost_table[i] = 8'(i);
+  endfunction
+
+  function automatic wme_job_result run_one(wme_desc d);
+    put_desc(0, d);
+    model.results.delete();
+    model.run(0, 1);
+    return model.results[0];
+  endfunction
+
+  function automatic void check_partition(string tag, bit [511:0] rec, int p, int vx, int vy,
+                                          int cost);
+    check($sformatf("%s p%0d x", tag, p), sext16(rec[32*p+:16]), vx);
+    check($sformatf("%s p%0d y", tag, p), sext16(rec[32*p+16+:16]), vy);
+    check($sformatf("%s p%0d cost", tag, p), rec[288+20*p+:20], cost);
+  endfunction
+
+  // One block, current is the reference moved by (3, -2) pixels
+  task automatic case_shift(bit frac);
+    wme_desc d;
+    wme_job_result r;
+    fresh_model();
+    make_texture(16, 16);
+    write_texture(32'h2000, 1, 16, 16);
+    for (int y = 0; y < 16; y++)
+      for (int x = 0; x < 16; x++)
+        model.mem.write8(pixel_addr(32'h1000, 1, x, y), byte'(tex(16, 16, x + 3, y - 2)));
+    d = base_desc(16, 16);
+    d.frac_enable = frac;
+    r = run_one(d);
+    check("shift reason", r.reason, 0);
+    check("shift status", r.status, 1);
+    // mvcost = (16*12 + 16*8 + 8) >> 4 = 20
+    for (int p = 0; p < 9; p++) check_partition("shift", r.search[0].rec[0], p, 12, -8, 20);
+    check("shift frac bit", r.search[0].rec[0][489], frac);
+    check("shift bi valid", r.search[0].rec[0][488], 0);
+    check("shift upper zero", r.search[0].rec[0][511:490], 0);
+    check("shift sum", r.completion() [64+:32], 20);
+    check("shift cookie", r.completion() [32+:32], 32'hC0DE0000);
+    check("shift record in memory", model.mem.read32(64'h4000 << 6), {16'hFFF8, 16'd12});
+  endtask
+
+  // Flat pictures and a temporal predictor of (10, 6) quarter pel
+  task automatic case_flat(bit frac);
+    wme_desc d;
+    wme_job_result r;
+    fresh_model();
+    write_flat(32'h1000, 1, 16, 16, 100);
+    write_flat(32'h2000, 1, 16, 16, 100);
+    write_vector(32'h5000, 0, 10, 6);
+    d = base_desc(16, 16);
+    d.pred_enable = 8'h81;
+    d.frac_enable = frac;
+    r = run_one(d);
+    check("flat reason", r.reason, 0);
+    if (frac) begin
+      // Half pass lands on the predictor itself, cost zero
+      for (int p = 0; p < 9; p++) check_partition("flat frac", r.search[0].rec[0], p, 10, 6, 0);
+    end else begin
+      // Ties at |8-10| = |12-10| and |4-6| = |8-6| go to the smaller magnitude
+      for (int p = 0; p < 9; p++) check_partition("flat int", r.search[0].rec[0], p, 8, 4, 4);
+    end
+  endtask
+
+  // Bilinear filter, current is the reference sampled at (qx, qy)
+  task automatic case_bilinear(int qx, int qy);
+    wme_desc d;
+    wme_job_result r;
+    int a;
+    int b;
+    int v;
+    fresh_model();
+    model.set_filter('{0, 0, 0, 1, 1, 0, 0, 0}, 1, 2);
+    for (int i = 0; i < 64; i++) model.cost_table[i] = 0;
+    make_texture(32, 32);
+    write_texture(32'h2000, 2, 32, 32);
+    for (int y = 0; y < 32; y++)
+      for (int x = 0; x < 32; x++) begin
+        a = 4 * x + qx;
+        b = 4 * y + qy;
+        if (a % 2 == 0 && b % 2 == 0) v = bilinear_even(a, b);
+        else if (b % 2 == 0) v = (bilinear_even(a - 1, b) + bilinear_even(a + 1, b) + 1) >> 1;
+        else if (a % 2 == 0) v = (bilinear_even(a, b - 1) + bilinear_even(a, b + 1) + 1) >> 1;
+        else v = (bilinear_even(a - 1, b - 1) + bilinear_even(a + 1, b + 1) + 1) >> 1;
+        model.mem.write8(pixel_addr(32'h1000, 2, x, y), byte'(v));
+      end
+    d = base_desc(32, 32);
+    d.frac_enable = 1;
+    d.range_x = 4;
+    d.range_y = 4;
+    d.refine_x = 4;
+    d.refine_y = 4;
+    r = run_one(d);
+    // Only 16x16 is checked: an 8x8 can settle on a wrong integer neighbour and never reach it
+    for (int blk = 0; blk < 4; blk++)
+      check_partition($sformatf("bilinear (%0d,%0d) block %0d", qx, qy, blk), r.search[0].rec[blk],
+                      0, qx, qy, 0);
+  endtask
+
+  // Bilinear samples at even quarter positions
+  function automatic int bilinear_even(int a, int b);
+    int x;
+    int y;
+    x = a >>> 2;
+    y = b >>> 2;
+    if ((a & 3) == 0 && (b & 3) == 0) return tex(32, 32, x, y);
+    if ((b & 3) == 0) return (tex(32, 32, x, y) + tex(32, 32, x + 1, y) + 1) >> 1;
+    if ((a & 3) == 0) return (tex(32, 32, x, y) + tex(32, 32, x, y + 1) + 1) >> 1;
+    return (tex(
+        32, 32, x, y
+    ) + tex(
+        32, 32, x + 1, y
+    ) + tex(
+        32, 32, x, y + 1
+    ) + tex(
+        32, 32, x + 1, y + 1
+    ) + 2) >> 2;
+  endfunction
+
+  // Temporal predictor far outside the picture clamps the centre
+  task automatic case_clamp();
+    wme_desc d;
+    wme_job_result r;
+    fresh_model();
+    write_flat(32'h1000, 2, 32, 16, 50);
+    write_flat(32'h2000, 2, 32, 16, 50);
+    write_vector(32'h5000, 0, 400, -200);
+    write_vector(32'h5000, 1, 400, -200);
+    d = base_desc(32, 16);
+    d.pred_enable = 8'h80;
+    r = run_one(d);
+    // Ax = 400 gives 96, clamped to 16; Ay = -200 gives -48, clamped to -20
+    check("clamp cx", r.search[0].cx[0], 16);
+    check("clamp cy", r.search[0].cy[0], -20);
+    // Every candidate is 63 away, so the tie goes to (8, -12): (2 * 1008 + 8) >> 4 = 126
+    check_partition("clamp", r.search[0].rec[0], 0, 32, -48, 126);
+    check_partition("clamp", r.search[0].rec[1], 0, 32, -48, 126);
+    // Tile columns 0 to 3 and rows -7 to 0, within the picture 2 by 1
+    check("clamp ref bytes", r.ref_bytes, 128);
+    check("clamp cur bytes", r.cur_bytes, 2 * 4 * 64);
+    check("clamp pred bytes", r.pred_bytes, 2 * 64);
+  endtask
+
+  // Predictor scaling
+  task automatic case_scaling();
+    wme_desc d;
+    longint  qx;
+    longint  qy;
+    fresh_model();
+    d = base_desc(64, 64);
+    d.layer = 1;
+    d.pred_enable = 8'h84;
+    d.mv_scale_x = 512;
+    d.mv_scale_y = 512;
+    d.pos_scale_x = 32768;
+    d.pos_scale_y = 32768;
+    d.src_blocks_x = 2;
+    d.src_blocks_y = 2;
+    d.dist_cur[0] = 2;
+    d.dist_src[0] = -3;
+    // (56 * 32768) >> 20 = 1
+    check("sbx", model.spatial_block(d, 3, 0, 2, 0), 1);
+    check("sbx right clamps", model.spatial_block(d, 3, 0, 4, 0), 1);
+    check("sby up clamps", model.spatial_block(d, 0, 0, 5, 0), 0);
+    check("sby down", model.spatial_block(d, 0, 0, 6, 0), 2);
+    write_vector(32'h6000, 1, 3, -5);
+    model.predictor(d, 0, 3, 0, 2, qx, qy);
+    check("spatial x", qx, 6);
+    check("spatial y", qy, -10);
+    // f = -10922: (7 f + 8192) >>> 14 = -5 and (-4 f + 8192) >>> 14 = 3
+    write_vector(32'h5000, 0, 7, -4);
+    model.predictor(d, 0, 0, 0, 7, qx, qy);
+    check("temporal x", qx, -5);
+    check("temporal y", qy, 3);
+    write_vector(32'h5000, 0, 32767, -32768);
+    d.dist_cur[0] = 16;
+    d.dist_src[0] = 1;
+    model.predictor(d, 0, 0, 0, 7, qx, qy);
+    check("temporal sat x", qx, 32767);
+    check("temporal sat y", qy, -32768);
+  endtask
+
+  // Two references on flat pictures: bi cost from the vector costs alone
+  task automatic case_bi();
+    wme_desc d;
+    wme_job_result r;
+    fresh_model();
+    write_flat(32'h1000, 1, 16, 16, 77);
+    write_flat(32'h2000, 1, 16, 16, 77);
+    write_flat(32'h3000, 1, 16, 16, 77);
+    d = base_desc(16, 16);
+    d.refs_a = 2;
+    r = run_one(d);
+    check("bi list 0 valid", r.search[0].rec[0][488], 0);
+    check("bi list 0 cost", r.search[0].rec[0][468+:20], 0);
+    check("bi list 1 valid", r.search[1].rec[0][488], 1);
+    check("bi list 1 cost", r.search[1].rec[0][468+:20], 0);
+    check("bi sum", r.completion() [192+:32], 0);
+    check("bi write bytes", r.write_bytes, 2 * 64 + 32);
+  endtask
+
+  // Validation, one descriptor per reason
+  task automatic case_validation();
+    wme_desc d[13];
+    fresh_model();
+    for (int i = 0; i < 13; i++) begin
+      d[i] = base_desc(64, 32);
+      d[i].group = 5;
+      d[i].layer = 1;
+    end
+    d[1].width = 4097;
+    d[2].stride = 3;
+    d[3].refs_a = 0;
+    d[4].range_x = 49;
+    d[5].refine_y = 9;
+    d[6].pair = 1;
+    d[6].refs_b = 2;
+    d[6].refs_a = 2;
+    d[6].merged = 1;
+    d[6].pairing = 1;
+    d[6].ref_pic[2] = 32'h7000;
+    d[6].ref_pic[3] = 32'h7100;
+    d[7].gop_log2 = 2;
+    d[7].gop_level = 3;
+    d[8].layer = 0;
+    d[8].pred_enable = 8'h08;
+    d[9].pred_enable = 8'h04;
+    d[9].src_blocks_x = 0;
+    d[10].pred_enable = 8'h80;
+    d[10].temporal[0] = d[10].record[0];
+    d[11].pred_enable = 8'h80;
+    d[11].dist_src[0] = -17;
+    d[12].pred_enable = 8'h80;
+    d[12].temporal_prod[0] = 8'hFF;
+    for (int i = 0; i < 13; i++) put_desc(i, d[i]);
+    model.run(0, 13);
+    for (int i = 0; i < 13; i++) begin
+      check($sformatf("reason %0d", i), model.results[i].reason, i);
+      check($sformatf("status %0d", i), model.results[i].status, i == 0 ? 1 : 3);
+    end
+    // Entry 11 names entry 10 (same group, layer 1), so 12 fails; in another group it passes
+    d[11].group = 6;
+    d[12].group = 6;
+    d[12].dist_src[0] = 1;
+    d[11].dist_src[0] = 1;
+    d[11].layer = 0;
+    d[11].pred_enable = 8'h01;
+    put_desc(11, d[11]);
+    put_desc(12, d[12]);
+    model.results.delete();
+    model.run(11, 2);
+    check("producer lower layer", model.results[12].reason, 0);
+    // A positive offset must name a lower layer of the same group
+    d[11].temporal_prod[0] = 8'h01;
+    d[11].pred_enable = 8'h80;
+    d[11].layer = 1;
+    d[11].temporal[0] = 32'h5800;
+    put_desc(11, d[11]);
+    model.results.delete();
+    model.run(11, 2);
+    check("producer positive higher", model.results[11].reason, 12);
+    d[12].layer = 0;
+    d[12].pred_enable = 8'h01;
+    put_desc(12, d[12]);
+    model.results.delete();
+    model.run(11, 2);
+    check("producer positive lower", model.results[11].reason, 0);
+  endtask
+
+  // Producer later in the ring writes the field its consumer reads
+  task automatic case_chain();
+    wme_desc lower;
+    wme_desc upper;
+    fresh_model();
+    make_texture(16, 16);
+    write_texture(32'h2000, 1, 16, 16);
+    for (int y = 0; y < 16; y++)
+      for (int x = 0; x < 16; x++)
+        model.mem.write8(pixel_addr(32'h1000, 1, x, y), byte'(tex(16, 16, x - 2, y + 1)));
+    upper = base_desc(16, 16);
+    upper.layer = 1;
+    upper.pred_enable = 8'h04;
+    upper.range_x = 16;
+    upper.refine_x = 1;
+    upper.refine_y = 1;
+    upper.src_blocks_x = 1;
+    upper.src_blocks_y = 1;
+    upper.spatial[0] = 32'h4400;
+    upper.spatial_prod[0] = 8'h01;
+    upper.record[0] = 32'h4800;
+    lower = base_desc(16, 16);
+    lower.record[0] = 32'h4400;
+    for (int i = 0; i < 64; i++) model.cost_table[i] = 0;
+    put_desc(0, upper);
+    put_desc(1, lower);
+    model.run(0, 2);
+    check("chain lower reason", model.results[1].reason, 0);
+    check("chain upper reason", model.results[0].reason, 0);
+    // Upper only reaches (-2, 1) through its producer, its region is (0, 0) plus one otherwise
+    check_partition("chain lower", model.results[1].search[0].rec[0], 0, -8, 4, 0);
+    check_partition("chain upper", model.results[0].search[0].rec[0], 0, -8, 4, 0);
+    check("chain upper cx", model.results[0].search[0].cx[0], 0);
+  endtask
+
+  // Level C+ pair job, centres shared between A and B on one reference
+  task automatic case_pairing(bit pairing);
+    wme_desc d;
+    wme_job_result r;
+    fresh_model();
+    write_flat(32'h1000, 2, 32, 48, 9);
+    write_flat(32'h1800, 2, 32, 48, 9);
+    write_flat(32'h2000, 2, 32, 48, 9);
+    for (int b = 0; b < 4; b++) begin
+      write_vector(32'h5000, b, 64, 0);
+      write_vector(32'h5200, b, 64, 0);
+    end
+    write_vector(32'h5000, 4, 200, 0);
+    write_vector(32'h5000, 5, 200, 0);
+    write_vector(32'h5200, 4, 0, 40);
+    write_vector(32'h5200, 5, 0, 40);
+    d = base_desc(32, 48);
+    d.pred_enable = 8'h80;
+    d.level_cplus = 1;
+    d.pair = 1;
+    d.pairing = pairing;
+    d.refs_b = 1;
+    d.range_x = 16;
+    d.refine_x = 2;
+    d.refine_y = 2;
+    d.cur_b = 32'h1800;
+    d.ref_pic[2] = 32'h2000;
+    d.temporal[2] = 32'h5200;
+    r = run_one(d);
+    check("pairing reason", r.reason, 0);
+    // Stripe 0: both centres are (16, 0)
+    check("pairing A cx 0", r.search[0].cx[0], 16);
+    check("pairing B cx 0", r.search[2].cx[1], 16);
+    // Stripe 1: A clamps to (16, 0), B averages to (0, 12)
+    check("pairing A cx 1", r.search[0].cx[2], pairing ? 0 : 16);
+    check("pairing A cy 1", r.search[0].cy[2], pairing ? 4 : 0);
+    check("pairing B cx 1", r.search[2].cx[2], 0);
+    check("pairing B cy 1", r.search[2].cy[2], pairing ? 4 : 12);
+  endtask
+
+  // Pictures defined by formulas, shared with the Python cross-check
+  function automatic int ref_formula(int kind, int x, int y);
+    if (kind == 0) return (x * 37 + y * 91 + ((x * y) % 13) * 7) & 255;
+    return (x * 23 + y * 59 + ((x + 3 * y) % 11) * 13) & 255;
+  endfunction
+
+  // Jobs of crosscheck.py against its records in crosscheck_expected.txt
+  task automatic case_crosscheck();
+    wme_desc d[3];
+    int fd;
+    int bi;
+    int lines;
+    string line;
+    bit [511:0] rec;
+    fresh_model();
+    for (int i = 0; i < 64; i++) model.cost_table[i] = 8'((i * 3) & 255);
+    for (int y = 0; y < 40; y++)
+      for (int x = 0; x < 48; x++) begin
+        model.mem.write8(pixel_addr(32'h2000, 3, x, y), byte'(ref_formula(0, x, y)));
+        model.mem.write8(pixel_addr(32'h3000, 3, x, y), byte'(ref_formula(1, x, y)));
+      end
+    d[0] = base_desc(40, 24);
+    d[0].refs_a = 2;
+    d[0].frac_enable = 1;
+    d[0].range_x = 6;
+    d[0].range_y = 4;
+    d[0].refine_x = 2;
+    d[0].refine_y = 2;
+    d[0].lambda = 20;
+    d[0].pred_enable = 8'h83;
+    d[0].temporal[1] = 32'h5000;
+    d[1] = base_desc(40, 40);
+    d[1].level_cplus = 1;
+    d[1].frac_enable = 1;
+    d[1].range_x = 8;
+    d[1].range_y = 4;
+    d[1].refine_x = 3;
+    d[1].refine_y = 1;
+    d[1].lambda = 7;
+    d[1].pred_enable = 8'h81;
+    d[2] = base_desc(24, 18);
+    d[2].refs_a = 2;
+    d[2].range_x = 5;
+    d[2].range_y = 3;
+    d[2].refine_x = 5;
+    d[2].refine_y = 3;
+    d[2].lambda = 40;
+    d[2].pred_enable = 8'h02;
+    for (int j = 0; j < 3; j++) begin
+      d[j].stride = 3;
+      d[j].cur_a  = 32'h1000 + 32'h100 * j;
+      for (int y = 0; y < d[j].height; y++)
+      for (int x = 0; x < d[j].width; x++)
+      model.mem.write8(pixel_addr(d[j].cur_a, 3, x, y), byte'((ref_formula(
+                       0, x + 2 < d[j].width ? x + 2 : d[j].width - 1, y > 0 ? y - 1 : 0
+                       ) + ((x ^ y) & 3)) & 255));
+      for (int b = 0; b < 9; b++) begin
+        write_vector(32'h5000, b, 9, -5);
+        write_vector(32'h5100, b, -30, 14);
+      end
+      if (j == 1) d[j].temporal[0] = 32'h5100;
+      d[j].record[0] = 32'h4000 + 32'h40 * j;
+      d[j].record[1] = 32'h4400 + 32'h40 * j;
+      put_desc(j, d[j]);
+    end
+    model.set_filter('{0, 1, -5, 20, 20, -5, 1, 0}, 5, 6);
+    model.run(0, 1);
+    model.set_filter('{-1, 4, -11, 40, 40, -11, 4, -1}, 6, 8);
+    model.run(1, 1);
+    model.set_filter('{0, 1, -5, 20, 20, -5, 1, 0}, 5, 6);
+    model.run(2, 1);
+    for (int j = 0; j < 3; j++)
+      check($sformatf("crosscheck job %0d reason", j), model.results[j].reason, 0);
+    fd = $fopen("dv/model/crosscheck_expected.txt", "r");
+    if (fd == 0) begin
+      check("crosscheck file", 0, 1);
+      return;
+    end
+    lines = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      int values[31];
+      if (line[0] == "#") continue;
+      lines++;
+      void'($sscanf(
+          line,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          values[0],
+          values[1],
+          values[2],
+          values[3],
+          values[4],
+          values[5],
+          values[6],
+          values[7],
+          values[8],
+          values[9],
+          values[10],
+          values[11],
+          values[12],
+          values[13],
+          values[14],
+          values[15],
+          values[16],
+          values[17],
+          values[18],
+          values[19],
+          values[20],
+          values[21],
+          values[22],
+          values[23],
+          values[24],
+          values[25],
+          values[26],
+          values[27],
+          values[28],
+          values[29],
+          values[30]
+      ));
+      rec = model.results[values[0]].search[values[2]].rec[values[1]];
+      for (int p = 0; p < 9; p++)
+      check_partition($sformatf(
+                      "crosscheck job %0d block %0d list %0d", values[0], values[1], values[2]),
+                      rec, p, values[3+3*p], values[4+3*p], values[5+3*p]);
+      bi = values[30];
+      check($sformatf(
+            "crosscheck job %0d block %0d list %0d bi valid", values[0], values[1], values[2]),
+            rec[488], bi >= 0);
+      if (bi >= 0)
+        check($sformatf("crosscheck job %0d block %0d bi cost", values[0], values[1]), rec[468+:20],
+              bi);
+    end
+    $fclose(fd);
+    check("crosscheck lines", lines, 29);
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    case_shift(0);
+    case_shift(1);
+    case_flat(0);
+    case_flat(1);
+    case_bilinear(2, 0);
+    case_bilinear(0, 2);
+    case_bilinear(2, 2);
+    case_bilinear(1, 0);
+    case_bilinear(3, -1);
+    case_bilinear(-1, -3);
+    case_clamp();
+    case_scaling();
+    case_bi();
+    case_validation();
+    case_chain();
+    case_pairing(0);
+    case_pairing(1);
+    case_crosscheck();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "model self-test failed");
+    $finish;
+  end
+
+  initial begin
+    #1s;
+    $fatal(1, "watchdog");
+  end
+endmodule

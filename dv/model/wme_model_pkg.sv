@@ -1,0 +1,1159 @@
+// Transaction-level reference model of the motion estimation block
+package wme_model_pkg;
+
+  typedef longint unsigned maddr_t;
+
+  // Completion status bits
+  localparam bit [7:0] StatusValid = 8'h01;
+  localparam bit [7:0] StatusInvalid = 8'h02;
+  localparam bit [7:0] StatusReadError = 8'h04;
+  localparam bit [7:0] StatusWriteError = 8'h08;
+  localparam bit [7:0] StatusSourceFailed = 8'h10;
+  localparam bit [7:0] StatusErrors = 8'h1E;
+
+  localparam bit [7:0] ProducerNone = 8'h80;
+
+  // Reciprocals of the temporal distances 1 to 16
+  // verilog_format: off
+  localparam int Recip[17] = '{
+      0, 16384, 8192, 5461, 4096, 3277, 2731, 2341, 2048, 1820, 1638, 1489, 1365, 1260, 1170,
+      1092, 1024
+  };
+  // verilog_format: on
+
+  // Partition geometry: left, top, width, height
+  localparam int PartU[9] = '{0, 0, 0, 0, 8, 0, 8, 0, 8};
+  localparam int PartW[9] = '{0, 0, 8, 0, 0, 0, 0, 8, 8};
+  localparam int PartWidth[9] = '{16, 16, 16, 8, 8, 8, 8, 8, 8};
+  localparam int PartHeight[9] = '{16, 8, 8, 16, 16, 8, 8, 8, 8};
+
+  // Arithmetic helpers
+  function automatic longint floor_div(longint a, longint b);
+    longint q;
+    q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0))) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic longint ceil_div(longint a, longint b);
+    return -floor_div(-a, b);
+  endfunction
+
+  function automatic longint clamp(longint v, longint lo, longint hi);
+    if (v < lo) return lo;
+    if (v > hi) return hi;
+    return v;
+  endfunction
+
+  function automatic longint min2(longint a, longint b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic longint max2(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic longint abs64(longint a);
+    return (a < 0) ? -a : a;
+  endfunction
+
+  function automatic longint sat16(longint v);
+    return clamp(v, -32768, 32767);
+  endfunction
+
+  function automatic int sext6(bit [5:0] v);
+    return int'($signed(v));
+  endfunction
+
+  function automatic int sext8(bit [7:0] v);
+    return int'($signed(v));
+  endfunction
+
+  function automatic int sext16(bit [15:0] v);
+    return int'($signed(v));
+  endfunction
+
+  // Candidate order: cost, then |x| + |y|, then y, then x
+  function automatic bit key_less(longint cost_a, longint ax, longint ay, longint cost_b,
+                                  longint bx, longint by);
+    if (cost_a != cost_b) return cost_a < cost_b;
+    if (abs64(ax) + abs64(ay) != abs64(bx) + abs64(by))
+      return abs64(ax) + abs64(ay) < abs64(bx) + abs64(by);
+    if (ay != by) return ay < by;
+    return ax < bx;
+  endfunction
+
+  // Sparse byte memory, unwritten bytes read as zero
+  class wme_mem;
+    byte unsigned data[maddr_t];
+
+    function byte unsigned read8(maddr_t addr);
+      if (data.exists(addr)) return data[addr];
+      return 8'h00;
+    endfunction
+
+    function void write8(maddr_t addr, byte unsigned value);
+      data[addr] = value;
+    endfunction
+
+    function bit [31:0] read32(maddr_t addr);
+      bit [31:0] value;
+      for (int i = 0; i < 4; i++) value[8*i+:8] = read8(addr + maddr_t'(i));
+      return value;
+    endfunction
+
+    function void write32(maddr_t addr, bit [31:0] value);
+      for (int i = 0; i < 4; i++) write8(addr + maddr_t'(i), value[8*i+:8]);
+    endfunction
+
+    function bit [511:0] read512(maddr_t addr);
+      bit [511:0] value;
+      for (int i = 0; i < 64; i++) value[8*i+:8] = read8(addr + maddr_t'(i));
+      return value;
+    endfunction
+
+    function void write512(maddr_t addr, bit [511:0] value);
+      for (int i = 0; i < 64; i++) write8(addr + maddr_t'(i), value[8*i+:8]);
+    endfunction
+
+    function void copy_from(wme_mem other);
+      data = other.data;
+    endfunction
+  endclass
+
+  // Picture job descriptor
+  class wme_desc;
+    int layer;
+    bit pair;
+    bit level_cplus;
+    bit pairing;
+    bit merged;
+    bit frac_enable;
+    bit [7:0] pred_enable;
+    int refs_a;
+    int refs_b;
+    int gop_log2;
+    int gop_level;
+    int width;
+    int height;
+    int range_x;
+    int range_y;
+    int refine_x;
+    int refine_y;
+    int lambda;
+    int stride;
+    int mv_scale_x;
+    int mv_scale_y;
+    int pos_scale_x;
+    int pos_scale_y;
+    int src_blocks_x;
+    int src_blocks_y;
+    int group;
+    bit [7:0] spatial_prod[4];
+    bit [7:0] temporal_prod[4];
+    int dist_cur[4];
+    int dist_src[4];
+    bit [31:0] cur_a;
+    bit [31:0] cur_b;
+    bit [31:0] ref_pic[4];
+    bit [31:0] record[4];
+    bit [31:0] spatial[4];
+    bit [31:0] temporal[4];
+    bit [31:0] cookie;
+
+    function new();
+      refs_a = 1;
+      width = 16;
+      height = 16;
+      stride = 1;
+      lambda = 16;
+      mv_scale_x = 256;
+      mv_scale_y = 256;
+      pos_scale_x = 32768;
+      pos_scale_y = 32768;
+      for (int s = 0; s < 4; s++) begin
+        spatial_prod[s] = ProducerNone;
+        temporal_prod[s] = ProducerNone;
+        dist_cur[s] = 1;
+        dist_src[s] = 1;
+      end
+    endfunction
+
+    function void unpack(bit [31:0] w[32]);
+      layer = int'(w[0][1:0]);
+      pair = w[0][2];
+      level_cplus = w[0][3];
+      pairing = w[0][4];
+      merged = w[0][5];
+      frac_enable = w[0][6];
+      pred_enable = w[0][15:8];
+      refs_a = int'(w[0][17:16]);
+      refs_b = int'(w[0][19:18]);
+      gop_log2 = int'(w[0][22:20]);
+      gop_level = int'(w[0][27:24]);
+      width = int'(w[1][12:0]);
+      height = int'(w[1][27:16]);
+      range_x = int'(w[2][6:0]);
+      range_y = int'(w[2][12:8]);
+      refine_x = int'(w[2][22:16]);
+      refine_y = int'(w[2][28:24]);
+      lambda = int'(w[3][11:0]);
+      stride = int'(w[3][31:16]);
+      mv_scale_x = int'(w[4][11:0]);
+      mv_scale_y = int'(w[4][27:16]);
+      pos_scale_x = int'(w[5][15:0]);
+      pos_scale_y = int'(w[5][31:16]);
+      src_blocks_x = int'(w[6][8:0]);
+      src_blocks_y = int'(w[6][23:16]);
+      group = int'(w[6][31:24]);
+      for (int s = 0; s < 4; s++) begin
+        spatial_prod[s] = w[7][8*s+:8];
+        temporal_prod[s] = w[8][8*s+:8];
+        dist_cur[s] = sext6(w[9][8*s+:6]);
+        dist_src[s] = sext6(w[10][8*s+:6]);
+        ref_pic[s] = w[13+s];
+        record[s] = w[17+s];
+        spatial[s] = w[21+s];
+        temporal[s] = w[25+s];
+      end
+      cur_a  = w[11];
+      cur_b  = w[12];
+      cookie = w[31];
+    endfunction
+
+    function void pack(output bit [31:0] w[32]);
+      for (int i = 0; i < 32; i++) w[i] = '0;
+      w[0][1:0] = layer[1:0];
+      w[0][2] = pair;
+      w[0][3] = level_cplus;
+      w[0][4] = pairing;
+      w[0][5] = merged;
+      w[0][6] = frac_enable;
+      w[0][15:8] = pred_enable;
+      w[0][17:16] = refs_a[1:0];
+      w[0][19:18] = refs_b[1:0];
+      w[0][22:20] = gop_log2[2:0];
+      w[0][27:24] = gop_level[3:0];
+      w[1][12:0] = width[12:0];
+      w[1][27:16] = height[11:0];
+      w[2][6:0] = range_x[6:0];
+      w[2][12:8] = range_y[4:0];
+      w[2][22:16] = refine_x[6:0];
+      w[2][28:24] = refine_y[4:0];
+      w[3][11:0] = lambda[11:0];
+      w[3][31:16] = stride[15:0];
+      w[4][11:0] = mv_scale_x[11:0];
+      w[4][27:16] = mv_scale_y[11:0];
+      w[5][15:0] = pos_scale_x[15:0];
+      w[5][31:16] = pos_scale_y[15:0];
+      w[6][8:0] = src_blocks_x[8:0];
+      w[6][23:16] = src_blocks_y[7:0];
+      w[6][31:24] = group[7:0];
+      for (int s = 0; s < 4; s++) begin
+        w[7][8*s+:8] = spatial_prod[s];
+        w[8][8*s+:8] = temporal_prod[s];
+        w[9][8*s+:6] = dist_cur[s][5:0];
+        w[10][8*s+:6] = dist_src[s][5:0];
+        w[13+s] = ref_pic[s];
+        w[17+s] = record[s];
+        w[21+s] = spatial[s];
+        w[25+s] = temporal[s];
+      end
+      w[11] = cur_a;
+      w[12] = cur_b;
+      w[31] = cookie;
+    endfunction
+
+    function bit present(int s);
+      if (s < 2) return (s % 2) < refs_a;
+      return pair && ((s % 2) < refs_b);
+    endfunction
+
+    function bit spatial_on();
+      return pred_enable[6:2] != 0;
+    endfunction
+
+    function bit temporal_on();
+      return pred_enable[7];
+    endfunction
+
+    function int blocks_x();
+      return (width + 15) / 16;
+    endfunction
+
+    function int blocks_y();
+      return (height + 15) / 16;
+    endfunction
+  endclass
+
+  // Reference or current picture held as a plain array, with the filter
+  class wme_plane;
+    int width;
+    int height;
+    byte unsigned pix[];
+    int taps[8];
+    int shift;
+    int length;
+    int memo[longint];
+
+    function void load(wme_mem mem, bit [31:0] base, int stride, int w, int h);
+      maddr_t origin;
+      width = w;
+      height = h;
+      pix = new[w * h];
+      origin = maddr_t'(base) << 6;
+      for (int y = 0; y < h; y++)
+      for (int x = 0; x < w; x++)
+      pix[y*w+x] = mem.read8(
+          origin + maddr_t'((y / 4) * stride * 64 + (x / 16) * 64 + (y % 4) * 16 + (x % 16)));
+      memo.delete();
+    endfunction
+
+    // Replicated integer sample
+    function int at(longint x, longint y);
+      return int'(pix[clamp(y, 0, height-1)*width+clamp(x, 0, width-1)]);
+    endfunction
+
+    // Current pixel, repeating the last column and row
+    function int cur_at(longint x, longint y);
+      return int'(pix[min2(y, height-1)*width+min2(x, width-1)]);
+    endfunction
+
+    function bit tap_used(int k);
+      return (k >= -(length / 2 - 1)) && (k <= length / 2);
+    endfunction
+
+    function longint round_shift(longint v, int s);
+      if (s == 0) return v;
+      return (v + (longint'(1) << (s - 1))) >>> s;
+    endfunction
+
+    function int clip8(longint v);
+      return int'(clamp(v, 0, 255));
+    endfunction
+
+    function longint hraw(longint x, longint y);
+      longint sum;
+      sum = 0;
+      for (int k = -3; k <= 4; k++) if (tap_used(k)) sum += longint'(taps[k+3]) * at(x + k, y);
+      return sum;
+    endfunction
+
+    // Sample at an even quarter position (integer or half)
+    function int even_sample(longint a, longint b);
+      longint x;
+      longint y;
+      longint sum;
+      x = a >>> 2;
+      y = b >>> 2;
+      if (a[1] == 1'b0 && b[1] == 1'b0) return at(x, y);
+      if (a[1] == 1'b1 && b[1] == 1'b0) return clip8(round_shift(hraw(x, y), shift));
+      sum = 0;
+      if (a[1] == 1'b0) begin
+        for (int k = -3; k <= 4; k++) if (tap_used(k)) sum += longint'(taps[k+3]) * at(x, y + k);
+        return clip8(round_shift(sum, shift));
+      end
+      for (int m = -3; m <= 4; m++) if (tap_used(m)) sum += longint'(taps[m+3]) * hraw(x, y + m);
+      return clip8(round_shift(sum, 2 * shift));
+    endfunction
+
+    // Sample at any quarter position (a, b) in quarter units
+    function int sample (longint a, longint b);
+      longint key;
+      int value;
+      key = ((a + 65536) << 24) + (b + 65536);
+      if (memo.exists(key)) return memo[key];
+      if (a[0] == 1'b0 && b[0] == 1'b0) value = even_sample(a, b);
+      else if (b[0] == 1'b0) value = (even_sample(a - 1, b) + even_sample(a + 1, b) + 1) >> 1;
+      else if (a[0] == 1'b0) value = (even_sample(a, b - 1) + even_sample(a, b + 1) + 1) >> 1;
+      else value = (even_sample(a - 1, b - 1) + even_sample(a + 1, b + 1) + 1) >> 1;
+      memo[key] = value;
+      return value;
+    endfunction
+  endclass
+
+  // Result of one search of a job
+  class wme_search_result;
+    bit present;
+    bit [511:0] rec[];
+    longint unsigned cost_sum;
+    int cx[];
+    int cy[];
+  endclass
+
+  // Result of one job
+  class wme_job_result;
+    int index;
+    bit [31:0] words[32];
+    wme_desc desc;
+    int reason;
+    bit [7:0] status;
+    bit records_defined;
+    bit computed;
+    wme_search_result search[4];
+    longint unsigned bi_sum[2];
+    int bw;
+    int bh;
+    longint unsigned ref_bytes;
+    longint unsigned cur_bytes;
+    longint unsigned pred_bytes;
+    longint unsigned pred_bytes_min;
+    longint unsigned write_bytes;
+    int producers[$];
+
+    function new();
+      desc = new();
+      for (int s = 0; s < 4; s++) search[s] = new();
+    endfunction
+
+    function bit [255:0] completion();
+      bit [255:0] entry;
+      entry = '0;
+      entry[15:0] = index[15:0];
+      entry[23:16] = status;
+      entry[31:24] = reason[7:0];
+      entry[63:32] = desc.cookie;
+      if (status[1] == 1'b0) begin
+        for (int s = 0; s < 4; s++) entry[64+32*s+:32] = search[s].cost_sum[31:0];
+        entry[192+:32] = bi_sum[0][31:0];
+        entry[224+:32] = bi_sum[1][31:0];
+      end
+      return entry;
+    endfunction
+
+    function maddr_t record_addr(int s, int block);
+      return (maddr_t'(desc.record[s]) << 6) + maddr_t'(block) * 64;
+    endfunction
+  endclass
+
+  // Reference model of the block
+  class wme_model;
+    wme_mem mem;
+    bit [7:0] cost_table[64];
+    int taps[8];
+    int filter_shift;
+    int filter_length;
+    maddr_t desc_base;
+    int desc_size;
+    wme_job_result results[int];
+    bit [7:0] injected[int];
+    bit in_batch[int];
+    bit verbose;
+
+    function new();
+      mem = new();
+      for (int i = 0; i < 64; i++) cost_table[i] = 0;
+      set_filter('{0, 1, -5, 20, 20, -5, 1, 0}, 5, 6);
+      desc_size = 2;
+    endfunction
+
+    function void set_filter(int t[8], int s, int n);
+      taps = t;
+      filter_shift = s;
+      filter_length = n;
+    endfunction
+
+    // Register images of the filter
+    function bit [31:0] taps_word(int half);
+      bit [31:0] w;
+      for (int i = 0; i < 4; i++) w[8*i+:8] = taps[4*half+i][7:0];
+      return w;
+    endfunction
+
+    function bit [31:0] filter_ctrl_word();
+      return {24'd0, filter_length[3:0], filter_shift[3:0]};
+    endfunction
+
+    function int ring(int index);
+      return ((index % desc_size) + desc_size) % desc_size;
+    endfunction
+
+    function wme_desc desc_at(int index);
+      bit [31:0] w[32];
+      wme_desc d;
+      if (results.exists(index)) return results[index].desc;
+      for (int i = 0; i < 32; i++) w[i] = mem.read32(desc_base + maddr_t'(index) * 128 + 4 * i);
+      d = new();
+      d.unpack(w);
+      return d;
+    endfunction
+
+    // Entries p to q (walking the short way) carry one group tag
+    function bit same_group(int p, int offset);
+      int tag;
+      tag = desc_at(p).group;
+      if (offset < 0) begin
+        for (int k = offset; k < 0; k++) if (desc_at(ring(p + k)).group != tag) return 0;
+      end else begin
+        for (int k = 1; k <= offset; k++) if (desc_at(ring(p + k)).group != tag) return 0;
+      end
+      return 1;
+    endfunction
+
+    function int check_producer(int index, bit [7:0] raw);
+      int offset;
+      wme_desc me;
+      wme_desc other;
+      if (raw == ProducerNone) return 0;
+      offset = sext8(raw);
+      if (!((offset >= -15 && offset <= -1) || (offset >= 1 && offset <= 3))) return 12;
+      me = desc_at(index);
+      other = desc_at(ring(index + offset));
+      if (offset < 0) begin
+        if (same_group(index, offset) && other.layer >= me.layer) return 12;
+      end else begin
+        if (!(same_group(index, offset) && other.layer < me.layer)) return 12;
+      end
+      return 0;
+    endfunction
+
+    // Validation reason, zero for a valid job
+    function int validate(int index);
+      wme_desc d;
+      bit [31:0] refs[$];
+      bit seen;
+      d = desc_at(index);
+      if (d.width < 16 || d.width > 4096 || d.height < 16 || d.height > 2304) return 1;
+      if (d.stride < d.blocks_x()) return 2;
+      if (!(d.refs_a == 1 || d.refs_a == 2)) return 3;
+      if (d.pair && !(d.refs_b == 1 || d.refs_b == 2)) return 3;
+      if (!d.pair && d.refs_b != 0) return 3;
+      if (d.range_y > 24 || d.range_x > (d.merged ? 96 : 48)) return 4;
+      if (d.refine_x > d.range_x || d.refine_y > d.range_y) return 5;
+      if (d.merged && d.pairing) begin
+        for (int s = 0; s < 4; s++) begin
+          if (!d.present(s)) continue;
+          seen = 0;
+          foreach (refs[i]) if (refs[i] == d.ref_pic[s]) seen = 1;
+          if (!seen) refs.push_back(d.ref_pic[s]);
+        end
+        if (refs.size() > 2) return 6;
+      end
+      if (d.gop_log2 > 4 || d.gop_level > d.gop_log2) return 7;
+      if (d.layer == 0 && d.spatial_on()) return 8;
+      if (d.spatial_on() && (d.src_blocks_x < 1 || d.src_blocks_x > 256 ||
+                             d.src_blocks_y < 1 || d.src_blocks_y > 144))
+        return 9;
+      for (int s = 0; s < 4; s++) begin
+        if (!d.present(s)) continue;
+        for (int o = 0; o < 4; o++) begin
+          if (!d.present(o)) continue;
+          if (d.spatial_on() && d.spatial[s] == d.record[o]) return 10;
+          if (d.temporal_on() && d.temporal[s] == d.record[o]) return 10;
+        end
+      end
+      if (d.temporal_on()) begin
+        for (int s = 0; s < 4; s++) begin
+          if (!d.present(s)) continue;
+          if (d.dist_cur[s] == 0 || abs64(d.dist_cur[s]) > 16) return 11;
+          if (d.dist_src[s] == 0 || abs64(d.dist_src[s]) > 16) return 11;
+        end
+      end
+      for (int s = 0; s < 4; s++) begin
+        if (!d.present(s)) continue;
+        if (d.spatial_on() && check_producer(index, d.spatial_prod[s]) != 0) return 12;
+        if (d.temporal_on() && check_producer(index, d.temporal_prod[s]) != 0) return 12;
+      end
+      return 0;
+    endfunction
+
+    // Ring indices of the producers of a valid job
+    function void find_producers(wme_job_result r);
+      wme_desc d;
+      int q;
+      bit dup;
+      d = r.desc;
+      r.producers.delete();
+      for (int s = 0; s < 4; s++) begin
+        if (!d.present(s)) continue;
+        for (int kind = 0; kind < 2; kind++) begin
+          if (kind == 0 && !d.spatial_on()) continue;
+          if (kind == 1 && !d.temporal_on()) continue;
+          if ((kind == 0 ? d.spatial_prod[s] : d.temporal_prod[s]) == ProducerNone) continue;
+          q   = ring(r.index + sext8(kind == 0 ? d.spatial_prod[s] : d.temporal_prod[s]));
+          dup = 0;
+          foreach (r.producers[i]) if (r.producers[i] == q) dup = 1;
+          if (!dup) r.producers.push_back(q);
+        end
+      end
+    endfunction
+
+    // Fetch, validate and compute count entries from ring index first
+    function void run(int first, int count);
+      int order[$];
+      int index;
+      wme_job_result r;
+      in_batch.delete();
+      for (int k = 0; k < count; k++) begin
+        index = ring(first + k);
+        r = new();
+        r.index = index;
+        for (int i = 0; i < 32; i++)
+        r.words[i] = mem.read32(desc_base + maddr_t'(index) * 128 + 4 * i);
+        r.desc.unpack(r.words);
+        results[index]  = r;
+        in_batch[index] = 1;
+        order.push_back(index);
+      end
+      foreach (order[k]) begin
+        r = results[order[k]];
+        r.reason = validate(order[k]);
+        r.status = StatusValid;
+        r.records_defined = 1;
+        if (r.reason != 0) r.status |= StatusInvalid;
+        else find_producers(r);
+      end
+      foreach (order[k]) begin
+        process(order[k]);
+        results[order[k]].write_bytes += 32;
+      end
+    endfunction
+
+    function void process(int index);
+      wme_job_result r;
+      wme_job_result p;
+      r = results[index];
+      if (r.computed) return;
+      r.computed = 1;
+      if (r.reason != 0) begin
+        r.records_defined = 0;
+        return;
+      end
+      foreach (r.producers[i]) begin
+        if (in_batch.exists(r.producers[i]) && r.producers[i] != index) process(r.producers[i]);
+      end
+      foreach (r.producers[i]) begin
+        if (!results.exists(r.producers[i])) continue;
+        p = results[r.producers[i]];
+        if ((p.status & StatusErrors) != 0) r.status |= StatusSourceFailed;
+        if (p.reason == 0 && (!p.records_defined || (p.status & StatusErrors) != 0))
+          r.records_defined = 0;
+      end
+      if (injected.exists(index)) begin
+        r.status |= injected[index];
+        if ((injected[index] & (StatusReadError | StatusWriteError)) != 0) r.records_defined = 0;
+      end
+      compute(r);
+    endfunction
+
+    // Vector cost of quarter-pel vector q against predictor p
+    function longint mvcost(int lambda, longint qx, longint qy, longint px, longint py);
+      longint dx;
+      longint dy;
+      dx = min2(abs64(qx - px), 63);
+      dy = min2(abs64(qy - py), 63);
+      return (longint'(lambda) * cost_table[dx] + longint'(lambda) * cost_table[dy] + 8) >> 4;
+    endfunction
+
+    function longint source_vector(maddr_t field, int block, bit y);
+      bit [31:0] w;
+      w = mem.read32((field << 6) + maddr_t'(block) * 64);
+      return y ? sext16(w[31:16]) : sext16(w[15:0]);
+    endfunction
+
+    function longint scale_spatial(longint v, int scale);
+      return sat16((v * scale + 128) >>> 8);
+    endfunction
+
+    function longint scale_temporal(longint v, int dist_cur, int dist_src);
+      longint f;
+      f = longint'(dist_cur) * ((dist_src < 0) ? -1 : 1) * Recip[abs64(dist_src)];
+      return sat16((v * f + 8192) >>> 14);
+    endfunction
+
+    function int spatial_block(wme_desc d, int bx, int by, int kind, bit y);
+      longint sbx;
+      longint sby;
+      sbx = min2(((16 * longint'(bx) + 8) * d.pos_scale_x) >> 20, d.src_blocks_x - 1);
+      sby = min2(((16 * longint'(by) + 8) * d.pos_scale_y) >> 20, d.src_blocks_y - 1);
+      case (kind)
+        3: sbx = max2(sbx - 1, 0);
+        4: sbx = min2(sbx + 1, d.src_blocks_x - 1);
+        5: sby = max2(sby - 1, 0);
+        6: sby = min2(sby + 1, d.src_blocks_y - 1);
+        default: ;
+      endcase
+      return int'(sby * d.src_blocks_x + sbx);
+    endfunction
+
+    // Predictor i of a block before rounding, except the window centre
+    function void predictor(wme_desc d, int s, int bx, int by, int i, output longint qx,
+                            output longint qy);
+      int block;
+      qx = 0;
+      qy = 0;
+      if (i >= 2 && i <= 6) begin
+        block = spatial_block(d, bx, by, i, 0);
+        qx = scale_spatial(source_vector(maddr_t'(d.spatial[s]), block, 0), d.mv_scale_x);
+        qy = scale_spatial(source_vector(maddr_t'(d.spatial[s]), block, 1), d.mv_scale_y);
+      end else if (i == 7) begin
+        block = by * d.blocks_x() + bx;
+        qx = scale_temporal(source_vector(maddr_t'(d.temporal[s]), block, 0), d.dist_cur[s],
+                            d.dist_src[s]);
+        qy = scale_temporal(source_vector(maddr_t'(d.temporal[s]), block, 1), d.dist_cur[s],
+                            d.dist_src[s]);
+      end
+    endfunction
+
+    function void primary(wme_desc d, int s, int bx, int by, output longint px, output longint py);
+      px = 0;
+      py = 0;
+      if (d.pred_enable[2]) predictor(d, s, bx, by, 2, px, py);
+      else if (d.pred_enable[7]) predictor(d, s, bx, by, 7, px, py);
+    endfunction
+
+    // SADs of the four 8x8 quadrants at an integer vector
+    function void quadrant_sads(wme_plane cur, wme_plane ref_plane, int x0, int y0, longint vx,
+                                longint vy, output longint sad[4]);
+      int q;
+      for (int i = 0; i < 4; i++) sad[i] = 0;
+      for (int w = 0; w < 16; w++)
+      for (int u = 0; u < 16; u++) begin
+        q = (w / 8) * 2 + (u / 8);
+        sad[q] += abs64(cur.cur_at(x0 + u, y0 + w) - ref_plane.at(x0 + u + vx, y0 + w + vy));
+      end
+    endfunction
+
+    function void partition_sads(longint quad[4], output longint sad[9]);
+      sad[0] = quad[0] + quad[1] + quad[2] + quad[3];
+      sad[1] = quad[0] + quad[1];
+      sad[2] = quad[2] + quad[3];
+      sad[3] = quad[0] + quad[2];
+      sad[4] = quad[1] + quad[3];
+      sad[5] = quad[0];
+      sad[6] = quad[1];
+      sad[7] = quad[2];
+      sad[8] = quad[3];
+    endfunction
+
+    function longint frac_sad(wme_plane cur, wme_plane ref_plane, int x0, int y0, int p, longint qx,
+                              longint qy);
+      longint sum;
+      sum = 0;
+      for (int w = PartW[p]; w < PartW[p] + PartHeight[p]; w++)
+      for (int u = PartU[p]; u < PartU[p] + PartWidth[p]; u++)
+      sum += abs64(
+          cur.cur_at(
+              x0 + u, y0 + w
+          ) - ref_plane.sample(
+              4 * longint'(x0 + u) + qx, 4 * longint'(y0 + w) + qy)
+      );
+      return sum;
+    endfunction
+
+    // Window-area rule on one axis
+    function bit axis_inside(longint q, int start, int size, longint lo, longint hi);
+      longint first;
+      longint last;
+      first = start + (q >>> 2);
+      last  = first + size - 1;
+      if (q[1:0] != 2'b00) begin
+        first = first - (filter_length / 2 - 1);
+        last  = last + filter_length / 2;
+      end
+      return first >= lo && last <= hi;
+    endfunction
+
+    // Search of one block; fills the record and returns the 16x16 vector
+    function bit [511:0] search_block(wme_desc d, wme_plane cur, wme_plane ref_plane, int bx,
+                                      int by, longint cx, longint cy, longint pred_q[8][2],
+                                      longint px, longint py);
+      bit [511:0] rec;
+      int x0;
+      int y0;
+      longint xlo;
+      longint xhi;
+      longint ylo;
+      longint yhi;
+      longint cand_x[$];
+      longint cand_y[$];
+      longint quad[4];
+      longint sad[9];
+      longint cost;
+      longint best_cost[9];
+      longint best_x[9];
+      longint best_y[9];
+      longint bpx;
+      longint bpy;
+      longint bp_cost;
+      bit have_pred;
+      longint vx;
+      longint vy;
+      longint rx0;
+      longint ry0;
+      longint cq_x;
+      longint cq_y;
+      longint step;
+      longint start_x;
+      longint start_y;
+
+      x0 = 16 * bx;
+      y0 = 16 * by;
+      xlo = cx - d.range_x;
+      xhi = cx + d.range_x;
+      ylo = cy - d.range_y;
+      yhi = cy + d.range_y;
+
+      // Predictor candidates and the best predictor
+      have_pred = 0;
+      bp_cost = 0;
+      bpx = cx;
+      bpy = cy;
+      for (int i = 0; i < 8; i++) begin
+        if (!d.pred_enable[i]) continue;
+        vx = clamp((pred_q[i][0] + 2) >>> 2, xlo, xhi);
+        vy = clamp((pred_q[i][1] + 2) >>> 2, ylo, yhi);
+        cand_x.push_back(vx);
+        cand_y.push_back(vy);
+        quadrant_sads(cur, ref_plane, x0, y0, vx, vy, quad);
+        cost = quad[0] + quad[1] + quad[2] + quad[3] + mvcost(d.lambda, 4 * vx, 4 * vy, px, py);
+        if (!have_pred || key_less(cost, 4 * vx, 4 * vy, bp_cost, 4 * bpx, 4 * bpy)) begin
+          have_pred = 1;
+          bp_cost = cost;
+          bpx = vx;
+          bpy = vy;
+        end
+      end
+
+      // Refinement region
+      rx0 = clamp(bpx - d.refine_x, xlo, xhi - 2 * d.refine_x);
+      ry0 = clamp(bpy - d.refine_y, ylo, yhi - 2 * d.refine_y);
+      for (longint y = ry0; y <= ry0 + 2 * d.refine_y; y++)
+      for (longint x = rx0; x <= rx0 + 2 * d.refine_x; x++) begin
+        cand_x.push_back(x);
+        cand_y.push_back(y);
+      end
+
+      // Integer best per partition
+      foreach (cand_x[c]) begin
+        quadrant_sads(cur, ref_plane, x0, y0, cand_x[c], cand_y[c], quad);
+        partition_sads(quad, sad);
+        for (int p = 0; p < 9; p++) begin
+          cost = sad[p] + mvcost(d.lambda, 4 * cand_x[c], 4 * cand_y[c], px, py);
+          if (c == 0 || key_less(
+                  cost, 4 * cand_x[c], 4 * cand_y[c], best_cost[p], best_x[p], best_y[p]
+              )) begin
+            best_cost[p] = cost;
+            best_x[p] = 4 * cand_x[c];
+            best_y[p] = 4 * cand_y[c];
+          end
+        end
+      end
+
+      // Half and quarter passes
+      if (d.frac_enable) begin
+        for (int p = 0; p < 9; p++) begin
+          for (int pass = 0; pass < 2; pass++) begin
+            step = (pass == 0) ? 2 : 1;
+            start_x = best_x[p];
+            start_y = best_y[p];
+            for (longint dy = -1; dy <= 1; dy++)
+            for (longint dx = -1; dx <= 1; dx++) begin
+              if (dx == 0 && dy == 0) continue;
+              cq_x = start_x + dx * step;
+              cq_y = start_y + dy * step;
+              if (!axis_inside(cq_x, x0 + PartU[p], PartWidth[p], x0 + xlo, x0 + xhi + 15))
+                continue;
+              if (!axis_inside(cq_y, y0 + PartW[p], PartHeight[p], y0 + ylo, y0 + yhi + 15))
+                continue;
+              cost = frac_sad(cur, ref_plane, x0, y0, p, cq_x, cq_y) +
+                  mvcost(d.lambda, cq_x, cq_y, px, py);
+              if (key_less(cost, cq_x, cq_y, best_cost[p], best_x[p], best_y[p])) begin
+                best_cost[p] = cost;
+                best_x[p] = cq_x;
+                best_y[p] = cq_y;
+              end
+            end
+          end
+        end
+      end
+
+      rec = '0;
+      for (int p = 0; p < 9; p++) begin
+        rec[32*p+:16] = best_x[p][15:0];
+        rec[32*p+16+:16] = best_y[p][15:0];
+        rec[288+20*p+:20] = best_cost[p][19:0];
+      end
+      rec[489] = d.frac_enable;
+      return rec;
+    endfunction
+
+    function longint tile_bytes(int w, int h, longint col_lo, longint col_hi, longint row_lo,
+                                longint row_hi);
+      longint cols;
+      longint rows;
+      cols = min2(col_hi, (w + 15) / 16 - 1) - max2(col_lo, 0) + 1;
+      rows = min2(row_hi, (h + 3) / 4 - 1) - max2(row_lo, 0) + 1;
+      if (cols <= 0 || rows <= 0) return 0;
+      return cols * rows * 64;
+    endfunction
+
+    function void compute(wme_job_result r);
+      wme_desc d;
+      wme_plane cur[2];
+      wme_plane refs[4];
+      int bw;
+      int bh;
+      int rows_per_stripe;
+      int r0;
+      int nrows;
+      int n;
+      int h;
+      int y0;
+      int partner[4];
+      longint cx[4];
+      longint cy[4];
+      longint sx;
+      longint sy;
+      longint ax;
+      longint ay;
+      longint recip;
+      longint px;
+      longint py;
+      longint pq[8][2];
+      longint pred_x[4][];
+      longint pred_y[4][];
+      longint shared_x;
+      longint shared_y;
+      int block;
+      int picture;
+      bit [511:0] rec;
+      bit [31:0] sources[longint];
+      bit [31:0] job_sources[4][longint];
+      longint q0x;
+      longint q0y;
+      longint q1x;
+      longint q1y;
+      longint bisad;
+      longint bicost;
+      int p0;
+      int p1;
+
+      d = r.desc;
+      bw = d.blocks_x();
+      bh = d.blocks_y();
+      r.bw = bw;
+      r.bh = bh;
+      for (int s = 0; s < 4; s++) begin
+        r.search[s].present  = d.present(s);
+        r.search[s].cost_sum = 0;
+        if (d.present(s)) begin
+          r.search[s].rec = new[bw * bh];
+          r.search[s].cx = new[bh];
+          r.search[s].cy = new[bh];
+          refs[s] = new();
+          refs[s].taps = taps;
+          refs[s].shift = filter_shift;
+          refs[s].length = filter_length;
+          refs[s].load(mem, d.ref_pic[s], d.stride, d.width, d.height);
+          pred_x[s] = new[bw * bh];
+          pred_y[s] = new[bw * bh];
+        end
+      end
+      r.bi_sum[0] = 0;
+      r.bi_sum[1] = 0;
+      for (int pic = 0; pic < 2; pic++) begin
+        if (pic == 1 && !d.pair) continue;
+        cur[pic] = new();
+        cur[pic].load(mem, pic == 0 ? d.cur_a : d.cur_b, d.stride, d.width, d.height);
+        // Tile addresses are clamped, so every block reads four
+        r.cur_bytes += 4 * 64 * bw * bh;
+      end
+
+      // Primary predictors read before any record of this job is written
+      for (int s = 0; s < 4; s++) begin
+        if (!d.present(s)) continue;
+        for (int by = 0; by < bh; by++)
+        for (int bx = 0; bx < bw; bx++) begin
+          primary(d, s, bx, by, px, py);
+          pred_x[s][by*bw+bx] = px;
+          pred_y[s][by*bw+bx] = py;
+        end
+      end
+
+      // Partners sharing a window
+      for (int s = 0; s < 4; s++) partner[s] = -1;
+      if (d.pair && d.pairing) begin
+        for (int a = 0; a < 2; a++) begin
+          if (!d.present(a)) continue;
+          for (int b = 2; b < 4; b++) begin
+            if (!d.present(b) || partner[b] >= 0 || partner[a] >= 0) continue;
+            if (d.ref_pic[a] == d.ref_pic[b]) begin
+              partner[a] = b;
+              partner[b] = a;
+            end
+          end
+        end
+      end
+
+      rows_per_stripe = d.level_cplus ? 2 : 1;
+      for (int row = 0; row < bh; row += rows_per_stripe) begin
+        r0 = row;
+        nrows = int'(min2(rows_per_stripe, bh - r0));
+        n = bw * nrows;
+        h = 16 * nrows;
+        y0 = 16 * r0;
+        recip = (longint'(1) << 24) / n;
+
+        // Window centres
+        for (int s = 0; s < 4; s++) begin
+          if (!d.present(s)) continue;
+          sx = 0;
+          sy = 0;
+          for (int by = r0; by < r0 + nrows; by++)
+          for (int bx = 0; bx < bw; bx++) begin
+            sx += pred_x[s][by*bw+bx];
+            sy += pred_y[s][by*bw+bx];
+          end
+          ax = (sx * recip) >>> 24;
+          ay = (sy * recip) >>> 24;
+          cx[s] = 16 * ((ax + 32) >>> 6);
+          cy[s] = 4 * ((ay + 8) >>> 4);
+          cx[s] = clamp(
+              cx[s],
+              16 * ceil_div(
+                  -d.range_x - 15, 16
+              ),
+              16 * floor_div(
+                  d.width - 1 - 16 * (bw - 1) + d.range_x, 16)
+          );
+          cy[s] = clamp(
+              cy[s],
+              4 * ceil_div(
+                  -(y0 + h + d.range_y - 1), 4
+              ),
+              4 * floor_div(
+                  d.height - 1 - y0 + d.range_y, 4)
+          );
+        end
+        for (int a = 0; a < 2; a++) begin
+          if (partner[a] < 0) continue;
+          shared_x = 16 * floor_div(cx[a] + cx[partner[a]], 32);
+          shared_y = 4 * floor_div(cy[a] + cy[partner[a]], 8);
+          cx[a] = shared_x;
+          cy[a] = shared_y;
+          cx[partner[a]] = shared_x;
+          cy[partner[a]] = shared_y;
+        end
+
+        // Reference tiles of each window
+        for (int s = 0; s < 4; s++) begin
+          if (!d.present(s)) continue;
+          if (s >= 2 && partner[s] >= 0) continue;
+          r.ref_bytes += tile_bytes(
+              d.width,
+              d.height,
+              cx[s] / 16 - ceil_div(
+                  d.range_x, 16
+              ),
+              bw - 1 + cx[s] / 16 + ceil_div(
+                  d.range_x, 16
+              ),
+              floor_div(
+                  y0 + cy[s] - d.range_y, 4
+              ),
+              floor_div(
+                  y0 + h + cy[s] + d.range_y - 1, 4)
+          );
+        end
+
+        // Source records of each search
+        for (int s = 0; s < 4; s++) begin
+          if (!d.present(s)) continue;
+          sources.delete();
+          for (int by = r0; by < r0 + nrows; by++)
+          for (int bx = 0; bx < bw; bx++) begin
+            for (int i = 2; i <= 6; i++)
+            if (d.pred_enable[i])
+              sources[(longint'(d.spatial[s])<<6)+64*spatial_block(d, bx, by, i, 0)] = 1;
+            if (d.pred_enable[7]) sources[(longint'(d.temporal[s])<<6)+64*(by*bw+bx)] = 1;
+          end
+          r.pred_bytes += 64 * sources.num();
+          foreach (sources[a]) job_sources[s][a] = 1;
+        end
+
+        // Searches of the stripe
+        for (int by = r0; by < r0 + nrows; by++)
+        for (int bx = 0; bx < bw; bx++) begin
+          block = by * bw + bx;
+          for (int s = 0; s < 4; s++) begin
+            if (!d.present(s)) continue;
+            picture = s / 2;
+            r.search[s].cx[by] = int'(cx[s]);
+            r.search[s].cy[by] = int'(cy[s]);
+            for (int i = 0; i < 8; i++) begin
+              if (i == 1) begin
+                pq[i][0] = 4 * cx[s];
+                pq[i][1] = 4 * cy[s];
+              end else begin
+                predictor(d, s, bx, by, i, pq[i][0], pq[i][1]);
+              end
+            end
+            rec = search_block(
+                d,
+                cur[picture],
+                refs[s],
+                bx,
+                by,
+                cx[s],
+                cy[s],
+                pq,
+                pred_x[s][block],
+                pred_y[s][block]
+            );
+            r.search[s].rec[block] = rec;
+          end
+
+          // Bi-prediction of each picture with two references
+          for (int pic = 0; pic < 2; pic++) begin
+            p0 = 2 * pic;
+            p1 = 2 * pic + 1;
+            if (!d.present(p0) || !d.present(p1)) continue;
+            q0x   = sext16(r.search[p0].rec[block][15:0]);
+            q0y   = sext16(r.search[p0].rec[block][31:16]);
+            q1x   = sext16(r.search[p1].rec[block][15:0]);
+            q1y   = sext16(r.search[p1].rec[block][31:16]);
+            bisad = 0;
+            for (int w = 0; w < 16; w++)
+            for (int u = 0; u < 16; u++)
+            bisad += abs64(
+                cur[pic].cur_at(
+                    16 * bx + u, 16 * by + w
+                ) - ((refs[p0].sample(
+                    4 * (16 * bx + u) + q0x, 4 * (16 * by + w) + q0y
+                ) + refs[p1].sample(
+                    4 * (16 * bx + u) + q1x, 4 * (16 * by + w) + q1y) + 1) >> 1)
+            );
+            bicost = bisad + mvcost(d.lambda, q0x, q0y, pred_x[p0][block], pred_y[p0][block]) +
+                mvcost(d.lambda, q1x, q1y, pred_x[p1][block], pred_y[p1][block]);
+            r.search[p1].rec[block][468+:20] = bicost[19:0];
+            r.search[p1].rec[block][488] = 1'b1;
+            r.bi_sum[pic] = min2(r.bi_sum[pic] + bicost, 64'hFFFF_FFFF);
+          end
+        end
+      end
+
+      // Sums, traffic and the records in memory
+      for (int s = 0; s < 4; s++) begin
+        if (!d.present(s)) continue;
+        r.pred_bytes_min += 64 * job_sources[s].num();
+        for (int b = 0; b < bw * bh; b++) begin
+          r.search[s].cost_sum =
+              min2(r.search[s].cost_sum + r.search[s].rec[b][288+:20], 64'hFFFF_FFFF);
+          mem.write512(r.record_addr(s, b), r.search[s].rec[b]);
+        end
+        r.write_bytes += 64 * bw * bh;
+      end
+      if (verbose)
+        $display(
+            "model: job %0d status %02x bytes ref %0d cur %0d pred %0d",
+            r.index,
+            r.status,
+            r.ref_bytes,
+            r.cur_bytes,
+            r.pred_bytes
+        );
+    endfunction
+  endclass
+
+endpackage

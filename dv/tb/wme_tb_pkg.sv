@@ -1,0 +1,951 @@
+// Testbench components of the top level
+package wme_tb_pkg;
+  import wme_model_pkg::*;
+
+  // Register offsets
+  localparam bit [11:0] RegId = 12'h000;
+  localparam bit [11:0] RegCtrl = 12'h004;
+  localparam bit [11:0] RegStatus = 12'h008;
+  localparam bit [11:0] RegIrqStatus = 12'h00C;
+  localparam bit [11:0] RegIrqEnable = 12'h010;
+  localparam bit [11:0] RegFaultStatus = 12'h014;
+  localparam bit [11:0] RegFaultAddrLo = 12'h018;
+  localparam bit [11:0] RegFaultAddrHi = 12'h01C;
+  localparam bit [11:0] RegDescBaseLo = 12'h020;
+  localparam bit [11:0] RegDescBaseHi = 12'h024;
+  localparam bit [11:0] RegDescSize = 12'h028;
+  localparam bit [11:0] RegDescProd = 12'h02C;
+  localparam bit [11:0] RegDescCons = 12'h030;
+  localparam bit [11:0] RegCmplBaseLo = 12'h040;
+  localparam bit [11:0] RegCmplBaseHi = 12'h044;
+  localparam bit [11:0] RegCmplSize = 12'h048;
+  localparam bit [11:0] RegCmplProd = 12'h04C;
+  localparam bit [11:0] RegCmplCons = 12'h050;
+  localparam bit [11:0] RegFilterTaps0 = 12'h060;
+  localparam bit [11:0] RegFilterTaps1 = 12'h064;
+  localparam bit [11:0] RegFilterCtrl = 12'h068;
+  localparam bit [11:0] RegRdRef = 12'h080;
+  localparam bit [11:0] RegRdCur = 12'h088;
+  localparam bit [11:0] RegRdPred = 12'h090;
+  localparam bit [11:0] RegRdDesc = 12'h098;
+  localparam bit [11:0] RegWr = 12'h0A0;
+  localparam bit [11:0] RegBusyCyc = 12'h0A8;
+  localparam bit [11:0] RegStripeCyc = 12'h0B0;
+  localparam bit [11:0] RegCostTable = 12'h100;
+
+  localparam bit [31:0] CtrlEnable = 32'h1;
+  localparam bit [31:0] CtrlAbort = 32'h2;
+  localparam bit [31:0] CtrlInit = 32'h4;
+  localparam bit [31:0] CtrlClearCounters = 32'h8;
+
+  localparam bit [31:0] StBusy = 32'h1;
+  localparam bit [31:0] StHalted = 32'h2;
+  localparam bit [31:0] StAborting = 32'h4;
+  localparam bit [31:0] StCmplFull = 32'h8;
+
+  localparam bit [31:0] IrqCompletion = 32'h1;
+  localparam bit [31:0] IrqJobError = 32'h2;
+  localparam bit [31:0] IrqAbortDone = 32'h4;
+  localparam bit [31:0] IrqFault = 32'h8;
+
+  localparam bit [1:0] RespOkay = 2'b00;
+  localparam bit [1:0] RespSlvErr = 2'b10;
+  localparam bit [1:0] RespDecErr = 2'b11;
+
+  // Filters
+  localparam int TapsH264[8] = '{0, 1, -5, 20, 20, -5, 1, 0};
+  localparam int TapsHevc[8] = '{-1, 4, -11, 40, 40, -11, 4, -1};
+  localparam int TapsBilinear[8] = '{0, 0, 0, 1, 1, 0, 0, 0};
+
+  typedef class wme_scoreboard;
+
+  // Checks shared by every component
+  class wme_tally;
+    int passed;
+    int failed;
+
+    function void check(bit ok, string what);
+      if (ok) begin
+        passed++;
+      end else begin
+        failed++;
+        $error("%s", what);
+      end
+    endfunction
+  endclass
+
+  // Error ranges of the memory
+  class wme_range;
+    maddr_t lo;
+    maddr_t hi;
+    bit [1:0] resp;
+  endclass
+
+  class wme_read_burst;
+    int id;
+    maddr_t addr;
+    longint unsigned due;
+    int beat;
+    bit [1:0] resp;
+  endclass
+
+  class wme_write_burst;
+    maddr_t addr;
+    int len;
+    int beat;
+    bit [511:0] data;
+    bit strobe_seen;
+    bit [1:0] resp;
+    longint unsigned aw_cycle;
+    longint unsigned due;
+    longint unsigned b_cycle;
+  endclass
+
+  // AXI4 slave memory
+  class wme_axi_slave;
+    virtual wme_tb_if vif;
+    wme_mem mem;
+    wme_tally tally;
+    wme_scoreboard sb;
+    int read_latency;
+    int read_spread;
+    int ar_ready_pct;
+    int aw_ready_pct;
+    int w_ready_pct;
+    int b_delay_max;
+    bit w_stall;
+    int read_bursts;
+    wme_range read_errors[$];
+    wme_range write_errors[$];
+    wme_read_burst reads[$];
+    bit id_busy[64];
+    wme_write_burst aws[$];
+    wme_write_burst bq[$];
+    wme_pkg::axi_rsp_t cur;
+    int r_sel;
+    longint unsigned ar_count;
+    longint unsigned aw_count;
+    longint unsigned zero_strobe_bursts;
+    int max_outstanding;
+
+    function new(virtual wme_tb_if vif, wme_mem mem, wme_tally tally);
+      this.vif = vif;
+      this.mem = mem;
+      this.tally = tally;
+      read_latency = 300;
+      read_spread = 60;
+      ar_ready_pct = 90;
+      aw_ready_pct = 80;
+      w_ready_pct = 80;
+      b_delay_max = 12;
+      read_bursts = 64;
+      clear();
+    endfunction
+
+    function void clear();
+      reads.delete();
+      aws.delete();
+      bq.delete();
+      foreach (id_busy[i]) id_busy[i] = 0;
+      cur = '0;
+    endfunction
+
+    function bit [1:0] error_of(wme_range ranges[$], maddr_t addr, int bytes);
+      foreach (ranges[i])
+      if (addr + maddr_t'(bytes) > ranges[i].lo && addr <= ranges[i].hi) return ranges[i].resp;
+      return RespOkay;
+    endfunction
+
+    function int outstanding();
+      return reads.size() + aws.size() + bq.size();
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n !== 1'b1) begin
+          clear();
+          vif.mem_rsp <= '0;
+        end else begin
+          step();
+        end
+      end
+    endtask
+
+    function void step();
+      wme_pkg::axi_req_t req;
+      wme_pkg::axi_rsp_t nxt;
+      wme_read_burst rb;
+      wme_write_burst wb;
+      int ready[$];
+      longint unsigned now;
+      req = vif.mem_req;
+      nxt = cur;
+      now = vif.cycle;
+
+      // Read address
+      if (req.ar_valid && cur.ar_ready) begin
+        tally.check(
+            req.ar.len == 3 && req.ar.size == 4 && req.ar.burst == 2'b01, $sformatf(
+            "AR burst shape len %0d size %0d burst %0d", req.ar.len, req.ar.size, req.ar.burst));
+        tally.check(req.ar.addr[5:0] == 0, $sformatf("AR address %h not aligned", req.ar.addr));
+        tally.check(int'(req.ar.id) < read_bursts && !id_busy[req.ar.id], $sformatf(
+                    "ARID %0d reused or out of range", req.ar.id));
+        rb = new();
+        rb.id = int'(req.ar.id);
+        rb.addr = maddr_t'(req.ar.addr);
+        rb.due = now + read_latency + $urandom_range(0, read_spread);
+        rb.resp = error_of(read_errors, rb.addr, 64);
+        id_busy[rb.id] = 1;
+        reads.push_back(rb);
+        ar_count++;
+        if (reads.size() > max_outstanding) max_outstanding = reads.size();
+      end
+
+      // Read data
+      if (cur.r_valid && req.r_ready) begin
+        rb = reads[r_sel];
+        rb.beat++;
+        if (rb.beat == 4) begin
+          id_busy[rb.id] = 0;
+          reads.delete(r_sel);
+        end
+      end
+
+      // Write address
+      if (req.aw_valid && cur.aw_ready) begin
+        tally.check(
+            (req.aw.len == 3 || req.aw.len == 1) && req.aw.size == 4 &&
+                    req.aw.burst == 2'b01 && req.aw.id == 0,
+            $sformatf(
+            "AW burst shape len %0d size %0d burst %0d id %0d",
+            req.aw.len,
+            req.aw.size,
+            req.aw.burst,
+            req.aw.id
+            ));
+        tally.check((req.aw.len == 3) ? req.aw.addr[5:0] == 0 : req.aw.addr[4:0] == 0, $sformatf(
+                    "AW address %h not aligned", req.aw.addr));
+        wb = new();
+        wb.addr = maddr_t'(req.aw.addr);
+        wb.len = int'(req.aw.len);
+        wb.aw_cycle = now;
+        wb.resp = error_of(write_errors, wb.addr, 16 * (wb.len + 1));
+        aws.push_back(wb);
+        aw_count++;
+      end
+
+      // Write data
+      if (req.w_valid && aws.size() == 0) tally.check(0, "W valid before its AW handshake");
+      if (req.w_valid && cur.w_ready && aws.size() > 0) begin
+        wb = aws[0];
+        tally.check(req.w.last == (wb.beat == wb.len), $sformatf("WLAST wrong on beat %0d", wb.beat
+                    ));
+        tally.check(req.w.strb == '1 || req.w.strb == '0, $sformatf("partial WSTRB %h", req.w.strb
+                    ));
+        wb.data[128*wb.beat+:128] = req.w.data;
+        if (req.w.strb != 0) wb.strobe_seen = 1;
+        if (wb.resp == RespOkay)
+          for (int i = 0; i < 16; i++)
+          if (req.w.strb[i]) mem.write8(wb.addr + maddr_t'(16 * wb.beat + i), req.w.data[8*i+:8]);
+        wb.beat++;
+        if (wb.beat > wb.len) begin
+          void'(aws.pop_front());
+          wb.due = now + $urandom_range(1, b_delay_max);
+          if (!wb.strobe_seen) zero_strobe_bursts++;
+          bq.push_back(wb);
+        end
+      end
+
+      // Write response
+      if (cur.b_valid && req.b_ready) begin
+        wb = bq.pop_front();
+        wb.b_cycle = now;
+        sb.on_write(wb);
+      end
+
+      // Next outputs
+      nxt.ar_ready = $urandom_range(0, 99) < ar_ready_pct;
+      nxt.aw_ready = $urandom_range(0, 99) < aw_ready_pct;
+      nxt.w_ready  = !w_stall && ($urandom_range(0, 99) < w_ready_pct);
+      if (!(cur.r_valid && !req.r_ready)) begin
+        nxt.r_valid = 0;
+        foreach (reads[i]) if (reads[i].due <= now) ready.push_back(i);
+        if (ready.size() > 0) begin
+          r_sel = ready[$urandom_range(0, ready.size()-1)];
+          rb = reads[r_sel];
+          nxt.r_valid = 1;
+          nxt.r.id = rb.id[wme_pkg::MaxIdWidth-1:0];
+          for (int i = 0; i < 16; i++)
+          nxt.r.data[8*i+:8] = mem.read8(rb.addr + maddr_t'(16 * rb.beat + i));
+          nxt.r.resp = rb.resp;
+          nxt.r.last = rb.beat == 3;
+        end
+      end
+      if (!(cur.b_valid && !req.b_ready)) begin
+        nxt.b_valid = 0;
+        if (bq.size() > 0 && bq[0].due <= now) begin
+          nxt.b_valid = 1;
+          nxt.b.id = '0;
+          nxt.b.resp = bq[0].resp;
+        end
+      end
+      cur = nxt;
+      vif.mem_rsp <= nxt;
+    endfunction
+  endclass
+
+  // AXI4-Lite master
+  class wme_lite_driver;
+    virtual wme_tb_if vif;
+    longint unsigned  last_w_cycle;
+    longint unsigned  last_ar_cycle;
+
+    function new(virtual wme_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void idle();
+      vif.reg_req <= '0;
+    endfunction
+
+    task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+      bit aw_done;
+      bit w_done;
+      vif.reg_req.aw_addr  <= addr;
+      vif.reg_req.aw_prot  <= '0;
+      vif.reg_req.aw_valid <= 1'b1;
+      vif.reg_req.w_data   <= data;
+      vif.reg_req.w_strb   <= strb;
+      vif.reg_req.w_valid  <= 1'b1;
+      vif.reg_req.b_ready  <= 1'b1;
+      aw_done = 0;
+      w_done  = 0;
+      while (!(aw_done && w_done)) begin
+        @(posedge vif.clk);
+        if (vif.reg_req.aw_valid && vif.reg_rsp.aw_ready) begin
+          aw_done = 1;
+          vif.reg_req.aw_valid <= 1'b0;
+        end
+        if (vif.reg_req.w_valid && vif.reg_rsp.w_ready) begin
+          w_done = 1;
+          last_w_cycle = vif.cycle;
+          vif.reg_req.w_valid <= 1'b0;
+        end
+      end
+      do @(posedge vif.clk); while (!vif.reg_rsp.b_valid);
+      vif.reg_req.b_ready <= 1'b0;
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data);
+      vif.reg_req.ar_addr  <= addr;
+      vif.reg_req.ar_prot  <= '0;
+      vif.reg_req.ar_valid <= 1'b1;
+      vif.reg_req.r_ready  <= 1'b1;
+      do @(posedge vif.clk); while (!vif.reg_rsp.ar_ready);
+      last_ar_cycle = vif.cycle;
+      vif.reg_req.ar_valid <= 1'b0;
+      while (!vif.reg_rsp.r_valid) @(posedge vif.clk);
+      data = vif.reg_rsp.r_data;
+      vif.reg_req.r_ready <= 1'b0;
+      @(posedge vif.clk);
+    endtask
+  endclass
+
+  // Picture in tile layout
+  class wme_picture;
+    bit [31:0] base;
+    int width;
+    int height;
+    int stride;
+    byte unsigned pix[];
+
+    function new(int w, int h, int stride);
+      width = w;
+      height = h;
+      this.stride = stride;
+      pix = new[w * h];
+    endfunction
+
+    function maddr_t addr(int x, int y);
+      return (maddr_t'(base) << 6) + maddr_t'((y / 4) * stride * 64 + (x / 16) * 64 + (y % 4) * 16
+                                              + (x % 16));
+    endfunction
+
+    function int bytes();
+      return ((height + 3) / 4) * stride * 64;
+    endfunction
+  endclass
+
+  // Smooth random scene with some grain, defined everywhere
+  class wme_scene;
+    int seed;
+    int grain;
+
+    function new(int seed, int grain);
+      this.seed  = seed;
+      this.grain = grain;
+    endfunction
+
+    function int hash(int x, int y);
+      bit [31:0] h;
+      h = 32'(x) * 32'h9E3779B1 ^ 32'(y) * 32'h85EBCA77 ^ 32'(seed) * 32'hC2B2AE3D;
+      h = h ^ (h >> 15);
+      h = h * 32'h2C1B3C6D;
+      h = h ^ (h >> 13);
+      return int'(h[7:0]);
+    endfunction
+
+    function int value(int x, int y);
+      int gx;
+      int gy;
+      int fx;
+      int fy;
+      int v;
+      gx = x >>> 3;
+      gy = y >>> 3;
+      fx = x & 7;
+      fy = y & 7;
+      v = (hash(gx, gy) * (8 - fx) * (8 - fy) + hash(gx + 1, gy) * fx * (8 - fy) +
+           hash(gx, gy + 1) * (8 - fx) * fy + hash(gx + 1, gy + 1) * fx * fy + 32) >>> 6;
+      if (grain > 0) v = v + (hash(x + 7919, y + 104729) % (2 * grain + 1)) - grain;
+      if (v < 0) v = 0;
+      if (v > 255) v = 255;
+      return v;
+    endfunction
+  endclass
+
+  // Scoreboard of records and completion entries
+  class wme_scoreboard;
+    wme_model model;
+    wme_tally tally;
+    wme_job_result expected[$];
+    wme_job_result rec_job[maddr_t];
+    int rec_search[maddr_t];
+    int rec_block[maddr_t];
+    wme_write_burst rec_writes[maddr_t][$];
+    maddr_t cmpl_base;
+    int cmpl_size;
+    int completions;
+    int completions_ok;
+    bit [255:0] seen_entries[$];
+    longint unsigned last_cmpl_cycle;
+    bit ignore_unknown;
+
+    function new(wme_model model, wme_tally tally);
+      this.model = model;
+      this.tally = tally;
+    endfunction
+
+    function void expect_jobs(int first, int count);
+      wme_job_result r;
+      for (int k = 0; k < count; k++) begin
+        r = model.results[model.ring(first+k)];
+        expected.push_back(r);
+        if (r.reason != 0) continue;
+        for (int s = 0; s < 4; s++) begin
+          if (!r.search[s].present) continue;
+          for (int b = 0; b < r.bw * r.bh; b++) begin
+            rec_job[r.record_addr(s, b)] = r;
+            rec_search[r.record_addr(s, b)] = s;
+            rec_block[r.record_addr(s, b)] = b;
+          end
+        end
+      end
+    endfunction
+
+    // Drop everything in flight, after an abort, fault or reset
+    function void flush();
+      expected.delete();
+      rec_writes.delete();
+    endfunction
+
+    function bit in_cmpl_ring(maddr_t addr);
+      return addr >= cmpl_base && addr < cmpl_base + maddr_t'(cmpl_size) * 32;
+    endfunction
+
+    function void on_write(wme_write_burst wb);
+      if (in_cmpl_ring(wb.addr)) begin
+        completions++;
+        seen_entries.push_back(wb.data[255:0]);
+        last_cmpl_cycle = wb.b_cycle;
+        tally.check(wb.len == 1, $sformatf("completion burst length %0d", wb.len + 1));
+        if (wb.resp == RespOkay) begin
+          completions_ok++;
+          check_completion(wb);
+        end
+      end else if (rec_job.exists(wb.addr)) begin
+        tally.check(wb.len == 3, $sformatf("record burst length %0d", wb.len + 1));
+        if (wb.strobe_seen) rec_writes[wb.addr].push_back(wb);
+      end else if (wb.strobe_seen && !ignore_unknown) begin
+        tally.check(0, $sformatf("write to unexpected address %h", wb.addr));
+      end
+    endfunction
+
+    function void check_completion(wme_write_burst wb);
+      wme_job_result r;
+      bit [255:0] exp;
+      bit [255:0] seen;
+      maddr_t slot;
+      if (expected.size() == 0) begin
+        tally.check(0, $sformatf("completion entry at %h not expected", wb.addr));
+        return;
+      end
+      r = expected.pop_front();
+      exp = r.completion();
+      seen = wb.data[255:0];
+      slot = cmpl_base + maddr_t'(seen[15:0] % cmpl_size) * 32;
+      tally.check(seen[15:0] == r.index[15:0], $sformatf(
+                  "completion order: expected index %0d, seen %0d", r.index, seen[15:0]));
+      tally.check(seen[23:16] == exp[23:16], $sformatf(
+                  "job %0d status: expected %02x, seen %02x", r.index, exp[23:16], seen[23:16]));
+      tally.check(seen[31:24] == exp[31:24], $sformatf(
+                  "job %0d reason: expected %0d, seen %0d", r.index, exp[31:24], seen[31:24]));
+      tally.check(seen[63:32] == exp[63:32], $sformatf(
+                  "job %0d cookie: expected %h, seen %h", r.index, exp[63:32], seen[63:32]));
+      if (r.reason != 0 || r.records_defined) begin
+        for (int i = 2; i < 8; i++)
+        tally.check(seen[32*i+:32] == exp[32*i+:32], $sformatf(
+                    "job %0d completion word %0d: expected %0d, seen %0d",
+                    r.index,
+                    i,
+                    exp[32*i+:32],
+                    seen[32*i+:32]
+                    ));
+      end
+      if (r.reason == 0 && r.records_defined) check_records(r, wb.aw_cycle);
+      else if (r.reason == 0) drop_records(r);
+    endfunction
+
+    // Records of a job with an error are undefined, only their writes are consumed
+    function void drop_records(wme_job_result r);
+      maddr_t addr;
+      for (int s = 0; s < 4; s++) begin
+        if (!r.search[s].present) continue;
+        for (int b = 0; b < r.bw * r.bh; b++) begin
+          addr = r.record_addr(s, b);
+          if (rec_writes.exists(addr) && rec_writes[addr].size() > 0)
+            void'(rec_writes[addr].pop_front());
+        end
+      end
+    endfunction
+
+    function void check_records(wme_job_result r, longint unsigned cmpl_aw_cycle);
+      wme_write_burst wb;
+      maddr_t addr;
+      string where;
+      int bad;
+      bad = 0;
+      for (int s = 0; s < 4; s++) begin
+        if (!r.search[s].present) continue;
+        for (int b = 0; b < r.bw * r.bh; b++) begin
+          addr  = r.record_addr(s, b);
+          where = $sformatf("job %0d block (%0d,%0d) search %0d", r.index, b % r.bw, b / r.bw, s);
+          if (!rec_writes.exists(addr) || rec_writes[addr].size() == 0) begin
+            tally.check(0, {where, ": record not written"});
+            bad++;
+            continue;
+          end
+          wb = rec_writes[addr].pop_front();
+          if (wb.b_cycle >= cmpl_aw_cycle)
+            tally.check(0, {where, ": completion address issued before the record response"});
+          if (bad < 4 && !compare_record(where, r.search[s].rec[b], wb.data)) bad++;
+        end
+      end
+    endfunction
+
+    // Reports the first field that differs
+    function bit compare_record(string where, bit [511:0] exp, bit [511:0] seen);
+      for (int p = 0; p < 9; p++) begin
+        if (exp[32*p+:16] != seen[32*p+:16])
+          return field_error(where, p, "x", sext16(exp[32*p+:16]), sext16(seen[32*p+:16]));
+        if (exp[32*p+16+:16] != seen[32*p+16+:16])
+          return field_error(where, p, "y", sext16(exp[32*p+16+:16]), sext16(seen[32*p+16+:16]));
+        if (exp[288+20*p+:20] != seen[288+20*p+:20])
+          return field_error(where, p, "cost", exp[288+20*p+:20], seen[288+20*p+:20]);
+      end
+      if (exp[468+:20] != seen[468+:20])
+        return field_error(where, -1, "bi cost", exp[468+:20], seen[468+:20]);
+      if (exp[488] != seen[488]) return field_error(where, -1, "bi valid", exp[488], seen[488]);
+      if (exp[489] != seen[489]) return field_error(where, -1, "fractional", exp[489], seen[489]);
+      if (exp[511:490] != seen[511:490])
+        return field_error(where, -1, "zero bits", 0, seen[511:490]);
+      tally.check(1, "");
+      return 1;
+    endfunction
+
+    function bit field_error(string where, int p, string field, longint exp, longint seen);
+      tally.check(0, $sformatf(
+                  "%s partition %0d %s: expected %0d, seen %0d", where, p, field, exp, seen));
+      return 0;
+    endfunction
+
+    // Records left over from jobs that never completed
+    function int pending_records();
+      int n;
+      n = 0;
+      foreach (rec_writes[a]) n += rec_writes[a].size();
+      return n;
+    endfunction
+  endclass
+
+  // Everything a test needs
+  class wme_env;
+    virtual wme_tb_if vif;
+    wme_tally tally;
+    wme_mem mem;
+    wme_model model;
+    wme_axi_slave slave;
+    wme_lite_driver lite;
+    wme_scoreboard sb;
+    maddr_t next_free;
+    maddr_t desc_base;
+    maddr_t cmpl_base;
+    int desc_size;
+    int cmpl_size;
+    int desc_prod;
+    int cmpl_cons;
+    int submitted;
+    bit auto_consume;
+    longint unsigned max_cycles;
+    longint unsigned expect_bytes[6];
+
+    function new(virtual wme_tb_if vif);
+      this.vif = vif;
+      tally = new();
+      mem = new();
+      model = new();
+      slave = new(vif, mem, tally);
+      lite = new(vif);
+      sb = new(model, tally);
+      slave.sb = sb;
+      next_free = 64'h12_3400_0000;
+      auto_consume = 1;
+      max_cycles = 2_000_000;
+    endfunction
+
+    function void check(bit ok, string what);
+      tally.check(ok, what);
+    endfunction
+
+    // Memory written by software goes to the block's memory and the model's
+    function void sw_write8(maddr_t addr, byte unsigned value);
+      mem.write8(addr, value);
+      model.mem.write8(addr, value);
+    endfunction
+
+    function void sw_write32(maddr_t addr, bit [31:0] value);
+      for (int i = 0; i < 4; i++) sw_write8(addr + maddr_t'(i), value[8*i+:8]);
+    endfunction
+
+    function bit [31:0] alloc(int bytes);
+      bit [31:0] unit;
+      unit = 32'(next_free >> 6);
+      next_free += maddr_t'((bytes + 4095) / 4096 * 4096);
+      return unit;
+    endfunction
+
+    function wme_picture new_picture(int w, int h, int stride = 0);
+      wme_picture p;
+      p = new(w, h, stride == 0 ? (w + 15) / 16 : stride);
+      p.base = alloc(p.bytes());
+      return p;
+    endfunction
+
+    function void put_picture(wme_picture p);
+      for (int y = 0; y < p.height; y++)
+      for (int x = 0; x < p.width; x++) sw_write8(p.addr(x, y), p.pix[y*p.width+x]);
+    endfunction
+
+    function void fill_scene(wme_picture p, wme_scene scene, int dx, int dy);
+      for (int y = 0; y < p.height; y++)
+      for (int x = 0; x < p.width; x++) p.pix[y*p.width+x] = byte'(scene.value(x + dx, y + dy));
+      put_picture(p);
+    endfunction
+
+    function void fill_flat(wme_picture p, int value);
+      foreach (p.pix[i]) p.pix[i] = byte'(value);
+      put_picture(p);
+    endfunction
+
+    function bit [31:0] new_field(int bw, int bh);
+      return alloc(bw * bh * 64);
+    endfunction
+
+    // Source field with one vector for every block
+    function bit [31:0] vector_field(int blocks, int vx, int vy);
+      bit [31:0] field;
+      field = alloc(blocks * 64);
+      for (int b = 0; b < blocks; b++)
+      sw_write32((maddr_t'(field) << 6) + maddr_t'(b) * 64, {vy[15:0], vx[15:0]});
+      return field;
+    endfunction
+
+    // Clocking, reset and the memory
+    task start();
+      int latency;
+      if ($value$plusargs("read_latency=%d", latency)) slave.read_latency = latency;
+      lite.idle();
+      vif.rst_n <= 1'b0;
+      fork
+        slave.run();
+        watchdog();
+      join_none
+    endtask
+
+    task watchdog();
+      longint unsigned limit;
+      if ($value$plusargs("max_cycles=%d", limit)) max_cycles = limit;
+      wait (vif.cycle > max_cycles);
+      $display("watchdog: %0d reads and %0d writes accepted, %0d of %0d jobs completed",
+               slave.ar_count, slave.aw_count, sb.completions_ok, submitted);
+      $fatal(1, "watchdog: %0d cycles", vif.cycle);
+    endtask
+
+    task reset(int cycles = 8);
+      vif.rst_n <= 1'b0;
+      repeat (cycles) @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+      @(posedge vif.clk);
+      model.results.delete();
+      model.injected.delete();
+      sb.flush();
+      foreach (expect_bytes[i]) expect_bytes[i] = 0;
+      desc_prod = 0;
+      cmpl_cons = 0;
+    endtask
+
+    task wait_cycles(int n);
+      repeat (n) @(posedge vif.clk);
+    endtask
+
+    // Registers
+    task write_reg(bit [11:0] addr, bit [31:0] data);
+      lite.write(addr, data);
+    endtask
+
+    task read_reg(bit [11:0] addr, output bit [31:0] data);
+      lite.read(addr, data);
+    endtask
+
+    task read_counter(bit [11:0] addr, output longint unsigned value);
+      bit [31:0] lo;
+      bit [31:0] hi;
+      lite.read(addr, lo);
+      lite.read(addr + 4, hi);
+      value = {hi, lo};
+    endtask
+
+    task set_cost_table(bit [7:0] table_values[64]);
+      for (int i = 0; i < 64; i++) begin
+        model.cost_table[i] = table_values[i];
+        lite.write(RegCostTable + 12'(4 * i), {24'd0, table_values[i]});
+      end
+    endtask
+
+    task set_filter(int taps[8], int shift, int length);
+      model.set_filter(taps, shift, length);
+      lite.write(RegFilterTaps0, model.taps_word(0));
+      lite.write(RegFilterTaps1, model.taps_word(1));
+      lite.write(RegFilterCtrl, model.filter_ctrl_word());
+    endtask
+
+    task setup_rings(int dsize = 16, int csize = 64);
+      desc_size = dsize;
+      cmpl_size = csize;
+      desc_base = maddr_t'(alloc(128 * dsize)) << 6;
+      cmpl_base = maddr_t'(alloc(32 * csize)) << 6;
+      model.desc_base = desc_base;
+      model.desc_size = dsize;
+      sb.cmpl_base = cmpl_base;
+      sb.cmpl_size = csize;
+      lite.write(RegDescBaseLo, desc_base[31:0]);
+      lite.write(RegDescBaseHi, {24'd0, desc_base[39:32]});
+      lite.write(RegDescSize, dsize);
+      lite.write(RegCmplBaseLo, cmpl_base[31:0]);
+      lite.write(RegCmplBaseHi, {24'd0, cmpl_base[39:32]});
+      lite.write(RegCmplSize, csize);
+      desc_prod = 0;
+      cmpl_cons = 0;
+      submitted = 0;
+    endtask
+
+    task enable();
+      lite.write(RegCtrl, CtrlEnable);
+    endtask
+
+    // Standard start: reset, default cost table, rings, enable
+    task bring_up(int dsize = 16, int csize = 64);
+      bit [7:0] table_values[64];
+      reset();
+      for (int i = 0; i < 64; i++) table_values[i] = 8'(i < 32 ? 2 * i : 64 + i);
+      set_cost_table(table_values);
+      setup_rings(dsize, csize);
+      enable();
+    endtask
+
+    // Descriptors into the ring, the model and the scoreboard, then the doorbell
+    function void put_descriptors(wme_desc jobs[$], int first);
+      bit [31:0] w[32];
+      foreach (jobs[k]) begin
+        jobs[k].pack(w);
+        for (int i = 0; i < 32; i++)
+        sw_write32(desc_base + maddr_t'(model.ring(first + k)) * 128 + maddr_t'(4 * i), w[i]);
+      end
+    endfunction
+
+    task submit(wme_desc jobs[$], bit ring_doorbell = 1);
+      wme_job_result r;
+      put_descriptors(jobs, desc_prod);
+      model.run(desc_prod, jobs.size());
+      sb.expect_jobs(desc_prod, jobs.size());
+      for (int k = 0; k < jobs.size(); k++) begin
+        r = model.results[model.ring(desc_prod+k)];
+        expect_bytes[0] += r.ref_bytes;
+        expect_bytes[1] += r.cur_bytes;
+        expect_bytes[2] += r.pred_bytes_min;
+        expect_bytes[3] += r.pred_bytes;
+        expect_bytes[4] += 128;
+        expect_bytes[5] += r.write_bytes;
+      end
+      desc_prod = model.ring(desc_prod + jobs.size());
+      submitted += jobs.size();
+      if (ring_doorbell) lite.write(RegDescProd, desc_prod);
+    endtask
+
+    task submit_one(wme_desc job);
+      wme_desc jobs[$];
+      jobs.push_back(job);
+      submit(jobs);
+    endtask
+
+    // Completions, with software reading the ring as they arrive
+    task wait_completions(int count, longint unsigned limit = 0);
+      longint unsigned start;
+      bit [31:0] prod;
+      start = vif.cycle;
+      while (sb.completions_ok < count) begin
+        @(posedge vif.clk);
+        if (limit != 0 && vif.cycle - start > limit) begin
+          check(0, $sformatf(
+                "%0d of %0d completions after %0d cycles", sb.completions_ok, count, limit));
+          return;
+        end
+        if (auto_consume && (vif.cycle % 256) == 0) consume();
+      end
+      if (auto_consume) consume();
+    endtask
+
+    task consume();
+      bit [31:0] prod;
+      lite.read(RegCmplProd, prod);
+      if (prod != cmpl_cons) begin
+        cmpl_cons = int'(prod);
+        lite.write(RegCmplCons, prod);
+      end
+    endtask
+
+    task wait_status_clear(bit [31:0] mask, longint unsigned limit = 200000);
+      bit [31:0] status;
+      longint unsigned start;
+      start = vif.cycle;
+      do begin
+        lite.read(RegStatus, status);
+        if (vif.cycle - start > limit) begin
+          check(0, $sformatf("STATUS %h still has %h", status, mask));
+          return;
+        end
+      end while ((status & mask) != 0);
+    endtask
+
+    task wait_status_set(bit [31:0] mask, longint unsigned limit = 200000);
+      bit [31:0] status;
+      longint unsigned start;
+      start = vif.cycle;
+      do begin
+        lite.read(RegStatus, status);
+        if (vif.cycle - start > limit) begin
+          check(0, $sformatf("STATUS %h never got %h", status, mask));
+          return;
+        end
+      end while ((status & mask) != mask);
+    endtask
+
+    // Byte counters against the model's traffic of every job since the last clear
+    task clear_counters();
+      bit [31:0] ctrl;
+      lite.read(RegCtrl, ctrl);
+      lite.write(RegCtrl, (ctrl & CtrlEnable) | CtrlClearCounters);
+      foreach (expect_bytes[i]) expect_bytes[i] = 0;
+    endtask
+
+    task check_counters();
+      longint unsigned value;
+      read_counter(RegRdRef, value);
+      check(value == expect_bytes[0], $sformatf(
+            "RD_REF: expected %0d, seen %0d", expect_bytes[0], value));
+      read_counter(RegRdCur, value);
+      check(value == expect_bytes[1], $sformatf(
+            "RD_CUR: expected %0d, seen %0d", expect_bytes[1], value));
+      // Each needed record at least once per job, at most once per stripe
+      read_counter(RegRdPred, value);
+      check(value >= expect_bytes[2] && value <= expect_bytes[3], $sformatf(
+            "RD_PRED: expected %0d to %0d, seen %0d", expect_bytes[2], expect_bytes[3], value));
+      read_counter(RegRdDesc, value);
+      check(value == expect_bytes[4], $sformatf(
+            "RD_DESC: expected %0d, seen %0d", expect_bytes[4], value));
+      read_counter(RegWr, value);
+      check(value == expect_bytes[5], $sformatf("WR: expected %0d, seen %0d", expect_bytes[5], value
+            ));
+    endtask
+
+    function void report();
+      $display("%0d passed, %0d failed", tally.passed, tally.failed);
+    endfunction
+  endclass
+
+  // Constrained-random job shape
+  class wme_job_shape;
+    rand int width;
+    rand int height;
+    rand int range_x;
+    rand int range_y;
+    rand int refine_x;
+    rand int refine_y;
+    rand int lambda;
+    rand int pan_x;
+    rand int pan_y;
+    rand bit frac;
+    rand bit cplus;
+    rand bit two_refs;
+    rand bit pair;
+    rand int taps_kind;
+    rand int pred_bits;
+    rand int vec_x;
+    rand int vec_y;
+    int ref_step_x;
+
+    constraint c_size {
+      width inside {[16 : 72]};
+      height inside {[16 : 56]};
+    }
+    constraint c_range {
+      range_x inside {[0 : 48]};
+      range_y inside {[0 : 24]};
+      refine_x inside {[0 : 4]};
+      refine_y inside {[0 : 4]};
+      refine_x <= range_x;
+      refine_y <= range_y;
+    }
+    constraint c_misc {
+      lambda inside {[0 : 4095]};
+      pan_x inside {[-24 : 24]};
+      pan_y inside {[-12 : 12]};
+      taps_kind inside {[0 : 2]};
+      pred_bits inside {[0 : 255]};
+      vec_x inside {[-200 : 200]};
+      vec_y inside {[-100 : 100]};
+    }
+  endclass
+
+endpackage
