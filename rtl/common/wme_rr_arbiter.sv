@@ -21,11 +21,11 @@ module wme_rr_arbiter #(
     grant_index_o = '0;
     grant_valid_o = 1'b0;
     for (int offset = 0; offset < Count; offset++) begin
-      int unsigned index;
-      index = (int'(priority_q) + offset) % Count;
+      logic [IndexWidth-1:0] index;
+      index = IndexWidth'((int'(priority_q) + offset) % Count);
       if (!grant_valid_o && request_i[index]) begin
         grant_valid_o = 1'b1;
-        grant_index_o = IndexWidth'(index);
+        grant_index_o = index;
         grant_o[index] = 1'b1;
       end
     end
