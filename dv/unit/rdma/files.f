@@ -1,0 +1,3 @@
+-f rtl/common/files.f
+-f rtl/rdma/files.f
+dv/unit/rdma/tb_wme_rdma.sv

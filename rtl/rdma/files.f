@@ -1,0 +1,1 @@
+rtl/rdma/wme_rdma.sv
