@@ -1,0 +1,647 @@
+// Unit testbench of wme_wdma
+module tb_wme_wdma;
+
+  import wme_pkg::*;
+
+  localparam wme_cfg_t Cfg = WmeDefaultCfg;
+  localparam int unsigned QueueDepth = Cfg.WriteQueueDepth;
+  localparam int unsigned MaxCycles = 300000;
+  localparam longint unsigned SumMax = 64'hFFFF_FFFF;
+  localparam addr_t RecordBase = 40'h01_0000_0000;
+  localparam addr_t CompletionBase = 40'h80_0000_0000;
+
+  typedef enum logic [1:0] {
+    SlotFree,
+    SlotWriting,
+    SlotWaiting
+  } slot_state_e;
+
+  typedef struct {
+    bit completion;
+    addr_t addr;
+    logic [RecordBits-1:0] data;
+    slot_t slot;
+    bit row_end;
+    block_coord_t rows_done;
+    bit last;
+  } burst_t;
+
+  typedef struct {
+    burst_t burst;
+    int unsigned beats;
+    bit [3:0] strobed;
+  } data_burst_t;
+
+  typedef struct {
+    data_burst_t burst;
+    longint unsigned due;
+    logic [1:0] resp;
+  } response_t;
+
+  // Clock, reset and watchdog
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) $fatal(1, "watchdog: no end after %0d cycles", MaxCycles);
+  end
+
+  // DUT
+  logic record_valid;
+  logic record_ready;
+  record_t record;
+  logic completion_valid;
+  logic completion_ready;
+  completion_write_t completion;
+  logic completion_done_valid;
+  logic completion_done_error;
+  logic job_start_valid;
+  slot_t job_start_slot;
+  logic job_done_valid;
+  job_done_t job_done;
+  block_coord_t [JobSlots-1:0] watermark;
+  logic write_beat;
+  axi_req_t mem_req;
+  axi_rsp_t mem_rsp;
+  logic abort;
+  logic idle;
+
+  wme_wdma #(
+      .Cfg(Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .record_valid_i(record_valid),
+      .record_ready_o(record_ready),
+      .record_i(record),
+      .completion_valid_i(completion_valid),
+      .completion_ready_o(completion_ready),
+      .completion_i(completion),
+      .completion_done_valid_o(completion_done_valid),
+      .completion_done_error_o(completion_done_error),
+      .job_start_valid_i(job_start_valid),
+      .job_start_slot_i(job_start_slot),
+      .job_done_valid_o(job_done_valid),
+      .job_done_o(job_done),
+      .watermark_o(watermark),
+      .write_beat_o(write_beat),
+      .mem_req_o(mem_req),
+      .mem_rsp_i(mem_rsp),
+      .abort_i(abort),
+      .idle_o(idle)
+  );
+
+  // Results
+  int unsigned passed;
+  int unsigned failed;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%0t: %s", $time, what);
+    end
+  endfunction
+
+  function automatic longint unsigned saturate(longint unsigned sum);
+    return (sum > SumMax) ? SumMax : sum;
+  endfunction
+
+  function automatic logic [RecordBits-1:0] random_bits();
+    logic [RecordBits-1:0] bits;
+    for (int word = 0; word < RecordBits / 32; word++) bits[word*32+:32] = $urandom();
+    return bits;
+  endfunction
+
+  // Test phase knobs
+  bit records_on;
+  bit jobs_on;
+  int unsigned max_jobs;
+  bit completions_on;
+  int unsigned completion_rate;
+  bit saturating;
+  int unsigned record_rate;
+  int unsigned aw_ready_rate;
+  int unsigned w_ready_rate;
+  int unsigned b_delay_max;
+  int unsigned long_b_rate;
+  int unsigned error_rate;
+  bit w_stall;
+  bit aw_stall;
+
+  // Job model
+  slot_state_e slot_state[JobSlots];
+  int unsigned records_left[JobSlots];
+  block_coord_t rows[JobSlots];
+  longint unsigned cost_sum[JobSlots][NumSearches];
+  longint unsigned bi_sum[JobSlots][2];
+  bit write_error[JobSlots];
+  block_coord_t watermark_model[JobSlots];
+  int unsigned jobs_done;
+
+  // Ordering and bus model
+  burst_t record_order[$];
+  burst_t completion_order[$];
+  data_burst_t data_queue[$];
+  response_t response_queue[$];
+  logic [DataWidth-1:0] memory[addr_t];
+  int unsigned record_index;
+  int unsigned completion_index;
+  int unsigned records_accepted;
+  int unsigned records_addressed;
+  int unsigned aw_count;
+  int unsigned w_last_count;
+  int unsigned b_count;
+  int unsigned strobed_after_abort;
+  int unsigned zero_strobe_beats;
+  int unsigned completions_done;
+  int unsigned full_cycles;
+  bit counting_beats;
+  int unsigned busy_cycles;
+  int unsigned beat_cycles;
+  bit w_open_q;
+
+  // Expected pulses of the next cycle
+  bit expect_job_done;
+  job_done_t job_done_model;
+  bit expect_completion_done;
+  bit completion_error_model;
+  bit expect_write_beat;
+  logic abort_q;
+
+  function automatic record_t make_record(slot_t slot);
+    record_t next;
+    next.slot = slot;
+    next.search = saturating ? {record_index[0], 1'b0} : search_id_t'($urandom());
+    next.addr = RecordBase + addr_t'(record_index) * 64;
+    next.data = random_bits();
+    next.cost16 = saturating ? cost_t'('1) : cost_t'($urandom());
+    next.bi_valid = saturating || ($urandom_range(0, 1) == 1);
+    next.bi_cost = saturating ? cost_t'('1) : cost_t'($urandom());
+    if (!next.bi_valid) next.bi_cost = '0;
+    next.last = (records_left[slot] == 1);
+    next.row_end = next.last || ($urandom_range(0, 7) == 0);
+    next.rows_done = rows[slot] + (next.row_end ? 1'b1 : 1'b0);
+    return next;
+  endfunction
+
+  function automatic addr_t word_addr(addr_t addr, int unsigned beat_index);
+    return (addr >> 4) + addr_t'(beat_index);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_valid <= 1'b0;
+      completion_valid <= 1'b0;
+      job_start_valid <= 1'b0;
+      mem_rsp <= '0;
+      abort_q <= 1'b0;
+      expect_job_done = 1'b0;
+      expect_completion_done = 1'b0;
+      expect_write_beat = 1'b0;
+      for (int slot = 0; slot < JobSlots; slot++) begin
+        slot_state[slot] = SlotFree;
+        watermark_model[slot] = '0;
+      end
+    end else begin
+      abort_q <= abort;
+
+      // Outputs against the model of the previous cycle
+      check(job_done_valid == expect_job_done, "job done pulse");
+      if (job_done_valid && expect_job_done) begin
+        check(job_done == job_done_model, $sformatf("job done of slot %0d", job_done_model.slot));
+        slot_state[job_done.slot] = SlotFree;
+        jobs_done++;
+      end
+      check(completion_done_valid == expect_completion_done, "completion done pulse");
+      if (completion_done_valid && expect_completion_done) begin
+        check(completion_done_error == completion_error_model, "completion done error");
+        completions_done++;
+      end
+      check(write_beat == expect_write_beat, "write beat pulse");
+      for (int slot = 0; slot < JobSlots; slot++) begin
+        check(watermark[slot] == watermark_model[slot], $sformatf("watermark of slot %0d", slot));
+      end
+      expect_job_done = 1'b0;
+      expect_completion_done = 1'b0;
+      expect_write_beat = 1'b0;
+      if (idle) begin
+        check(aw_count == w_last_count && w_last_count == b_count, "idle with writes open");
+        if (!abort_q) check(records_accepted == records_addressed, "idle with queued records");
+      end
+
+      // Records: accepted, then the next one
+      if (record_valid && record_ready) begin
+        slot_t slot;
+        bit picture;
+        slot = record.slot;
+        picture = record.search[1];
+        cost_sum[slot][record.search] = saturate(cost_sum[slot][record.search] + record.cost16);
+        if (record.bi_valid)
+          bi_sum[slot][picture] = saturate(bi_sum[slot][picture] + record.bi_cost);
+        record_order.push_back('{completion: 1'b0, addr: record.addr, data: record.data,
+                               slot: slot, row_end: record.row_end, rows_done: record.rows_done,
+                               last: record.last});
+        records_left[slot]--;
+        if (record.row_end) rows[slot] = record.rows_done;
+        if (record.last) slot_state[slot] = SlotWaiting;
+        record_index++;
+        records_accepted++;
+      end
+      if (!record_ready && !abort) begin
+        check(records_accepted - records_addressed >= QueueDepth,
+              "record backpressure before the queue is full");
+        full_cycles++;
+      end
+      job_start_valid <= 1'b0;
+      if (abort) begin
+        record_valid <= 1'b0;
+      end else if (!record_valid || record_ready) begin
+        int unsigned free_slots[$];
+        int unsigned busy_slots[$];
+        bit start_job;
+        bit send_record;
+        free_slots = {};
+        busy_slots = {};
+        for (int unsigned slot = 0; slot < JobSlots; slot++) begin
+          if (slot_state[slot] == SlotFree) free_slots.push_back(slot);
+          if (slot_state[slot] == SlotWriting && records_left[slot] > 0) busy_slots.push_back(slot);
+        end
+        record_valid <= 1'b0;
+        start_job = jobs_on && free_slots.size() > JobSlots - max_jobs;
+        if (busy_slots.size() > 0 && $urandom_range(0, 19) != 0) start_job = 1'b0;
+        send_record = records_on && busy_slots.size() > 0 && $urandom_range(0, 99) < record_rate;
+        if (start_job) begin
+          int unsigned slot;
+          slot = free_slots[$urandom_range(0, free_slots.size()-1)];
+          slot_state[slot] = SlotWriting;
+          records_left[slot] = saturating ? 8400 : $urandom_range(1, 60);
+          rows[slot] = '0;
+          for (int search = 0; search < NumSearches; search++) cost_sum[slot][search] = 0;
+          bi_sum[slot][0]   = 0;
+          bi_sum[slot][1]   = 0;
+          write_error[slot] = 1'b0;
+          job_start_valid <= 1'b1;
+          job_start_slot  <= slot_t'(slot);
+        end else if (send_record) begin
+          record_valid <= 1'b1;
+          record <= make_record(slot_t'(busy_slots[$urandom_range(0, busy_slots.size()-1)]));
+        end
+      end
+
+      // Completion entries
+      if (completion_valid && completion_ready) begin
+        completion_order.push_back('{completion: 1'b1, addr: completion.addr,
+                                   data: RecordBits'(completion.data), slot: '0, row_end: 0,
+                                   rows_done: '0, last: 0});
+        completion_index++;
+      end
+      if (!completion_valid || completion_ready) begin
+        if (completions_on && !abort && $urandom_range(0, 999) < completion_rate) begin
+          completion_valid <= 1'b1;
+          completion.addr  <= CompletionBase + addr_t'(completion_index) * 32;
+          completion.data  <= CompletionBits'(random_bits());
+        end else begin
+          completion_valid <= 1'b0;
+        end
+      end
+
+      // Write addresses, in the order records and entries were handed over
+      if (mem_req.aw_valid && mem_rsp.aw_ready) begin
+        burst_t burst;
+        bit known;
+        known = 1'b0;
+        check(mem_req.aw.id == '0 && mem_req.aw.size == 3'd4 && mem_req.aw.burst == 2'b01,
+              "AW burst shape");
+        check({mem_req.aw.lock, mem_req.aw.cache, mem_req.aw.prot, mem_req.aw.qos} == '0,
+              "AW attributes");
+        if (mem_req.aw.len == 8'd3) begin
+          check(record_order.size() > 0, "record write without a record");
+          if (record_order.size() > 0) begin
+            burst = record_order.pop_front();
+            known = 1'b1;
+            records_addressed++;
+          end
+        end else begin
+          check(mem_req.aw.len == 8'd1, "AW length");
+          check(completion_order.size() > 0, "completion write without an entry");
+          if (completion_order.size() > 0) begin
+            burst = completion_order.pop_front();
+            known = 1'b1;
+          end
+        end
+        if (known) begin
+          check(mem_req.aw.addr == burst.addr, "write address out of order");
+          data_queue.push_back('{burst: burst, beats: 0, strobed: '0});
+        end
+        aw_count++;
+      end
+      mem_rsp.aw_ready <= !aw_stall && ($urandom_range(0, 99) < aw_ready_rate);
+
+      // Write data, never ahead of its address. A record beat put on the bus after the
+      // abort was seen carries a zero strobe.
+      if (mem_req.w_valid) check(data_queue.size() > 0, "write data before its address");
+      if (mem_req.w_valid && !w_open_q && data_queue.size() > 0) begin
+        if (!data_queue[0].burst.completion)
+          check(mem_req.w.strb == (abort_q ? '0 : '1), "record strobe against abort");
+      end
+      w_open_q <= mem_req.w_valid && !mem_rsp.w_ready;
+      if (mem_req.w_valid && mem_rsp.w_ready && data_queue.size() > 0) begin
+        data_burst_t current;
+        int unsigned last_beat;
+        current   = data_queue[0];
+        last_beat = current.burst.completion ? 1 : 3;
+        check(mem_req.w.last == (current.beats == last_beat), "WLAST position");
+        check(mem_req.w.strb == '1 || (mem_req.w.strb == '0 && !current.burst.completion),
+              "write strobe");
+        if (mem_req.w.strb != '0) begin
+          check(mem_req.w.data == current.burst.data[current.beats*DataWidth+:DataWidth],
+                "write data");
+          begin
+            logic [DataWidth-1:0] word;
+            addr_t location;
+            location = word_addr(current.burst.addr, current.beats);
+            word = memory.exists(location) ? memory[location] : '0;
+            for (int byte_index = 0; byte_index < StrobeWidth; byte_index++) begin
+              if (mem_req.w.strb[byte_index])
+                word[byte_index*8+:8] = mem_req.w.data[byte_index*8+:8];
+            end
+            memory[location] = word;
+          end
+          current.strobed[current.beats] = 1'b1;
+          expect_write_beat = 1'b1;
+          if (abort && !current.burst.completion) strobed_after_abort++;
+        end else begin
+          zero_strobe_beats++;
+        end
+        current.beats++;
+        if (mem_req.w.last) begin
+          response_t response;
+          void'(data_queue.pop_front());
+          response.burst = current;
+          if ($urandom_range(0, 99) < long_b_rate) response.due = cycle + $urandom_range(100, 300);
+          else response.due = cycle + $urandom_range(0, b_delay_max);
+          response.resp = RespOkay;
+          if ($urandom_range(0, 99) < error_rate)
+            response.resp = $urandom_range(0, 1) ? RespSlvErr : RespDecErr;
+          response_queue.push_back(response);
+          w_last_count++;
+        end else begin
+          data_queue[0] = current;
+        end
+      end
+      mem_rsp.w_ready <= !w_stall && ($urandom_range(0, 99) < w_ready_rate);
+
+      // Write responses, in order
+      if (mem_rsp.b_valid && mem_req.b_ready) begin
+        response_t response;
+        bit error;
+        int beats;
+        response = response_queue.pop_front();
+        error = response.resp[1];
+        b_count++;
+        beats = response.burst.burst.completion ? 2 : 4;
+        for (int beat_index = 0; beat_index < beats; beat_index++) begin
+          addr_t word;
+          logic [DataWidth-1:0] sent;
+          word = word_addr(response.burst.burst.addr, beat_index);
+          sent = response.burst.burst.data[beat_index*DataWidth+:DataWidth];
+          if (response.burst.strobed[beat_index]) begin
+            check(memory.exists(word) && memory[word] == sent, "memory contents");
+          end else begin
+            check(!memory.exists(word), "memory written by a zero strobe");
+          end
+        end
+        if (response.burst.burst.completion) begin
+          expect_completion_done = 1'b1;
+          completion_error_model = error;
+        end else if (!abort) begin
+          slot_t slot;
+          slot = response.burst.burst.slot;
+          if (error) write_error[slot] = 1'b1;
+          if (response.burst.burst.row_end) watermark_model[slot] = response.burst.burst.rows_done;
+          if (response.burst.burst.last) begin
+            expect_job_done = 1'b1;
+            job_done_model.slot = slot;
+            job_done_model.write_error = write_error[slot];
+            for (int search = 0; search < NumSearches; search++)
+            job_done_model.cost_sum[search] = 32'(cost_sum[slot][search]);
+            job_done_model.bi_cost_sum[0] = 32'(bi_sum[slot][0]);
+            job_done_model.bi_cost_sum[1] = 32'(bi_sum[slot][1]);
+          end
+        end
+      end
+      if (!mem_rsp.b_valid || mem_req.b_ready) begin
+        if (response_queue.size() > 0 && response_queue[0].due <= cycle) begin
+          mem_rsp.b_valid <= 1'b1;
+          mem_rsp.b.id <= '0;
+          mem_rsp.b.resp <= response_queue[0].resp;
+        end else begin
+          mem_rsp.b_valid <= 1'b0;
+        end
+      end
+
+      // A started job clears its slot
+      if (job_start_valid) watermark_model[job_start_slot] = '0;
+
+      // Data channel use while the queue is busy
+      if (counting_beats) begin
+        busy_cycles++;
+        if (mem_req.w_valid && mem_rsp.w_ready) beat_cycles++;
+      end
+
+      // Counts and idle
+      check(b_count <= w_last_count && w_last_count <= aw_count, "response counts");
+
+      // The read half stays quiet
+      check(!mem_req.ar_valid && !mem_req.r_ready, "read channels driven");
+    end
+  end
+
+  task automatic wait_drained();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      if (idle && !record_valid && !completion_valid && response_queue.size() == 0 &&
+          slot_state[0] != SlotWaiting && slot_state[1] != SlotWaiting &&
+          slot_state[2] != SlotWaiting && slot_state[3] != SlotWaiting)
+        quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  task automatic finish_jobs();
+    jobs_on = 1'b0;
+    records_on = 1'b1;
+    while (slot_state[0] == SlotWriting || slot_state[1] == SlotWriting ||
+           slot_state[2] == SlotWriting || slot_state[3] == SlotWriting)
+      @(posedge clk);
+    records_on = 1'b0;
+  endtask
+
+  task automatic random_traffic(int unsigned records);
+    int unsigned target;
+    target = records_accepted + records;
+    records_on = 1'b1;
+    jobs_on = 1'b1;
+    completions_on = 1'b1;
+    while (records_accepted < target) begin
+      @(posedge clk);
+      if ($urandom_range(0, 399) == 0) record_rate = $urandom_range(10, 100);
+      if ($urandom_range(0, 399) == 0) aw_ready_rate = $urandom_range(20, 100);
+      if ($urandom_range(0, 399) == 0) w_ready_rate = $urandom_range(30, 100);
+      if ($urandom_range(0, 399) == 0) b_delay_max = $urandom_range(0, 80);
+      // Long address stalls fill the queue
+      if ($urandom_range(0, 1999) == 0) begin
+        aw_stall = 1'b1;
+        repeat ($urandom_range(50, 200)) @(posedge clk);
+        aw_stall = 1'b0;
+      end
+    end
+    completions_on = 1'b0;
+    finish_jobs();
+    wait_drained();
+  endtask
+
+  initial begin
+    int unsigned jobs_before;
+
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    records_on = 1'b0;
+    jobs_on = 1'b0;
+    max_jobs = JobSlots;
+    completions_on = 1'b0;
+    completion_rate = 5;
+    saturating = 1'b0;
+    record_rate = 70;
+    aw_ready_rate = 70;
+    w_ready_rate = 80;
+    b_delay_max = 40;
+    long_b_rate = 5;
+    error_rate = 4;
+    w_stall = 1'b0;
+    aw_stall = 1'b0;
+    record_index = 0;
+    completion_index = 0;
+    records_accepted = 0;
+    records_addressed = 0;
+    aw_count = 0;
+    w_last_count = 0;
+    b_count = 0;
+    strobed_after_abort = 0;
+    zero_strobe_beats = 0;
+    completions_done = 0;
+    full_cycles = 0;
+    counting_beats = 1'b0;
+    w_open_q = 1'b0;
+    jobs_done = 0;
+    abort = 1'b0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    check(idle, "idle after reset");
+
+    // Random records and completion entries with stalls and errors
+    random_traffic(2500);
+    check(jobs_done > 40 && completions_done > 20, "jobs and completions seen");
+    check(full_cycles > 0, "queue filled up");
+
+    // One long job whose sums saturate
+    saturating = 1'b1;
+    error_rate = 0;
+    record_rate = 100;
+    aw_ready_rate = 100;
+    w_ready_rate = 100;
+    b_delay_max = 4;
+    long_b_rate = 0;
+    jobs_before = jobs_done;
+    max_jobs = 1;
+    jobs_on = 1'b1;
+    records_on = 1'b1;
+    while (slot_state[0] == SlotFree && slot_state[1] == SlotFree && slot_state[2] == SlotFree &&
+           slot_state[3] == SlotFree)
+    @(posedge clk);
+    repeat (200) @(posedge clk);
+    busy_cycles = 0;
+    beat_cycles = 0;
+    counting_beats = 1'b1;
+    repeat (4000) @(posedge clk);
+    counting_beats = 1'b0;
+    $display("write data beats in %0d of %0d cycles with the queue full", beat_cycles, busy_cycles);
+    check(beat_cycles * 100 >= busy_cycles * 98, "write data channel kept busy");
+    finish_jobs();
+    wait_drained();
+    saturating = 1'b0;
+    max_jobs   = JobSlots;
+    check(jobs_done == jobs_before + 1, "saturating job done");
+    check(job_done_model.cost_sum[0] == '1 && job_done_model.cost_sum[2] == '1,
+          "cost sums saturated");
+    check(job_done_model.bi_cost_sum[0] == '1 && job_done_model.bi_cost_sum[1] == '1,
+          "bi-prediction sums saturated");
+
+    // Abort with write data stalled
+    long_b_rate = 5;
+    error_rate = 4;
+    record_rate = 90;
+    aw_ready_rate = 90;
+    w_ready_rate = 90;
+    b_delay_max = 40;
+    records_on = 1'b1;
+    jobs_on = 1'b1;
+    repeat (300) @(posedge clk);
+    records_on = 1'b0;
+    jobs_on = 1'b0;
+    while (!idle || record_valid) @(posedge clk);
+    // A completion entry with its data stalled, then records behind it
+    w_stall = 1'b1;
+    completion_rate = 1000;
+    completions_on = 1'b1;
+    @(posedge clk);
+    completions_on  = 1'b0;
+    completion_rate = 5;
+    repeat (20) @(posedge clk);
+    records_on = 1'b1;
+    jobs_on = 1'b1;
+    repeat (60) @(posedge clk);
+    check(data_queue.size() > 0 && data_queue[0].burst.completion, "completion stalled at abort");
+    check(data_queue.size() > 0, "write data stalled at abort");
+    abort <= 1'b1;
+    records_on = 1'b0;
+    jobs_on = 1'b0;
+    repeat (30) @(posedge clk);
+    w_stall = 1'b0;
+    while (!idle || response_queue.size() > 0 || mem_rsp.b_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check(idle && aw_count == w_last_count && w_last_count == b_count, "counts agree after abort");
+    check(zero_strobe_beats > 0, "records sent with zero strobes");
+    check(strobed_after_abort <= 1, "strobed record beats during abort");
+    check(completions_done == completion_index, "completions done through the abort");
+    abort <= 1'b0;
+    @(posedge clk);
+    record_order.delete();
+    records_addressed = records_accepted;
+    for (int slot = 0; slot < JobSlots; slot++) slot_state[slot] = SlotFree;
+
+    // Normal traffic after the abort
+    jobs_before = jobs_done;
+    random_traffic(800);
+    check(jobs_done > jobs_before + 10, "jobs after abort");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "%0d checks failed", failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/wdma/wme_wdma.sv

@@ -1,0 +1,474 @@
+// Write engine of the AXI4 master. Records wait in a RAM queue and completion
+// entries are taken straight from ctl; each burst passes an address stage and then
+// a data stage, so the next address goes out while the current data is sent. Write
+// responses return in order on the single ID and are matched against a FIFO of
+// bursts, which moves the watermarks and reports finished jobs with their sums.
+module wme_wdma #(
+    parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg,
+    parameter type axi_req_t = wme_pkg::axi_req_t,
+    parameter type axi_rsp_t = wme_pkg::axi_rsp_t
+) (
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // disable iff of the assertions samples the reset
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Records from bip
+    input  logic             record_valid_i,
+    output logic             record_ready_o,
+    input  wme_pkg::record_t record_i,
+
+    // Completion entries from ctl
+    input  logic                       completion_valid_i,
+    output logic                       completion_ready_o,
+    input  wme_pkg::completion_write_t completion_i,
+    output logic                       completion_done_valid_o,
+    output logic                       completion_done_error_o,
+
+    // Job bookkeeping
+    input  logic                                          job_start_valid_i,
+    input  wme_pkg::slot_t                                job_start_slot_i,
+    output logic                                          job_done_valid_o,
+    output wme_pkg::job_done_t                            job_done_o,
+    output wme_pkg::block_coord_t [wme_pkg::JobSlots-1:0] watermark_o,
+    output logic                                          write_beat_o,
+
+    // AXI4 write channels; only aw, aw_valid, w, w_valid and b_ready are driven
+    output axi_req_t mem_req_o,
+    input  axi_rsp_t mem_rsp_i,
+
+    input  logic abort_i,
+    output logic idle_o
+);
+
+  import wme_pkg::*;
+
+  localparam int unsigned QueueDepth = Cfg.WriteQueueDepth;
+  localparam int unsigned QueuePtrWidth = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+  // Bursts from commit to write response; enough to cover the response latency of
+  // the memory at the record rate of the search pipeline
+  localparam int unsigned MaxWrites = 16;
+  localparam int unsigned WriteCountWidth = $clog2(MaxWrites + 1);
+  localparam int unsigned SumWidth = 32;
+  localparam logic [1:0] RecordLastBeat = 2'd3;
+  localparam logic [1:0] CompletionLastBeat = 2'd1;
+  localparam logic [2:0] BurstSize = 3'd4;
+  localparam logic [1:0] BurstIncr = 2'b01;
+
+  typedef logic [QueuePtrWidth-1:0] queue_ptr_t;
+  typedef logic [QueueCountWidth-1:0] queue_count_t;
+  typedef logic [WriteCountWidth-1:0] write_count_t;
+  typedef logic [SumWidth-1:0] sum_t;
+
+  typedef struct packed {
+    slot_t        slot;
+    logic         row_end;
+    block_coord_t rows_done;
+    logic         last;
+  } record_info_t;
+
+  typedef struct packed {
+    addr_t                 addr;
+    logic [RecordBits-1:0] data;
+    record_info_t          info;
+  } queue_entry_t;
+
+  typedef struct packed {
+    logic         completion;
+    record_info_t record;
+  } write_info_t;
+
+  function automatic sum_t saturating_add(sum_t sum, cost_t cost);
+    logic [SumWidth:0] wide;
+    wide = {1'b0, sum} + (SumWidth + 1)'(cost);
+    return wide[SumWidth] ? '1 : wide[SumWidth-1:0];
+  endfunction
+
+  // Record queue
+  queue_ptr_t queue_write_ptr_q;
+  queue_ptr_t queue_read_ptr_q;
+  queue_count_t queue_count_q;
+  logic record_push;
+  logic queue_read;
+  logic queue_read_pending_q;
+  queue_entry_t queue_write_entry;
+  queue_entry_t queue_read_entry;
+
+  // Address stage
+  logic aw_stage_valid_q;
+  logic aw_sent_q;
+  addr_t aw_addr_q;
+  logic [RecordBits-1:0] aw_data_q;
+  write_info_t aw_info_q;
+  logic stage_open;
+  logic stage_move;
+  logic completion_take;
+  logic write_room;
+  logic [WriteCountWidth+1:0] writes_committed;
+  logic aw_handshake;
+
+  // Data stage
+  logic w_stage_valid_q;
+  logic [1:0] w_beat_q;
+  logic [1:0] w_last_beat_q;
+  logic w_completion_q;
+  logic [StrobeWidth-1:0] w_strb_q;
+  logic [RecordBits-1:0] w_data_q;
+  logic w_handshake;
+  logic w_last;
+  logic w_stage_open;
+  logic write_beat_q;
+
+  // Responses
+  logic b_ready_q;
+  logic b_handshake;
+  logic b_error;
+  logic response_push_ready;
+  logic response_valid;
+  write_info_t response_info;
+  write_count_t response_count;
+  write_count_t w_owed_q;
+  write_count_t b_owed_q;
+
+  // Job state
+  block_coord_t [JobSlots-1:0] watermark_q;
+  logic [JobSlots-1:0] write_error_q;
+  sum_t [JobSlots-1:0][NumSearches-1:0] cost_sum_q;
+  sum_t [JobSlots-1:0][1:0] bi_sum_q;
+  logic job_done_valid_q;
+  job_done_t job_done_q;
+  logic completion_done_valid_q;
+  logic completion_done_error_q;
+
+  // Sum stage
+  logic sum_valid_q;
+  slot_t sum_slot_q;
+  search_id_t sum_search_q;
+  cost_t sum_cost_q;
+  logic sum_bi_valid_q;
+  cost_t sum_bi_cost_q;
+
+  // Record queue. Nothing is accepted during an abort and the queued records are
+  // dropped, because they have no write address on the bus yet.
+  assign record_ready_o = (queue_count_q != queue_count_t'(QueueDepth)) && !abort_i;
+  assign record_push = record_valid_i && record_ready_o;
+  assign queue_write_entry = '{
+          addr: record_i.addr,
+          data: record_i.data,
+          info: '{
+              slot: record_i.slot,
+              row_end: record_i.row_end,
+              rows_done: record_i.rows_done,
+              last: record_i.last
+          }
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_write_ptr_q <= '0;
+      queue_read_ptr_q <= '0;
+      queue_count_q <= '0;
+      queue_read_pending_q <= 1'b0;
+    end else begin
+      queue_read_pending_q <= queue_read;
+      if (abort_i) begin
+        queue_write_ptr_q <= '0;
+        queue_read_ptr_q <= '0;
+        queue_count_q <= '0;
+      end else begin
+        if (record_push) begin
+          queue_write_ptr_q <= (queue_write_ptr_q == queue_ptr_t'(QueueDepth - 1)) ?
+              '0 : queue_write_ptr_q + 1'b1;
+        end
+        if (queue_read) begin
+          queue_read_ptr_q <= (queue_read_ptr_q == queue_ptr_t'(QueueDepth - 1)) ?
+              '0 : queue_read_ptr_q + 1'b1;
+        end
+        if (record_push && !queue_read) queue_count_q <= queue_count_q + 1'b1;
+        else if (queue_read && !record_push) queue_count_q <= queue_count_q - 1'b1;
+      end
+    end
+  end
+
+  wme_ram_1r1w #(
+      .Depth(QueueDepth),
+      .Width($bits(queue_entry_t))
+  ) u_queue (
+      .clk_i(clk_i),
+      .read_enable_i(queue_read),
+      .read_addr_i(queue_read_ptr_q),
+      .read_data_o(queue_read_entry),
+      .write_enable_i(record_push),
+      .write_addr_i(queue_write_ptr_q),
+      .write_data_i(queue_write_entry)
+  );
+
+  // Commit of the next burst. A completion goes ahead of queued records. A burst is
+  // committed only while fewer than MaxWrites are between commit and response, so
+  // the response FIFO always has room at the address handshake. We wait for the
+  // address stage to be empty rather than emptying to keep WREADY away from the
+  // ready outputs; the data stage still sees no gap between bursts.
+  assign writes_committed = (WriteCountWidth + 2)'(response_count) +
+      (WriteCountWidth + 2)'(aw_stage_valid_q && !aw_sent_q) +
+      (WriteCountWidth + 2)'(queue_read_pending_q);
+  assign write_room = writes_committed < (WriteCountWidth + 2)'(MaxWrites);
+  assign w_stage_open = !w_stage_valid_q || (w_handshake && w_last);
+  assign stage_move = aw_stage_valid_q && aw_sent_q && w_stage_open;
+  assign stage_open = !aw_stage_valid_q && !queue_read_pending_q;
+  assign completion_take = stage_open && completion_valid_i && write_room && !abort_i;
+  assign completion_ready_o = completion_take;
+  assign queue_read = stage_open && !completion_valid_i && write_room && !abort_i &&
+      (queue_count_q != '0);
+
+  // Address stage
+  assign aw_handshake = aw_stage_valid_q && !aw_sent_q && mem_rsp_i.aw_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_stage_valid_q <= 1'b0;
+      aw_sent_q <= 1'b0;
+    end else if (completion_take || (queue_read_pending_q && !abort_i)) begin
+      aw_stage_valid_q <= 1'b1;
+      aw_sent_q <= 1'b0;
+    end else if (stage_move) begin
+      aw_stage_valid_q <= 1'b0;
+      aw_sent_q <= 1'b0;
+    end else if (aw_handshake) begin
+      aw_sent_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (completion_take) begin
+      aw_addr_q <= completion_i.addr;
+      aw_data_q <= RecordBits'(completion_i.data);
+      aw_info_q <= '{completion: 1'b1, record: '0};
+    end else if (queue_read_pending_q) begin
+      aw_addr_q <= queue_read_entry.addr;
+      aw_data_q <= queue_read_entry.data;
+      aw_info_q <= '{completion: 1'b0, record: queue_read_entry.info};
+    end
+  end
+
+  // Data stage. A record whose beats leave during an abort is sent with a zero
+  // strobe; completion entries always keep their strobes.
+  assign w_handshake = w_stage_valid_q && mem_rsp_i.w_ready;
+  assign w_last = (w_beat_q == w_last_beat_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_stage_valid_q <= 1'b0;
+      w_beat_q <= '0;
+    end else if (stage_move) begin
+      w_stage_valid_q <= 1'b1;
+      w_beat_q <= '0;
+    end else if (w_handshake) begin
+      if (w_last) w_stage_valid_q <= 1'b0;
+      w_beat_q <= w_beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_move) begin
+      w_last_beat_q <= aw_info_q.completion ? CompletionLastBeat : RecordLastBeat;
+      w_completion_q <= aw_info_q.completion;
+      w_strb_q <= (abort_i && !aw_info_q.completion) ? '0 : '1;
+      w_data_q <= aw_data_q;
+    end else if (w_handshake && abort_i && !w_completion_q) begin
+      w_strb_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_beat_q <= 1'b0;
+    end else begin
+      write_beat_q <= w_handshake && (w_strb_q != '0);
+    end
+  end
+
+  // Bus outputs
+  always_comb begin
+    mem_req_o = '0;
+    mem_req_o.aw_valid = aw_stage_valid_q && !aw_sent_q;
+    mem_req_o.aw.addr = aw_addr_q;
+    mem_req_o.aw.len = aw_info_q.completion ? 8'(CompletionLastBeat) : 8'(RecordLastBeat);
+    mem_req_o.aw.size = BurstSize;
+    mem_req_o.aw.burst = BurstIncr;
+    mem_req_o.w_valid = w_stage_valid_q;
+    mem_req_o.w.data = w_data_q[w_beat_q*DataWidth+:DataWidth];
+    mem_req_o.w.strb = w_strb_q;
+    mem_req_o.w.last = w_last;
+    mem_req_o.b_ready = b_ready_q;
+  end
+
+  // Responses, in the order of the address handshakes
+  assign b_handshake = mem_rsp_i.b_valid && b_ready_q;
+  assign b_error = mem_rsp_i.b.resp[1];
+
+  wme_fifo #(
+      .data_t(write_info_t),
+      .Depth (MaxWrites)
+  ) u_responses (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .push_valid_i(aw_handshake),
+      .push_ready_o(response_push_ready),
+      .push_data_i(aw_info_q),
+      .pop_valid_o(response_valid),
+      .pop_ready_i(b_handshake),
+      .pop_data_o(response_info),
+      .count_o(response_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_ready_q <= 1'b0;
+      w_owed_q  <= '0;
+      b_owed_q  <= '0;
+    end else begin
+      b_ready_q <= 1'b1;
+      if (aw_handshake && !(w_handshake && w_last)) w_owed_q <= w_owed_q + 1'b1;
+      else if (w_handshake && w_last && !aw_handshake) w_owed_q <= w_owed_q - 1'b1;
+      if (w_handshake && w_last && !b_handshake) b_owed_q <= b_owed_q + 1'b1;
+      else if (b_handshake && !(w_handshake && w_last)) b_owed_q <= b_owed_q - 1'b1;
+    end
+  end
+
+  // Sum stage. Costs are summed as records enter the queue; the last record of a
+  // job is long summed by the time its response arrives.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= record_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (record_push) begin
+      sum_slot_q <= record_i.slot;
+      sum_search_q <= record_i.search;
+      sum_cost_q <= record_i.cost16;
+      sum_bi_valid_q <= record_i.bi_valid;
+      sum_bi_cost_q <= record_i.bi_cost;
+    end
+  end
+
+  // Job state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watermark_q <= '0;
+      write_error_q <= '0;
+      cost_sum_q <= '0;
+      bi_sum_q <= '0;
+    end else begin
+      if (sum_valid_q) begin
+        cost_sum_q[sum_slot_q][sum_search_q] <= saturating_add(
+            cost_sum_q[sum_slot_q][sum_search_q], sum_cost_q
+        );
+        if (sum_bi_valid_q) begin
+          bi_sum_q[sum_slot_q][sum_search_q[1]] <=
+              saturating_add(bi_sum_q[sum_slot_q][sum_search_q[1]], sum_bi_cost_q);
+        end
+      end
+      if (b_handshake && !response_info.completion && !abort_i) begin
+        if (b_error) write_error_q[response_info.record.slot] <= 1'b1;
+        if (response_info.record.row_end) begin
+          watermark_q[response_info.record.slot] <= response_info.record.rows_done;
+        end
+      end
+      if (job_start_valid_i) begin
+        watermark_q[job_start_slot_i] <= '0;
+        write_error_q[job_start_slot_i] <= 1'b0;
+        cost_sum_q[job_start_slot_i] <= '0;
+        bi_sum_q[job_start_slot_i] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_done_valid_q <= 1'b0;
+      completion_done_valid_q <= 1'b0;
+    end else begin
+      job_done_valid_q <= b_handshake && !response_info.completion &&
+          response_info.record.last && !abort_i;
+      completion_done_valid_q <= b_handshake && response_info.completion;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_handshake) begin
+      job_done_q <= '{
+          slot: response_info.record.slot,
+          write_error: write_error_q[response_info.record.slot] || b_error,
+          cost_sum: cost_sum_q[response_info.record.slot],
+          bi_cost_sum: bi_sum_q[response_info.record.slot]
+      };
+      completion_done_error_q <= b_error;
+    end
+  end
+
+  assign job_done_valid_o = job_done_valid_q;
+  assign job_done_o = job_done_q;
+  assign completion_done_valid_o = completion_done_valid_q;
+  assign completion_done_error_o = completion_done_error_q;
+  assign watermark_o = watermark_q;
+  assign write_beat_o = write_beat_q;
+  assign idle_o = (queue_count_q == '0) && !queue_read_pending_q && !aw_stage_valid_q &&
+      !w_stage_valid_q && (w_owed_q == '0) && (b_owed_q == '0);
+
+  // The read half and the response ID belong elsewhere
+  logic unused_rsp;
+  assign unused_rsp = ^{mem_rsp_i.ar_ready, mem_rsp_i.r_valid, mem_rsp_i.r, mem_rsp_i.b.id,
+                        mem_rsp_i.b.resp[0]};
+
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  logic aw_waiting;
+  logic w_waiting;
+  logic record_waiting;
+  logic completion_waiting;
+
+  assign aw_waiting = mem_req_o.aw_valid && !mem_rsp_i.aw_ready;
+  assign w_waiting = mem_req_o.w_valid && !mem_rsp_i.w_ready;
+  assign record_waiting = record_valid_i && !record_ready_o && !abort_i;
+  assign completion_waiting = completion_valid_i && !completion_ready_o;
+
+  aw_valid_held :
+  assert property (aw_waiting |=> mem_req_o.aw_valid && $stable(mem_req_o.aw));
+  w_valid_held :
+  assert property (w_waiting |=> mem_req_o.w_valid && $stable(mem_req_o.w));
+  record_valid_held :
+  assert property (record_waiting |=> abort_i || (record_valid_i && $stable(record_i)));
+  completion_valid_held :
+  assert property (completion_waiting |=> completion_valid_i && $stable(completion_i));
+  w_after_aw :
+  assert property (mem_req_o.w_valid |-> w_owed_q != '0);
+  w_last_within_aw :
+  assert property (w_handshake && w_last |-> w_owed_q != '0);
+  b_within_w_last :
+  assert property (b_handshake |-> b_owed_q != '0);
+  responses_counted :
+  assert property (32'(response_count) == 32'(w_owed_q) + 32'(b_owed_q));
+  response_room :
+  assert property (aw_handshake |-> response_push_ready);
+  response_known :
+  assert property (b_handshake |-> response_valid);
+  queue_in_range :
+  assert property (queue_count_q <= queue_count_t'(QueueDepth));
+  ready_unless_full :
+  assert property (!record_ready_o |-> abort_i || queue_count_q == queue_count_t'(QueueDepth));
+  completion_strobes :
+  assert property (mem_req_o.w_valid && w_completion_q |-> mem_req_o.w.strb == '1);
+  strobes_whole :
+  assert property (mem_req_o.w_valid |-> mem_req_o.w.strb == '1 || mem_req_o.w.strb == '0);
+`endif
+
+endmodule
