@@ -9,7 +9,7 @@ create_clock -name core_clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 40 [get_clocks core_clk]
 
 # Data ports only; the reset is unbuffered until placement
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk_i rst_ni}]]
+set data_inputs [get_ports {reg_req_i* mem_rsp_i*}]
 set_input_delay -max $input_max -clock core_clk $data_inputs
 set_input_delay -min $input_min -clock core_clk $data_inputs
 set_output_delay -max $output_max -clock core_clk [all_outputs]
