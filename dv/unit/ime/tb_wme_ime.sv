@@ -1,0 +1,1175 @@
+// Unit testbench of the integer motion estimation engine
+module tb_wme_ime;
+
+  import wme_pkg::*;
+
+  localparam int unsigned WindowCols = 128;
+  localparam int unsigned PicRows = 80;
+  localparam int unsigned PicCols = 1024;
+  localparam int unsigned MaxRings = 2;
+  localparam int unsigned MaxSearches = 128;
+  localparam int unsigned PhaseCycleLimit = 400000;
+  localparam int unsigned NoiseBits = 2048;
+
+  // Picture content and current block choices
+  typedef enum int {
+    ContentRandom,
+    ContentFlat,
+    ContentPeriodic,
+    ContentGradient
+  } content_e;
+
+  typedef enum int {
+    BlockRandom,
+    BlockCopy,
+    BlockCopyEdge,
+    BlockFlat
+  } block_mode_e;
+
+  typedef enum int {
+    PredRandom,
+    PredCorners,
+    PredNone,
+    PredSome,
+    PredMirror
+  } pred_mode_e;
+
+  typedef enum int {
+    TableRandom,
+    TableZero,
+    TableFull,
+    TableFirstOnly
+  } table_mode_e;
+
+  typedef struct {
+    string       name;
+    int          searches;
+    int          rings;
+    bit          chained;
+    int          fills;
+    int          x0_tiles;
+    int          seq_base[MaxRings];
+    content_e    content;
+    block_mode_e block_mode;
+    pred_mode_e  pred_mode;
+    table_mode_e table_mode;
+    int          jobs;
+    int          range_x;             // fixed job ranges when positive, random otherwise
+    int          range_y;
+    int          refine_x;
+    int          refine_y;
+    int          lambda;              // fixed lambda when not negative
+    int          center_limit;
+    int          cur_new_percent;
+    int          cmd_percent;
+    int          block_percent;
+    int          ready_percent;
+    int          fill_percent;
+    bit          prefill;
+    bit          back_to_back;
+    bit          abort;
+  } phase_t;
+
+  typedef struct packed {
+    window_id_t window;
+    logic chained;
+    logic [7:0] col;
+    logic [6:0] row;
+  } read_t;
+
+  typedef struct {
+    ime_cmd_t cmd;
+    ime_result_t expected;
+    int ring;
+    int job;
+    int left;
+    int right;
+    int pred_count;
+    int region_reads;
+    read_t pred_reads[$];
+    read_t region_reads_list[$];
+  } search_rec_t;
+
+  typedef struct {
+    int slot;
+    int range_x;
+    int range_y;
+    int refine_x;
+    int refine_y;
+    int lambda;
+  } job_rec_t;
+
+  // DUT ports
+  logic clk;
+  logic rst_n;
+  job_entry_t [JobSlots-1:0] job_table;
+  engine_cfg_t engine_cfg;
+  logic cmd_valid;
+  logic cmd_ready;
+  ime_cmd_t cmd;
+  logic block_valid;
+  logic block_ready;
+  block_t block;
+  seq_t [NumWindows-1:0] filled_seq;
+  logic window_read_valid;
+  window_read_t window_read;
+  ime_region_t window_read_data;
+  logic result_valid;
+  logic result_ready;
+  ime_result_t result;
+  logic done_valid;
+  search_t done;
+  logic array_busy;
+  logic abort;
+  logic idle;
+
+  wme_ime dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .job_table_i(job_table),
+      .engine_cfg_i(engine_cfg),
+      .cmd_valid_i(cmd_valid),
+      .cmd_ready_o(cmd_ready),
+      .cmd_i(cmd),
+      .block_valid_i(block_valid),
+      .block_ready_o(block_ready),
+      .block_i(block),
+      .filled_seq_i(filled_seq),
+      .window_read_valid_o(window_read_valid),
+      .window_read_o(window_read),
+      .window_read_data_i(window_read_data),
+      .result_valid_o(result_valid),
+      .result_ready_i(result_ready),
+      .result_o(result),
+      .done_valid_o(done_valid),
+      .done_o(done),
+      .array_busy_o(array_busy),
+      .abort_i(abort),
+      .idle_o(idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Test state
+  int passed;
+  int failed;
+  longint cycle;
+  phase_t phase;
+  job_rec_t jobs[4];
+  search_rec_t searches[MaxSearches];
+  int search_count;
+  block_t blocks[$];
+  logic [7:0] pic[MaxRings][PicRows][PicCols];
+  logic [7:0] window_mem[NumWindows][PicRows][WindowCols];
+  int ring_window[MaxRings];
+  int ring_capacity[MaxRings];
+  int ring_x0[MaxRings];
+  int ring_y0[MaxRings];
+  int ring_by[MaxRings];
+  int ring_bx[MaxRings];
+  int ring_last_left[MaxRings];
+  int ring_filled[MaxRings];
+  bit phase_active;
+  int cmd_next;
+  int block_next;
+  int result_next;
+  int done_next;
+  read_t read_log[$];
+  longint read_cycle_log[$];
+  int cost_ties;
+  int magnitude_ties;
+  int vertical_ties;
+  int edge_bests;
+  int saturated_indices;
+  int wrapped_reads;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("check failed: %s", what);
+    end
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return low + int'($urandom % unsigned'(high - low + 1));
+  endfunction
+
+  function automatic logic [NoiseBits-1:0] random_bits();
+    logic [NoiseBits-1:0] noise;
+    for (int word = 0; word < NoiseBits / 32; word++) noise[32*word+:32] = $urandom;
+    return noise;
+  endfunction
+
+  function automatic int floor_div16(int value);
+    return (value >= 0) ? value / 16 : -((-value + 15) / 16);
+  endfunction
+
+  function automatic int clamp_int(int value, int low, int high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic int abs_int(int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // Ordering of candidates: cost, then |qx| + |qy|, then qy, then qx
+  function automatic bit key_less(int cost_a, int qx_a, int qy_a, int cost_b, int qx_b, int qy_b);
+    int magnitude_a;
+    int magnitude_b;
+    magnitude_a = abs_int(qx_a) + abs_int(qy_a);
+    magnitude_b = abs_int(qx_b) + abs_int(qy_b);
+    if (cost_a != cost_b) return cost_a < cost_b;
+    if (magnitude_a != magnitude_b) return magnitude_a < magnitude_b;
+    if (qy_a != qy_b) return qy_a < qy_b;
+    return qx_a < qx_b;
+  endfunction
+
+  // Reference picture of a ring in picture coordinates
+  function automatic int ref_pixel(int ring, int x, int y);
+    return int'(pic[ring][y-ring_y0[ring]][x-ring_x0[ring]]);
+  endfunction
+
+  function automatic read_t ring_read(int ring, search_t search, int vx, int vy);
+    read_t read;
+    int capacity;
+    int col;
+    capacity = ring_capacity[ring];
+    col = (int'(search.seq_left) % capacity) * 16 + (16 * int'(search.bx) + vx -
+                                                      int'(search.win_x0));
+    col = col % (16 * capacity);
+    if (col < 0) col += 16 * capacity;
+    read.window = search.window;
+    read.chained = search.chained;
+    read.col = 8'(col);
+    read.row = 7'(16 * int'(search.by) + vy - int'(search.win_y0));
+    return read;
+  endfunction
+
+  // Independent model of one search
+  task automatic model_search(int index);
+    search_rec_t rec;
+    job_rec_t job;
+    int lambda_table[CostTableEntries];
+    int best_cost[NumPartitions];
+    int best_x[NumPartitions];
+    int best_y[NumPartitions];
+    bit have_best;
+    int cx;
+    int cy;
+    int bx16;
+    int by16;
+    int pred_best_cost;
+    int pred_best_x;
+    int pred_best_y;
+    bit pred_any;
+    int origin_x;
+    int origin_y;
+    int candidates_x[$];
+    int candidates_y[$];
+    int candidate_count;
+
+    rec = searches[index];
+    job = jobs[rec.job];
+    for (int entry = 0; entry < CostTableEntries; entry++) begin
+      lambda_table[entry] = job.lambda * int'(engine_cfg.cost_table[entry]);
+    end
+    cx = int'(rec.cmd.search.center.x);
+    cy = int'(rec.cmd.search.center.y);
+    bx16 = 16 * int'(rec.cmd.search.bx);
+    by16 = 16 * int'(rec.cmd.search.by);
+    have_best = 1'b0;
+    pred_any = 1'b0;
+    pred_best_cost = 0;
+    pred_best_x = cx;
+    pred_best_y = cy;
+    rec.pred_reads.delete();
+    rec.region_reads_list.delete();
+
+    for (int pred = 0; pred < NumPredictors; pred++) begin
+      if (rec.cmd.pred_valid[pred]) begin
+        candidates_x.push_back(int'(rec.cmd.pred[pred].x));
+        candidates_y.push_back(int'(rec.cmd.pred[pred].y));
+        rec.pred_reads.push_back(
+            ring_read(
+            rec.ring, rec.cmd.search, int'(rec.cmd.pred[pred].x), int'(rec.cmd.pred[pred].y)));
+      end
+    end
+    rec.pred_count = candidates_x.size();
+
+    // Predictors first, then the region around the best of them
+    for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 1) begin
+        candidates_x.delete();
+        candidates_y.delete();
+        origin_x = clamp_int(
+            (pred_any ? pred_best_x : cx) - job.refine_x,
+            cx - job.range_x,
+            cx + job.range_x - 2 * job.refine_x
+        );
+        origin_y = clamp_int(
+            (pred_any ? pred_best_y : cy) - job.refine_y,
+            cy - job.range_y,
+            cy + job.range_y - 2 * job.refine_y
+        );
+        for (int vy = origin_y; vy <= origin_y + 2 * job.refine_y; vy++) begin
+          for (int vx = origin_x; vx <= origin_x + 2 * job.refine_x; vx++) begin
+            candidates_x.push_back(vx);
+            candidates_y.push_back(vy);
+            if ((vx - origin_x) % 4 == 0) begin
+              rec.region_reads_list.push_back(ring_read(rec.ring, rec.cmd.search, vx, vy));
+            end
+          end
+        end
+        rec.region_reads = rec.region_reads_list.size();
+      end
+      candidate_count = candidates_x.size();
+      for (int candidate = 0; candidate < candidate_count; candidate++) begin
+        int vx;
+        int vy;
+        int qx;
+        int qy;
+        int sub_sum[4][4];
+        int sad[NumPartitions];
+        int index_x;
+        int index_y;
+        int motion_cost;
+        vx = candidates_x[candidate];
+        vy = candidates_y[candidate];
+        qx = 4 * vx;
+        qy = 4 * vy;
+        for (int sy = 0; sy < 4; sy++) begin
+          for (int sx = 0; sx < 4; sx++) begin
+            sub_sum[sy][sx] = 0;
+          end
+        end
+        for (int w = 0; w < 16; w++) begin
+          for (int u = 0; u < 16; u++) begin
+            sub_sum[w/4][u/4] += abs_int(
+                int'(rec.expected.cur[w][u]) - ref_pixel(rec.ring, bx16 + u + vx, by16 + w + vy));
+          end
+        end
+        for (int part = 0; part < NumPartitions; part++) sad[part] = 0;
+        for (int sy = 0; sy < 4; sy++) begin
+          for (int sx = 0; sx < 4; sx++) begin
+            int quadrant;
+            quadrant = (sy / 2) * 2 + (sx / 2);
+            sad[Part16x16] += sub_sum[sy][sx];
+            sad[(sy<2)?Part16x8Top : Part16x8Bottom] += sub_sum[sy][sx];
+            sad[(sx<2)?Part8x16Left : Part8x16Right] += sub_sum[sy][sx];
+            sad[int'(Part8x8TopLeft)+quadrant] += sub_sum[sy][sx];
+          end
+        end
+        index_x = abs_int(qx - int'(rec.cmd.cost_pred.x));
+        index_y = abs_int(qy - int'(rec.cmd.cost_pred.y));
+        if (index_x > 63 || index_y > 63) saturated_indices++;
+        if (index_x > 63) index_x = 63;
+        if (index_y > 63) index_y = 63;
+        motion_cost = (lambda_table[index_x] + lambda_table[index_y] + 8) >> 4;
+        for (int part = 0; part < NumPartitions; part++) begin
+          int cost;
+          cost = sad[part] + motion_cost;
+          if (have_best && (qx != best_x[part] || qy != best_y[part])) begin
+            if (cost == best_cost[part]) begin
+              cost_ties++;
+              if (abs_int(qx) + abs_int(qy) == abs_int(best_x[part]) + abs_int(best_y[part])) begin
+                magnitude_ties++;
+                if (qy == best_y[part]) vertical_ties++;
+              end
+            end
+          end
+          if (!have_best || key_less(
+                  cost, qx, qy, best_cost[part], best_x[part], best_y[part]
+              )) begin
+            best_cost[part] = cost;
+            best_x[part] = qx;
+            best_y[part] = qy;
+          end
+        end
+        have_best = 1'b1;
+        if (pass == 0) begin
+          if (!pred_any || key_less(
+                  sad[Part16x16] + motion_cost,
+                  qx,
+                  qy,
+                  pred_best_cost,
+                  4 * pred_best_x,
+                  4 * pred_best_y
+              )) begin
+            pred_best_cost = sad[Part16x16] + motion_cost;
+            pred_best_x = vx;
+            pred_best_y = vy;
+          end
+          pred_any = 1'b1;
+        end
+      end
+    end
+
+    for (int part = 0; part < NumPartitions; part++) begin
+      rec.expected.best[part].x = mv_comp_t'(best_x[part]);
+      rec.expected.best[part].y = mv_comp_t'(best_y[part]);
+      rec.expected.cost[part]   = cost_t'(best_cost[part]);
+      if (best_x[part] == 4 * (cx - job.range_x) || best_x[part] == 4 * (cx + job.range_x) ||
+          best_y[part] == 4 * (cy - job.range_y) || best_y[part] == 4 * (cy + job.range_y)) begin
+        edge_bests++;
+      end
+    end
+    searches[index] = rec;
+  endtask
+
+  // Picture content of a ring
+  task automatic fill_picture(int ring, content_e content);
+    int flat_value;
+    flat_value = random_range(0, 255);
+    for (int y = 0; y < PicRows; y++) begin
+      for (int x = 0; x < PicCols; x++) begin
+        case (content)
+          ContentFlat: pic[ring][y][x] = 8'(flat_value);
+          ContentPeriodic: pic[ring][y][x] = 8'((x % 4) * 60 + (y % 2) * 20);
+          ContentGradient: pic[ring][y][x] = 8'(x + 2 * y + random_range(0, 3));
+          default: pic[ring][y][x] = 8'($urandom);
+        endcase
+      end
+    end
+  endtask
+
+  // Searches of a phase with their expected results
+  task automatic generate_phase();
+    int job_index;
+    int job_remaining;
+    block_t current;
+    int flat_value;
+
+    flat_value   = int'(pic[0][0][0]);
+    search_count = 0;
+    blocks.delete();
+    for (int entry = 0; entry < CostTableEntries; entry++) begin
+      case (phase.table_mode)
+        TableZero: engine_cfg.cost_table[entry] = '0;
+        TableFull: engine_cfg.cost_table[entry] = 8'd255;
+        TableFirstOnly: engine_cfg.cost_table[entry] = (entry == 0) ? 8'd255 : 8'd0;
+        default: engine_cfg.cost_table[entry] = 8'($urandom);
+      endcase
+    end
+    engine_cfg.taps = {$urandom, $urandom};
+    engine_cfg.filter_shift = 4'($urandom);
+    engine_cfg.filter_length = 4'($urandom);
+
+    for (int job = 0; job < phase.jobs; job++) begin
+      jobs[job].slot = job;
+      jobs[job].range_x = (phase.range_x >= 0) ? phase.range_x :
+          random_range(0, phase.chained ? 64 : 40);
+      jobs[job].range_y = (phase.range_y >= 0) ? phase.range_y : random_range(0, 20);
+      jobs[job].refine_x = (phase.refine_x >= 0) ? phase.refine_x :
+          random_range(0, (jobs[job].range_x < 8) ? jobs[job].range_x : 8);
+      jobs[job].refine_y = (phase.refine_y >= 0) ? phase.refine_y :
+          random_range(0, (jobs[job].range_y < 6) ? jobs[job].range_y : 6);
+      if (jobs[job].refine_x > jobs[job].range_x) jobs[job].refine_x = jobs[job].range_x;
+      if (jobs[job].refine_y > jobs[job].range_y) jobs[job].refine_y = jobs[job].range_y;
+      jobs[job].lambda = (phase.lambda >= 0) ? phase.lambda : random_range(0, 4095);
+      job_table[job] = job_entry_t'(random_bits());
+      job_table[job].valid = 1'b1;
+      job_table[job].job.range_x = 7'(jobs[job].range_x);
+      job_table[job].job.range_y = 5'(jobs[job].range_y);
+      job_table[job].job.refine_x = 7'(jobs[job].refine_x);
+      job_table[job].job.refine_y = 5'(jobs[job].refine_y);
+      job_table[job].job.lambda = 12'(jobs[job].lambda);
+    end
+
+    for (int ring = 0; ring < phase.rings; ring++) begin
+      ring_capacity[ring] = phase.chained ? 16 : 8;
+      ring_window[ring] = phase.chained ? 2 * ring : (ring == 0 ? 1 : 3);
+      ring_bx[ring] = random_range(0, 60);
+      ring_by[ring] = random_range(0, 140);
+      ring_x0[ring] = 16 * (ring_bx[ring] - phase.x0_tiles);
+      ring_y0[ring] = 16 * ring_by[ring] - 32;
+      ring_last_left[ring] = 0;
+      ring_filled[ring] = 0;
+      fill_pending[ring] = 1'b0;
+    end
+
+    job_index = 0;
+    job_remaining = phase.searches / phase.jobs;
+    for (int index = 0; index < phase.searches; index++) begin
+      search_rec_t rec;
+      job_rec_t job;
+      int ring;
+      int cx;
+      int cy;
+      int left;
+      int right;
+      int tries;
+      bit placed;
+
+      if (job_remaining == 0 && job_index < phase.jobs - 1) begin
+        job_index++;
+        job_remaining = phase.searches / phase.jobs;
+      end
+      job = jobs[job_index];
+      ring = (phase.rings > 1) ? random_range(0, phase.rings - 1) : 0;
+      rec.ring = ring;
+      rec.job = job_index;
+
+      // Window placement that keeps the leftmost fill of a ring non-decreasing
+      placed = 1'b0;
+      tries = 0;
+      cx = 0;
+      cy = 0;
+      left = 0;
+      right = 0;
+      while (!placed && tries < 200) begin
+        int bx;
+        if (!phase.back_to_back && $urandom % 4 == 0 && tries == 0) ring_bx[ring]++;
+        if (tries > 20) ring_bx[ring]++;
+        bx = ring_bx[ring];
+        cx = random_range(-phase.center_limit, phase.center_limit);
+        cy = random_range(job.range_y - 32, 32 - job.range_y);
+        left = floor_div16(16 * bx + cx - job.range_x - ring_x0[ring]);
+        right = floor_div16(16 * bx + cx + job.range_x + 15 - ring_x0[ring]);
+        if (left >= ring_last_left[ring] && right < phase.fills &&
+            right - left + 1 <= ring_capacity[ring] && bx < 256) begin
+          placed = 1'b1;
+        end
+        tries++;
+      end
+      if (!placed) begin
+        $fatal(1, "phase %s: no window placement for search %0d", phase.name, index);
+      end
+      ring_last_left[ring] = left;
+      rec.left = left;
+      rec.right = right;
+
+      rec.cmd = '0;
+      rec.cmd.search = search_t'(random_bits());
+      rec.cmd.search.slot = slot_t'(job.slot);
+      rec.cmd.search.bx = block_coord_t'(ring_bx[ring]);
+      rec.cmd.search.by = block_coord_t'(ring_by[ring]);
+      rec.cmd.search.window = window_id_t'(ring_window[ring]);
+      rec.cmd.search.chained = phase.chained;
+      rec.cmd.search.seq_left = seq_t'(phase.seq_base[ring] + left);
+      rec.cmd.search.seq_right = seq_t'(phase.seq_base[ring] + right);
+      rec.cmd.search.win_x0 = pel_coord_t'(ring_x0[ring] + 16 * left);
+      rec.cmd.search.win_y0 = pel_coord_t'(ring_y0[ring]);
+      rec.cmd.search.center.x = mv_comp_t'(cx);
+      rec.cmd.search.center.y = mv_comp_t'(cy);
+      rec.cmd.search.first = (job_remaining == phase.searches / phase.jobs);
+      rec.cmd.search.last = (job_remaining == 1);
+      rec.cmd.search.cur_new = (index == 0) || (random_range(0, 99) < phase.cur_new_percent);
+
+      // Predictors, rounded and clamped into the range
+      case (phase.pred_mode)
+        PredNone: rec.cmd.pred_valid = '0;
+        PredSome: rec.cmd.pred_valid = 8'($urandom) | 8'h01;
+        PredMirror: rec.cmd.pred_valid = 8'h03;
+        default: rec.cmd.pred_valid = 8'($urandom);
+      endcase
+      if (phase.back_to_back) rec.cmd.pred_valid[0] = 1'b1;
+      for (int pred = 0; pred < NumPredictors; pred++) begin
+        int px;
+        int py;
+        if (phase.pred_mode == PredCorners || random_range(0, 3) == 0) begin
+          px = cx + ((random_range(0, 1) == 0) ? -job.range_x : job.range_x);
+          py = cy + ((random_range(0, 1) == 0) ? -job.range_y : job.range_y);
+        end else begin
+          px = random_range(cx - job.range_x, cx + job.range_x);
+          py = random_range(cy - job.range_y, cy + job.range_y);
+        end
+        rec.cmd.pred[pred].x = mv_comp_t'(px);
+        rec.cmd.pred[pred].y = mv_comp_t'(py);
+      end
+      if (phase.pred_mode == PredMirror) begin
+        // Two predictors mirrored about the centre column
+        int offset;
+        offset = random_range(1, (job.range_x > 0) ? job.range_x : 1);
+        if (job.range_x == 0) offset = 0;
+        rec.cmd.pred[0].x = mv_comp_t'(cx + offset);
+        rec.cmd.pred[1].x = mv_comp_t'(cx - offset);
+        rec.cmd.pred[1].y = rec.cmd.pred[0].y;
+      end
+      if (random_range(0, 3) == 0) begin
+        rec.cmd.cost_pred.x = mv_comp_t'(4 * cx + random_range(-400, 400));
+        rec.cmd.cost_pred.y = mv_comp_t'(4 * cy + random_range(-400, 400));
+      end else begin
+        rec.cmd.cost_pred.x = mv_comp_t'(4 * cx + random_range(-40, 40));
+        rec.cmd.cost_pred.y = mv_comp_t'(4 * cy + random_range(-40, 40));
+      end
+
+      // Current block
+      if (rec.cmd.search.cur_new) begin
+        case (phase.block_mode)
+          BlockFlat: begin
+            for (int w = 0; w < 16; w++) begin
+              for (int u = 0; u < 16; u++) current[w][u] = 8'(flat_value);
+            end
+          end
+          BlockCopy, BlockCopyEdge: begin
+            int tx;
+            int ty;
+            if (phase.block_mode == BlockCopyEdge) begin
+              tx = cx + ((random_range(0, 1) == 0) ? -job.range_x : job.range_x);
+              ty = random_range(cy - job.range_y, cy + job.range_y);
+              if (random_range(0, 1) == 0) begin
+                ty = cy + ((random_range(0, 1) == 0) ? -job.range_y : job.range_y);
+                tx = random_range(cx - job.range_x, cx + job.range_x);
+              end
+            end else begin
+              tx = random_range(cx - job.range_x, cx + job.range_x);
+              ty = random_range(cy - job.range_y, cy + job.range_y);
+            end
+            for (int w = 0; w < 16; w++) begin
+              for (int u = 0; u < 16; u++) begin
+                current[w][u] =
+                    8'(ref_pixel(ring, 16 * ring_bx[ring] + u + tx, 16 * ring_by[ring] + w + ty));
+              end
+            end
+          end
+          default: begin
+            for (int w = 0; w < 16; w++) begin
+              for (int u = 0; u < 16; u++) current[w][u] = 8'($urandom);
+            end
+          end
+        endcase
+        blocks.push_back(current);
+      end
+
+      rec.expected = '0;
+      rec.expected.search = rec.cmd.search;
+      rec.expected.cost_pred = rec.cmd.cost_pred;
+      rec.expected.cur = current;
+      searches[index] = rec;
+      model_search(index);
+      search_count++;
+      job_remaining--;
+    end
+  endtask
+
+  // Window port with its fixed latency, and the ring fills
+  ime_region_t read_stage[SwmImeLatency];
+
+  function automatic ime_region_t read_region(window_read_t request);
+    ime_region_t region;
+    int span;
+    span = request.chained ? 256 : 128;
+    for (int row = 0; row < ImeRegionRows; row++) begin
+      for (int col = 0; col < ImeRegionCols; col++) begin
+        int ring_col;
+        int window;
+        ring_col = (int'(request.col) + col) % span;
+        window = int'(request.window) + ring_col / WindowCols;
+        region[row][col] = window_mem[window][int'(request.row)+row][ring_col%WindowCols];
+      end
+    end
+    return region;
+  endfunction
+
+  function automatic bit fill_allowed(int ring, int fill);
+    if (fill >= phase.fills) return 1'b0;
+    for (int index = result_next; index < search_count; index++) begin
+      if (searches[index].ring == ring && fill - ring_capacity[ring] >= searches[index].left) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A slot under fill holds unknown pixels until its fill completes
+  task automatic write_fill(int ring, int fill, bit unknown);
+    int slot;
+    // Fill sequence numbers, not fill indices, choose the slot
+    slot = ((phase.seq_base[ring] + fill) % 65536) % ring_capacity[ring];
+    for (int row = 0; row < PicRows; row++) begin
+      for (int col = 0; col < 16; col++) begin
+        int ring_col;
+        ring_col = slot * 16 + col;
+        window_mem[ring_window[ring]+ring_col/WindowCols][row][ring_col%WindowCols] =
+            unknown ? 'x : pic[ring][row][16*fill+col];
+      end
+    end
+  endtask
+
+  bit fill_pending[MaxRings];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (window_read_valid) begin
+      read_stage[0] <= read_region(window_read);
+      if (phase_active) begin
+        read_log.push_back(window_read);
+        read_cycle_log.push_back(cycle);
+        if (int'(window_read.col) + ImeRegionCols > (window_read.chained ? 256 : 128)) begin
+          wrapped_reads++;
+        end
+      end
+    end else begin
+      read_stage[0] <= 'x;
+    end
+    for (int stage = 1; stage < SwmImeLatency; stage++) read_stage[stage] <= read_stage[stage-1];
+    if (phase_active && !abort) begin
+      for (int ring = 0; ring < phase.rings; ring++) begin
+        if (!fill_pending[ring] && fill_allowed(ring, ring_filled[ring])) begin
+          write_fill(ring, ring_filled[ring], 1'b1);
+          fill_pending[ring] = 1'b1;
+        end else if (fill_pending[ring] && random_range(0, 99) < phase.fill_percent) begin
+          write_fill(ring, ring_filled[ring], 1'b0);
+          fill_pending[ring] = 1'b0;
+          ring_filled[ring]++;
+          filled_seq[ring_window[ring]] <= seq_t'(phase.seq_base[ring] + ring_filled[ring]);
+        end
+      end
+    end
+  end
+
+  assign window_read_data = read_stage[SwmImeLatency-1];
+
+  // Command, block and result handshakes
+  always @(posedge clk) begin
+    if (!rst_n || abort || !phase_active) begin
+      cmd_valid <= 1'b0;
+      block_valid <= 1'b0;
+      result_ready <= 1'b0;
+    end else begin
+      bit cmd_free;
+      bit block_free;
+      cmd_free   = !cmd_valid || cmd_ready;
+      block_free = !block_valid || block_ready;
+      if (cmd_free) begin
+        cmd_valid <= 1'b0;
+        if (cmd_next < search_count && random_range(0, 99) < phase.cmd_percent) begin
+          cmd_valid <= 1'b1;
+          cmd <= searches[cmd_next].cmd;
+          cmd_next <= cmd_next + 1;
+        end
+      end
+      if (block_free) begin
+        block_valid <= 1'b0;
+        if (block_next < blocks.size() && random_range(0, 99) < phase.block_percent) begin
+          block_valid <= 1'b1;
+          block <= blocks[block_next];
+          block_next <= block_next + 1;
+        end
+      end
+      result_ready <= random_range(0, 99) < phase.ready_percent;
+    end
+  end
+
+  // Result and done checks
+  always @(posedge clk) begin
+    if (rst_n && !abort && phase_active) begin
+      check(array_busy == window_read_valid, "array busy follows the reads");
+      if (result_valid && result_ready) begin
+        if (result_next >= search_count) begin
+          check(1'b0, "result without a search");
+        end else begin
+          ime_result_t expected;
+          expected = searches[result_next].expected;
+          if (result !== expected) begin
+            $display("phase %s search %0d: result mismatch", phase.name, result_next);
+            for (int part = 0; part < NumPartitions; part++) begin
+              $display("  part %0d got (%0d,%0d) cost %0d expected (%0d,%0d) cost %0d", part,
+                       result.best[part].x, result.best[part].y, result.cost[part],
+                       expected.best[part].x, expected.best[part].y, expected.cost[part]);
+            end
+            if (result.search !== expected.search) $display("  search differs");
+            if (result.cost_pred !== expected.cost_pred) $display("  cost predictor differs");
+            if (result.cur !== expected.cur) $display("  current block differs");
+          end
+          check(result === expected, "result matches the model");
+          check(done_next > result_next, "done before the result");
+        end
+        result_next <= result_next + 1;
+      end
+      if (done_valid) begin
+        if (done_next >= search_count) begin
+          check(1'b0, "done without a search");
+        end else begin
+          check(done === searches[done_next].cmd.search, "done names the search in order");
+        end
+        done_next <= done_next + 1;
+      end
+    end
+  end
+
+  // Watchdog
+  longint phase_start;
+  always @(posedge clk) begin
+    if (phase_active && cycle - phase_start > longint'(PhaseCycleLimit)) begin
+      $fatal(1, "watchdog: phase %s stuck at result %0d of %0d", phase.name, result_next,
+             search_count);
+    end
+  end
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    abort = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Expected read stream of back-to-back searches: P0 P1 R0 P2 R1 ...
+  task automatic check_back_to_back();
+    read_t expected[$];
+    int first_region;
+    int mismatches;
+    int gaps;
+    longint expected_cycles;
+    longint measured_cycles;
+
+    for (int read = 0; read < searches[0].pred_reads.size(); read++) begin
+      expected.push_back(searches[0].pred_reads[read]);
+    end
+    for (int index = 0; index < search_count; index++) begin
+      if (index + 1 < search_count) begin
+        for (int read = 0; read < searches[index+1].pred_reads.size(); read++) begin
+          expected.push_back(searches[index+1].pred_reads[read]);
+        end
+      end
+      if (index == 0) first_region = expected.size();
+      for (int read = 0; read < searches[index].region_reads_list.size(); read++) begin
+        expected.push_back(searches[index].region_reads_list[read]);
+      end
+    end
+    check(read_log.size() == expected.size(), "back-to-back read count");
+    mismatches = 0;
+    for (int read = 0; read < expected.size() && read < read_log.size(); read++) begin
+      if (read_log[read] !== expected[read]) mismatches++;
+    end
+    check(mismatches == 0, "back-to-back read order with the early predictor pass");
+    if (mismatches != 0) $display("  %0d reads out of order", mismatches);
+
+    // From the first region read on, one read every cycle
+    gaps = 0;
+    for (int read = first_region + 1; read < read_log.size(); read++) begin
+      if (read_cycle_log[read] != read_cycle_log[read-1] + 1) gaps++;
+    end
+    check(gaps == 0, "no bubble between back-to-back searches");
+    expected_cycles = 0;
+    for (int index = 0; index < search_count; index++) begin
+      expected_cycles += longint'(searches[index].region_reads);
+      if (index >= 2) expected_cycles += longint'(searches[index].pred_count);
+    end
+    measured_cycles = read_cycle_log[read_log.size()-1] - read_cycle_log[first_region] + 1;
+    check(measured_cycles == expected_cycles, "back-to-back cycle count");
+    $display(
+        "  %s: %0d searches, region %0d reads each, %0d cycles from the first region read (expected %0d), %0d gaps",
+        phase.name, search_count, searches[1].region_reads, measured_cycles, expected_cycles, gaps);
+  endtask
+
+  task automatic run_phase();
+    int abort_at;
+    bit aborted;
+
+    generate_phase();
+    for (int window = 0; window < NumWindows; window++) begin
+      for (int row = 0; row < PicRows; row++) begin
+        for (int col = 0; col < WindowCols; col++) window_mem[window][row][col] = 'x;
+      end
+    end
+    for (int ring = 0; ring < phase.rings; ring++) begin
+      filled_seq[ring_window[ring]] <= seq_t'(phase.seq_base[ring]);
+    end
+    if (phase.prefill) begin
+      for (int ring = 0; ring < phase.rings; ring++) begin
+        while (fill_allowed(
+            ring, ring_filled[ring]
+        )) begin
+          write_fill(ring, ring_filled[ring], 1'b0);
+          ring_filled[ring]++;
+        end
+        filled_seq[ring_window[ring]] <= seq_t'(phase.seq_base[ring] + ring_filled[ring]);
+      end
+    end
+    cmd_next = 0;
+    block_next = 0;
+    result_next = 0;
+    done_next = 0;
+    read_log.delete();
+    read_cycle_log.delete();
+    phase_start = cycle;
+    @(posedge clk);
+    phase_active = 1'b1;
+
+    aborted = 1'b0;
+    abort_at = 0;
+    for (int index = 0; index < search_count; index++) begin
+      abort_at += searches[index].pred_count + searches[index].region_reads;
+    end
+    abort_at = random_range(abort_at / 4, abort_at / 2);
+    while (result_next < search_count) begin
+      @(posedge clk);
+      if (phase.abort && !aborted && read_log.size() >= abort_at) begin
+        // Abort while reads of a search are in flight
+        check(!idle, "busy before the abort");
+        abort <= 1'b1;
+        repeat (random_range(1, 3)) @(posedge clk);
+        abort <= 1'b0;
+        aborted = 1'b1;
+        break;
+      end
+    end
+    phase_active = 1'b0;
+    if (phase.abort) check(aborted, "abort raised in mid-search");
+    if (aborted) begin
+      int quiet;
+      quiet = 1;
+      @(posedge clk);
+      for (int wait_cycle = 0; wait_cycle < 50; wait_cycle++) begin
+        @(posedge clk);
+        if (window_read_valid || result_valid || done_valid || !idle) quiet = 0;
+      end
+      check(quiet == 1, "idle and silent after the abort");
+      $display("  %s: abort after %0d reads, %0d of %0d results checked", phase.name,
+               read_log.size(), result_next, search_count);
+    end else begin
+      repeat (20) @(posedge clk);
+      check(idle, "idle after the phase");
+      check(done_next == search_count, "one done per search");
+      if (phase.back_to_back) check_back_to_back();
+      $display("  %s: %0d searches checked, %0d cycles", phase.name, search_count,
+               cycle - phase_start);
+    end
+  endtask
+
+  function automatic phase_t default_phase(string name);
+    phase_t setup;
+    setup.name = name;
+    setup.searches = 48;
+    setup.rings = 1;
+    setup.chained = 1'b0;
+    setup.fills = 63;
+    setup.x0_tiles = 12;
+    setup.seq_base[0] = random_range(0, 65535);
+    setup.seq_base[1] = random_range(0, 65535);
+    setup.content = ContentRandom;
+    setup.block_mode = BlockCopy;
+    setup.pred_mode = PredRandom;
+    setup.table_mode = TableRandom;
+    setup.jobs = 1;
+    setup.range_x = -1;
+    setup.range_y = -1;
+    setup.refine_x = -1;
+    setup.refine_y = -1;
+    setup.lambda = -1;
+    setup.center_limit = 40;
+    setup.cur_new_percent = 70;
+    setup.cmd_percent = 60;
+    setup.block_percent = 60;
+    setup.ready_percent = 70;
+    setup.fill_percent = 30;
+    setup.prefill = 1'b0;
+    setup.back_to_back = 1'b0;
+    setup.abort = 1'b0;
+    return setup;
+  endfunction
+
+  task automatic start_phase(phase_t setup);
+    phase = setup;
+    for (int ring = 0; ring < phase.rings; ring++) fill_picture(ring, phase.content);
+    run_phase();
+  endtask
+
+  initial begin
+    phase_t setup;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    phase_active = 1'b0;
+    abort = 1'b0;
+    cmd_valid = 1'b0;
+    block_valid = 1'b0;
+    result_ready = 1'b0;
+    filled_seq = '0;
+    job_table = '0;
+    engine_cfg = '0;
+    cost_ties = 0;
+    magnitude_ties = 0;
+    vertical_ties = 0;
+    edge_bests = 0;
+    saturated_indices = 0;
+    wrapped_reads = 0;
+    reset_dut();
+
+    // Random content, refinement inside a larger range, several jobs and two rings
+    setup = default_phase("random");
+    setup.jobs = 3;
+    setup.rings = 2;
+    setup.searches = 60;
+    start_phase(setup);
+
+    // Merged ranges on chained rings, full search included
+    setup = default_phase("merged ranges");
+    setup.chained = 1'b1;
+    setup.range_x = 96;
+    setup.range_y = 24;
+    setup.center_limit = 20;
+    setup.fills = 63;
+    setup.x0_tiles = 14;
+    setup.searches = 24;
+    setup.jobs = 2;
+    start_phase(setup);
+
+    setup = default_phase("merged full search");
+    setup.chained = 1'b1;
+    setup.range_x = 48;
+    setup.range_y = 24;
+    setup.refine_x = 48;
+    setup.refine_y = 24;
+    setup.center_limit = 20;
+    setup.fills = 63;
+    setup.searches = 4;
+    start_phase(setup);
+
+    // Flat content and lambda 0: every candidate costs the same
+    setup = default_phase("flat lambda 0");
+    setup.content = ContentFlat;
+    setup.block_mode = BlockFlat;
+    setup.lambda = 0;
+    start_phase(setup);
+
+    // Flat content with only entry 0 set: the vector ties decide
+    setup = default_phase("flat first entry");
+    setup.content = ContentFlat;
+    setup.block_mode = BlockFlat;
+    setup.table_mode = TableFirstOnly;
+    setup.lambda = 4095;
+    setup.center_limit = 6;
+    start_phase(setup);
+
+    // Mirrored predictors on flat content: the vertical component ties, x decides
+    setup = default_phase("mirrored predictors");
+    setup.content = ContentFlat;
+    setup.block_mode = BlockFlat;
+    setup.lambda = 0;
+    setup.pred_mode = PredMirror;
+    setup.center_limit = 0;
+    setup.range_x = 10;
+    setup.refine_x = 2;
+    setup.refine_y = 1;
+    start_phase(setup);
+
+    // Periodic content: equal SADs at many vectors
+    setup = default_phase("periodic");
+    setup.content = ContentPeriodic;
+    setup.table_mode = TableZero;
+    setup.jobs = 2;
+    start_phase(setup);
+
+    // Lambda and table at their maxima, indices past 63
+    setup = default_phase("lambda max");
+    setup.content = ContentGradient;
+    setup.table_mode = TableFull;
+    setup.lambda = 4095;
+    start_phase(setup);
+
+    // Full search with the best vector on the range edge, predictors at the corners
+    setup = default_phase("full search edges");
+    setup.block_mode = BlockCopyEdge;
+    setup.pred_mode = PredCorners;
+    setup.table_mode = TableZero;
+    setup.range_x = 12;
+    setup.range_y = 6;
+    setup.refine_x = 12;
+    setup.refine_y = 6;
+    setup.searches = 16;
+    start_phase(setup);
+
+    // Refinement smaller than the range with corner predictors and no predictors
+    setup = default_phase("corner predictors");
+    setup.pred_mode = PredCorners;
+    setup.range_x = 20;
+    setup.range_y = 10;
+    setup.refine_x = 3;
+    setup.refine_y = 2;
+    start_phase(setup);
+
+    setup = default_phase("no predictors");
+    setup.pred_mode = PredNone;
+    setup.jobs = 2;
+    start_phase(setup);
+
+    // Chained rings with wrap of the slots and of the sequence numbers
+    setup = default_phase("chained wrap");
+    setup.chained = 1'b1;
+    setup.rings = 2;
+    setup.fills = 63;
+    setup.searches = 60;
+    setup.seq_base[0] = 65536 - 20;
+    setup.center_limit = 60;
+    start_phase(setup);
+
+    setup = default_phase("ring wrap");
+    setup.fills = 63;
+    setup.searches = 60;
+    setup.seq_base[0] = 65536 - 7;
+    setup.cmd_percent = 100;
+    setup.block_percent = 100;
+    setup.ready_percent = 100;
+    setup.fill_percent = 80;
+    start_phase(setup);
+
+    // Back-to-back refinement of +-6 and full search of +-24 by +-12
+    setup = default_phase("back-to-back 6");
+    setup.range_x = 16;
+    setup.range_y = 8;
+    setup.refine_x = 6;
+    setup.refine_y = 6;
+    setup.fills = 8;
+    setup.x0_tiles = 2;
+    setup.center_limit = 4;
+    setup.pred_mode = PredSome;
+    setup.prefill = 1'b1;
+    setup.back_to_back = 1'b1;
+    setup.cmd_percent = 100;
+    setup.block_percent = 100;
+    setup.ready_percent = 100;
+    setup.searches = 10;
+    start_phase(setup);
+
+    setup = default_phase("back-to-back full");
+    setup.range_x = 24;
+    setup.range_y = 12;
+    setup.refine_x = 24;
+    setup.refine_y = 12;
+    setup.fills = 8;
+    setup.x0_tiles = 2;
+    setup.center_limit = 8;
+    setup.pred_mode = PredSome;
+    setup.prefill = 1'b1;
+    setup.back_to_back = 1'b1;
+    setup.cmd_percent = 100;
+    setup.block_percent = 100;
+    setup.ready_percent = 100;
+    setup.searches = 5;
+    start_phase(setup);
+
+    // Abort in mid-search, then a fresh job
+    setup = default_phase("abort");
+    setup.searches = 30;
+    setup.abort = 1'b1;
+    start_phase(setup);
+
+    setup = default_phase("after abort");
+    setup.jobs = 2;
+    start_phase(setup);
+
+    // Coverage of the key levels and corner cases
+    $display(
+        "coverage: %0d cost ties, %0d magnitude ties, %0d vertical ties, %0d edge bests, %0d saturated indices, %0d wrapped reads",
+        cost_ties, magnitude_ties, vertical_ties, edge_bests, saturated_indices, wrapped_reads);
+    check(cost_ties > 0, "cost ties covered");
+    check(magnitude_ties > 0, "magnitude ties covered");
+    check(vertical_ties > 0, "vertical ties covered");
+    check(edge_bests > 0, "bests on the range edge covered");
+    check(saturated_indices > 0, "saturated table indices covered");
+    check(wrapped_reads > 0, "reads across the ring end covered");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "%0d checks failed", failed);
+    $finish;
+  end
+
+endmodule

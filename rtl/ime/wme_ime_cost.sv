@@ -1,0 +1,147 @@
+// Vector cost and ordering key of four adjacent candidates. The quarter-pel vectors,
+// their table indices and magnitudes are formed from the lane 0 vector while the
+// window read is in flight, so the lambda table lookup and the cost add each get a
+// stage of their own and meet the SADs at the key stage.
+module wme_ime_cost (
+    input logic clk_i,
+
+    // Candidate in the cycle of its window read
+    input wme_ime_pkg::candidate_t candidate_i,
+
+    input wme_pkg::lambda_table_t table_i,
+
+    // SADs of the same candidate, wme_ime_pkg::SadStage cycles after the read
+    input wme_ime_pkg::partition_sads_t [wme_ime_pkg::Lanes-1:0] sad_i,
+
+    // Costs one cycle later, and the key bits below the cost of each lane
+    output wme_ime_pkg::partition_costs_t [wme_ime_pkg::Lanes-1:0] cost_o,
+    output wme_ime_pkg::key_tail_t        [wme_ime_pkg::Lanes-1:0] key_tail_o
+);
+
+  import wme_pkg::*;
+  import wme_ime_pkg::*;
+
+  localparam int unsigned IndexWidth = $clog2(CostTableEntries);
+  localparam int unsigned DiffWidth = MvWidth + 1;
+  // Stages from the read to the registered vector cost, and the delay after it
+  localparam int unsigned VectorCostStage = 5;
+  localparam int unsigned CostDelay = SadStage - VectorCostStage;
+  localparam int unsigned TailStage = 3;
+  localparam int unsigned TailDelay = SadStage - TailStage;
+
+  typedef logic signed [DiffWidth-1:0] diff_t;
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [MagWidth-1:0] magnitude_t;
+  typedef struct packed {
+    magnitude_t magnitude;
+    mv_t vector;
+  } tail_t;
+
+  function automatic index_t saturate_index(diff_t diff);
+    logic high_ones;
+    logic high_zeros;
+    high_ones  = &diff[DiffWidth-1:IndexWidth];
+    high_zeros = ~|diff[DiffWidth-1:IndexWidth];
+    if (diff[DiffWidth-1]) begin
+      // Magnitudes 1 to 63 leave every high bit set and some low bit set
+      if (high_ones && |diff[IndexWidth-1:0]) return index_t'(-diff[IndexWidth-1:0]);
+      return '1;
+    end
+    return high_zeros ? diff[IndexWidth-1:0] : '1;
+  endfunction
+
+  function automatic logic [MvWidth-1:0] magnitude_of(mv_comp_t value);
+    return value[MvWidth-1] ? MvWidth'(-value) : MvWidth'(value);
+  endfunction
+
+  // Quarter-pel vectors
+  mv_t [Lanes-1:0] vector_q;
+  mv_t cost_pred_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      vector_q[lane].x <= (candidate_i.x + mv_comp_t'(lane)) <<< 2;
+      vector_q[lane].y <= candidate_i.y <<< 2;
+    end
+    cost_pred_q <= candidate_i.cost_pred;
+  end
+
+  // Differences to the cost predictor and component magnitudes
+  diff_t [Lanes-1:0] diff_x_q;
+  diff_t [Lanes-1:0] diff_y_q;
+  logic [Lanes-1:0][MvWidth-1:0] abs_x_q;
+  logic [Lanes-1:0][MvWidth-1:0] abs_y_q;
+  mv_t [Lanes-1:0] vector_stage_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      diff_x_q[lane] <= DiffWidth'(vector_q[lane].x) - DiffWidth'(cost_pred_q.x);
+      diff_y_q[lane] <= DiffWidth'(vector_q[lane].y) - DiffWidth'(cost_pred_q.y);
+      abs_x_q[lane]  <= magnitude_of(vector_q[lane].x);
+      abs_y_q[lane]  <= magnitude_of(vector_q[lane].y);
+    end
+    vector_stage_q <= vector_q;
+  end
+
+  // Table indices and the magnitude sum
+  index_t [Lanes-1:0] index_x_q;
+  index_t [Lanes-1:0] index_y_q;
+  tail_t  [Lanes-1:0] tail_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      index_x_q[lane] <= saturate_index(diff_x_q[lane]);
+      index_y_q[lane] <= saturate_index(diff_y_q[lane]);
+      tail_q[lane].magnitude <= MagWidth'(abs_x_q[lane]) + MagWidth'(abs_y_q[lane]);
+      tail_q[lane].vector <= vector_stage_q[lane];
+    end
+  end
+
+  // Table lookup
+  lambda_cost_t [Lanes-1:0] table_x_q;
+  lambda_cost_t [Lanes-1:0] table_y_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      table_x_q[lane] <= table_i[index_x_q[lane]];
+      table_y_q[lane] <= table_i[index_y_q[lane]];
+    end
+  end
+
+  // Vector cost
+  cost_t [Lanes-1:0] vector_cost_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      vector_cost_q[lane] <= vector_cost(table_x_q[lane], table_y_q[lane]);
+    end
+  end
+
+  // Alignment with the SADs
+  cost_t [CostDelay-1:0][Lanes-1:0] cost_delay_q;
+  tail_t [TailDelay-1:0][Lanes-1:0] tail_delay_q;
+
+  always_ff @(posedge clk_i) begin
+    cost_delay_q[0] <= vector_cost_q;
+    tail_delay_q[0] <= tail_q;
+    for (int stage = 1; stage < CostDelay; stage++) begin
+      cost_delay_q[stage] <= cost_delay_q[stage-1];
+    end
+    for (int stage = 1; stage < TailDelay; stage++) begin
+      tail_delay_q[stage] <= tail_delay_q[stage-1];
+    end
+  end
+
+  // Cost and key
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int part = 0; part < NumPartitions; part++) begin
+        cost_o[lane][part] <= CostWidth'(sad_i[lane][part]) + cost_delay_q[CostDelay-1][lane];
+      end
+      key_tail_o[lane] <= key_tail_t'(make_key(
+          '0, tail_delay_q[TailDelay-1][lane].magnitude, tail_delay_q[TailDelay-1][lane].vector
+      ));
+    end
+  end
+
+endmodule
