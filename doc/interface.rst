@@ -156,7 +156,8 @@ Word     Bits      Field               Meaning
 31       31:0      ``cookie``          Returned in the completion entry
 =======  ========  ==================  ============================================
 
-Unlisted bits and words 29 and 30 are reserved and must be zero. A producer offset
+Unlisted bits and words 29 and 30 are reserved; software must write them as zero and
+the block ignores them. A producer offset
 is a signed byte: -15 to -1 names an earlier ring entry, 1 to 3 a later one, and
 ``0x80`` means the source field was complete before submission.
 
@@ -256,8 +257,9 @@ Control bits
 ~~~~~~~~~~~~
 
 ENABLE allows descriptor fetch. Clearing it stops fetch; jobs already fetched run to
-completion. INIT, when STATUS.BUSY is clear, sets DESC_CONS and CMPL_PROD to zero and
-clears HALTED and the fault registers; it is ignored while busy. CLEAR_COUNTERS sets
+completion. INIT, when STATUS.BUSY is clear, sets DESC_CONS and CMPL_PROD to zero,
+clears HALTED and the fault registers, and forgets the group and layer of earlier
+descriptors; it is ignored while busy. INIT and CLEAR_COUNTERS read as zero. CLEAR_COUNTERS sets
 all counters to zero; an event in the same cycle is lost. ABORT starts an abort (see
 Abort); it reads as one until the abort is done.
 
@@ -325,8 +327,9 @@ Code    Reason        Rule that fails
 ======  ============  ======================================================================
 
 A source is enabled when any of predictors 2 to 6 is enabled (spatial) or predictor 7
-is enabled (temporal). A group is a run of consecutive ring entries with equal
-``group``. The producer rule for a positive offset is checked when that entry has
+is enabled (temporal). Two entries are of the same group when their ``group`` fields
+are equal. A negative offset naming an entry that has not been fetched since reset or
+INIT counts as naming another group. The producer rule for a positive offset is checked when that entry has
 been fetched; the job waits for it. The own-field and producer rules are why a pair
 (P8, B4) takes its temporal predictor from the previous GOP.
 
@@ -425,8 +428,9 @@ the picture:
 * cx to ``[16 * ceil((-Rx - 15) / 16), 16 * floor((W - 1 - 16 (bw - 1) + Rx) / 16)]``
 * cy to ``[4 * ceil(-(y0 + h + Ry - 1) / 4), 4 * floor((H - 1 - y0 + Ry) / 4)]``
 
-In a pair job with pairing set, two present searches whose reference addresses are
-equal share a window. Their common centre is ``16 * floor((cxA + cxB) / 32)`` and
+In a pair job with pairing set, a search of picture B shares the window of the first
+search of picture A (list 0 before list 1) whose reference address equals its own and
+that no earlier search of picture B has taken. Searches of one picture never share. Their common centre is ``16 * floor((cxA + cxB) / 32)`` and
 ``4 * floor((cyA + cyB) / 8)``, from the clamped centres of the two searches, and both
 searches use it. With pairing clear, or for references that differ, each search uses
 its own centre.
@@ -479,7 +483,7 @@ Samples at fractional positions come from the filter with taps ``c[k]``, k = -3 
 replicated reference:
 
 * ``Hraw(x, y) = sum c[k] I(x + k, y)``; horizontal half sample ``H = clip((Hraw + 2^(s-1)) >> s)``
-  at (x + 1/2, y)
+  at (x + 1/2, y), where the rounding term is zero when s is zero
 * vertical half sample ``V = clip((sum c[k] I(x, y + k) + 2^(s-1)) >> s)`` at (x, y + 1/2)
 * diagonal half sample ``D = clip((sum c[m] Hraw(x, y + m) + 2^(2s-1)) >> 2s)`` at
   (x + 1/2, y + 1/2)
@@ -513,8 +517,9 @@ Each window fill of a stripe reads the tiles of its reference that lie in the
 picture, for tile columns ``cx/16 - ceil(Rx/16)`` to ``bw - 1 + cx/16 + ceil(Rx/16)``
 and tile rows ``floor((y0 + cy - Ry) / 4)`` to ``floor((y0 + h + cy + Ry - 1) / 4)``,
 each tile once per stripe and window. A search's window is its own, or the shared
-window of a pair. Current blocks read their four tiles once per block and picture,
-clamped to the picture. A source record is read at most once per stripe and search.
+window of a pair. Each current block is read as exactly four tile bursts per block and
+picture, at tile rows 4 by to 4 by + 3 clamped to the last tile row of the picture,
+so a block past the bottom edge reads the last tile row more than once. A source record is read at most once per stripe and search.
 Descriptors are read as two bursts each.
 
 Errors
@@ -525,8 +530,9 @@ error; on a record write, write error. The job still runs to its end with the da
 that arrived, and later jobs are unaffected. An error on a descriptor read or a
 completion write is a fault: the block sets FAULT_STATUS, FAULT_ADDR, HALTED and the
 FAULT interrupt, leaves CMPL_PROD and DESC_CONS unchanged, and stops fetching and
-completing until INIT. Jobs already fetched keep running and their records are
-written.
+completing. Jobs already fetched keep running and their records are written, but
+they cannot complete, so BUSY stays set. To recover, software writes ABORT, waits for
+ABORT_DONE and then writes INIT.
 
 Abort
 -----
