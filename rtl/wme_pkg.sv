@@ -233,6 +233,7 @@ package wme_pkg;
     logic [1:0] beat;
     read_tag_t tag;
     logic error;
+    logic [1:0] resp;
   } read_beat_t;
 
   // Window port reads, in ring coordinates

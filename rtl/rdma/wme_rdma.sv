@@ -87,6 +87,7 @@ module wme_rdma #(
   burst_info_t [Bursts-1:0] info_q;
   logic [Bursts-1:0][1:0] beat_count_q;
   logic [Bursts-1:0] error_q;
+  logic [Bursts-1:0][1:0] resp_q;
 
   // Beat stage
   logic r_ready_q;
@@ -94,6 +95,8 @@ module wme_rdma #(
   burst_id_t r_id_q;
   logic [DataWidth-1:0] r_data_q;
   logic r_error_q;
+  logic [1:0] r_resp_q;
+  logic [1:0] r_beat_resp;
   logic r_last_q;
   burst_info_t r_info;
   logic [1:0] r_beat;
@@ -202,9 +205,11 @@ module wme_rdma #(
     if (!rst_ni) begin
       beat_count_q <= '0;
       error_q <= '0;
+      resp_q <= '0;
     end else if (r_valid_q) begin
       beat_count_q[r_id_q] <= r_last_q ? '0 : beat_count_q[r_id_q] + 1'b1;
       error_q[r_id_q] <= !r_last_q && r_beat_error;
+      resp_q[r_id_q] <= r_last_q ? RespOkay : r_beat_resp;
     end
   end
 
@@ -224,6 +229,7 @@ module wme_rdma #(
       r_id_q <= burst_id_t'(mem_rsp_i.r.id);
       r_data_q <= mem_rsp_i.r.data;
       r_error_q <= mem_rsp_i.r.resp[1];
+      r_resp_q <= mem_rsp_i.r.resp;
       r_last_q <= mem_rsp_i.r.last;
     end
   end
@@ -231,6 +237,9 @@ module wme_rdma #(
   assign r_info = info_q[r_id_q];
   assign r_beat = beat_count_q[r_id_q];
   assign r_beat_error = error_q[r_id_q] || r_error_q;
+
+  // The first failing response of a burst sticks to its later beats
+  assign r_beat_resp = error_q[r_id_q] ? resp_q[r_id_q] : (r_error_q ? r_resp_q : RespOkay);
 
   // Delivery to the clients
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,7 +255,13 @@ module wme_rdma #(
 
   always_ff @(posedge clk_i) begin
     if (r_valid_q) begin
-      beat_q <= '{data: r_data_q, beat: r_beat, tag: r_info.tag, error: r_beat_error};
+      beat_q <= '{
+          data: r_data_q,
+          beat: r_beat,
+          tag: r_info.tag,
+          error: r_beat_error,
+          resp: r_beat_resp
+      };
       read_error_slot_q <= r_info.slot;
     end
   end

@@ -23,7 +23,7 @@ module wme_wdma #(
     output logic                       completion_ready_o,
     input  wme_pkg::completion_write_t completion_i,
     output logic                       completion_done_valid_o,
-    output logic                       completion_done_error_o,
+    output logic [1:0]                 completion_done_resp_o,
 
     // Job bookkeeping
     input  logic                                          job_start_valid_i,
@@ -139,7 +139,7 @@ module wme_wdma #(
   logic job_done_valid_q;
   job_done_t job_done_q;
   logic completion_done_valid_q;
-  logic completion_done_error_q;
+  logic [1:0] completion_done_resp_q;
 
   // Sum stage
   logic sum_valid_q;
@@ -408,14 +408,14 @@ module wme_wdma #(
           cost_sum: cost_sum_q[response_info.record.slot],
           bi_cost_sum: bi_sum_q[response_info.record.slot]
       };
-      completion_done_error_q <= b_error;
+      completion_done_resp_q <= b_error ? mem_rsp_i.b.resp : RespOkay;
     end
   end
 
   assign job_done_valid_o = job_done_valid_q;
   assign job_done_o = job_done_q;
   assign completion_done_valid_o = completion_done_valid_q;
-  assign completion_done_error_o = completion_done_error_q;
+  assign completion_done_resp_o = completion_done_resp_q;
   assign watermark_o = watermark_q;
   assign write_beat_o = write_beat_q;
   assign idle_o = (queue_count_q == '0) && !queue_read_pending_q && !aw_stage_valid_q &&

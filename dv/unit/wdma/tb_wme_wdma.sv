@@ -60,6 +60,9 @@ module tb_wme_wdma;
   completion_write_t completion;
   logic completion_done_valid;
   logic completion_done_error;
+  logic [1:0] completion_done_resp;
+
+  assign completion_done_error = completion_done_resp[1];
   logic job_start_valid;
   slot_t job_start_slot;
   logic job_done_valid;
@@ -85,7 +88,7 @@ module tb_wme_wdma;
       .completion_ready_o(completion_ready),
       .completion_i(completion),
       .completion_done_valid_o(completion_done_valid),
-      .completion_done_error_o(completion_done_error),
+      .completion_done_resp_o(completion_done_resp),
       .job_start_valid_i(job_start_valid),
       .job_start_slot_i(job_start_slot),
       .job_done_valid_o(job_done_valid),
