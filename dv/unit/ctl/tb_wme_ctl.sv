@@ -1,0 +1,1658 @@
+// Unit testbench of wme_ctl
+
+module tb_wme_ctl;
+
+  import wme_pkg::*;
+
+  localparam int unsigned MaxRing = 64;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned NumCounters = 7;
+
+  typedef logic [31:0][31:0] desc_t;
+
+  // Register offsets
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegStatus = 12'h008;
+  localparam logic [11:0] RegIrqStatus = 12'h00C;
+  localparam logic [11:0] RegIrqEnable = 12'h010;
+  localparam logic [11:0] RegFaultStatus = 12'h014;
+  localparam logic [11:0] RegFaultAddrLow = 12'h018;
+  localparam logic [11:0] RegFaultAddrHigh = 12'h01C;
+  localparam logic [11:0] RegDescBaseLow = 12'h020;
+  localparam logic [11:0] RegDescBaseHigh = 12'h024;
+  localparam logic [11:0] RegDescSize = 12'h028;
+  localparam logic [11:0] RegDescProd = 12'h02C;
+  localparam logic [11:0] RegDescCons = 12'h030;
+  localparam logic [11:0] RegCmplBaseLow = 12'h040;
+  localparam logic [11:0] RegCmplBaseHigh = 12'h044;
+  localparam logic [11:0] RegCmplSize = 12'h048;
+  localparam logic [11:0] RegCmplProd = 12'h04C;
+  localparam logic [11:0] RegCmplCons = 12'h050;
+  localparam logic [11:0] RegTaps0 = 12'h060;
+  localparam logic [11:0] RegTaps1 = 12'h064;
+  localparam logic [11:0] RegFilterCtrl = 12'h068;
+  localparam logic [11:0] RegCounters = 12'h080;
+  localparam logic [11:0] RegCostTable = 12'h100;
+
+  localparam logic [31:0] CtrlEnable = 32'h1;
+  localparam logic [31:0] CtrlAbort = 32'h2;
+  localparam logic [31:0] CtrlInit = 32'h4;
+  localparam logic [31:0] CtrlClear = 32'h8;
+
+  localparam logic [3:0] IrqCompletion = 4'h1;
+  localparam logic [3:0] IrqJobError = 4'h2;
+  localparam logic [3:0] IrqAbortDone = 4'h4;
+  localparam logic [3:0] IrqFault = 4'h8;
+
+  // Clock, reset and DUT ports
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  always #5 clk = ~clk;
+
+  lite_req_t reg_req;
+  lite_rsp_t reg_rsp;
+  logic irq;
+  job_entry_t [JobSlots-1:0] job_table;
+  logic [HistoryDepth-1:0] failure_history;
+  engine_cfg_t engine_cfg;
+  logic job_start_valid;
+  slot_t job_start_slot;
+  logic desc_req_valid;
+  logic desc_req_ready;
+  read_req_t desc_req;
+  logic desc_beat_valid;
+  read_beat_t desc_beat;
+  logic read_error_valid;
+  slot_t read_error_slot;
+  logic job_done_valid;
+  job_done_t job_done;
+  logic completion_valid;
+  logic completion_ready;
+  completion_write_t completion;
+  logic completion_done_valid;
+  logic completion_done_error;
+  logic [NumClients-1:0] read_beat;
+  logic [NumClients-1:0] event_read_beat;
+  logic write_beat;
+  logic array_busy;
+  logic stripe_active;
+  logic abort;
+  logic units_idle;
+
+  wme_ctl u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_ni),
+      .reg_req_i(reg_req),
+      .reg_rsp_o(reg_rsp),
+      .irq_o(irq),
+      .job_table_o(job_table),
+      .failure_history_o(failure_history),
+      .engine_cfg_o(engine_cfg),
+      .job_start_valid_i(job_start_valid),
+      .job_start_slot_i(job_start_slot),
+      .desc_req_valid_o(desc_req_valid),
+      .desc_req_ready_i(desc_req_ready),
+      .desc_req_o(desc_req),
+      .desc_beat_valid_i(desc_beat_valid),
+      .desc_beat_i(desc_beat),
+      .read_error_valid_i(read_error_valid),
+      .read_error_slot_i(read_error_slot),
+      .job_done_valid_i(job_done_valid),
+      .job_done_i(job_done),
+      .completion_valid_o(completion_valid),
+      .completion_ready_i(completion_ready),
+      .completion_o(completion),
+      .completion_done_valid_i(completion_done_valid),
+      .completion_done_resp_i(completion_done_error ? wme_pkg::RespSlvErr : wme_pkg::RespOkay),
+      .read_beat_i(read_beat),
+      .write_beat_i(write_beat),
+      .array_busy_i(array_busy),
+      .stripe_active_i(stripe_active),
+      .abort_o(abort),
+      .units_idle_i(units_idle)
+  );
+
+  // Results
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint unsigned cycle = 0;
+
+  task automatic check(input bit condition, input string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("check failed at cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  // Ring configuration and memory
+  logic [39:0] desc_base_addr;
+  logic [39:0] cmpl_base_addr;
+  int unsigned desc_size;
+  int unsigned cmpl_size;
+  desc_t desc_mem[MaxRing];
+
+  // Submissions since the last INIT, in ring order
+  desc_t log_desc[$];
+  int log_index[$];
+  int unsigned next_seq = 0;
+
+  // Injected errors by ring index
+  bit inject_read_error[MaxRing];
+  bit inject_write_error[MaxRing];
+  bit desc_error_line[logic [33:0]];
+  bit cmpl_error_addr[logic [39:0]];
+
+  // ---------------------------------------------------------------------------
+  // Descriptor fields and the independent checks
+  // ---------------------------------------------------------------------------
+
+  function automatic int field(desc_t d, int word, int low, int width);
+    return int'((d[word] >> low) & ((64'd1 << width) - 1));
+  endfunction
+
+  function automatic int signed_byte(desc_t d, int word, int search, int width);
+    int value;
+    value = field(d, word, 8 * search, width);
+    if (value >= (1 << (width - 1))) value -= (1 << width);
+    return value;
+  endfunction
+
+  function automatic bit search_present(desc_t d, int search);
+    int refs_a = field(d, 0, 16, 2);
+    int refs_b = field(d, 0, 18, 2);
+    bit pair = d[0][2];
+    if (search < 2) return (search % 2) < refs_a;
+    return pair && ((search % 2) < refs_b);
+  endfunction
+
+  function automatic int wrap(int value, int size);
+    int result = value % size;
+    if (result < 0) result += size;
+    return result;
+  endfunction
+
+  // Submission that sits at ring index `index` just before or after submission `seq`
+  function automatic int earlier_at(int seq, int index);
+    for (int q = seq - 1; q >= 0; q--) if (log_index[q] == index) return q;
+    return -1;
+  endfunction
+
+  function automatic int later_at(int seq, int index);
+    for (int q = seq + 1; q < log_index.size(); q++) if (log_index[q] == index) return q;
+    return -1;
+  endfunction
+
+  // Reason code from the validation table
+  function automatic int expected_reason(int seq);
+    desc_t d = log_desc[seq];
+    int index = log_index[seq];
+    int width = field(d, 1, 0, 13);
+    int height = field(d, 1, 16, 12);
+    int stride = field(d, 3, 16, 16);
+    int refs_a = field(d, 0, 16, 2);
+    int refs_b = field(d, 0, 18, 2);
+    bit pair = d[0][2];
+    bit pairing = d[0][4];
+    bit merged = d[0][5];
+    int pred = field(d, 0, 8, 8);
+    int range_x = field(d, 2, 0, 7);
+    int range_y = field(d, 2, 8, 5);
+    int refine_x = field(d, 2, 16, 7);
+    int refine_y = field(d, 2, 24, 5);
+    int gop_log2 = field(d, 0, 20, 3);
+    int gop_level = field(d, 0, 24, 4);
+    int layer = field(d, 0, 0, 2);
+    int group = field(d, 6, 24, 8);
+    int src_x = field(d, 6, 0, 9);
+    int src_y = field(d, 6, 16, 8);
+    bit spatial = (pred & 8'h7C) != 0;
+    bit temporal = pred[7];
+    int distinct;
+    logic [31:0] refs[$];
+
+    if (width < 16 || width > 4096 || height < 16 || height > 2304) return 1;
+    if (stride < (width + 15) / 16) return 2;
+    if (!(refs_a == 1 || refs_a == 2)) return 3;
+    if (pair && !(refs_b == 1 || refs_b == 2)) return 3;
+    if (!pair && refs_b != 0) return 3;
+    if (range_y > 24 || range_x > (merged ? 96 : 48)) return 4;
+    if (refine_x > range_x || refine_y > range_y) return 5;
+    for (int s = 0; s < 4; s++) begin
+      if (search_present(d, s)) begin
+        bit found = 0;
+        foreach (refs[i]) if (refs[i] == d[13+s]) found = 1;
+        if (!found) refs.push_back(d[13+s]);
+      end
+    end
+    distinct = refs.size();
+    if (merged && pairing && distinct > 2) return 6;
+    if (gop_log2 > 4 || gop_level > gop_log2) return 7;
+    if (layer == 0 && spatial) return 8;
+    if (spatial && (src_x < 1 || src_x > 256 || src_y < 1 || src_y > 144)) return 9;
+    for (int s = 0; s < 4; s++) begin
+      for (int t = 0; t < 4; t++) begin
+        if (search_present(d, s) && search_present(d, t)) begin
+          if (spatial && d[21+s] == d[17+t]) return 10;
+          if (temporal && d[25+s] == d[17+t]) return 10;
+        end
+      end
+    end
+    if (temporal) begin
+      for (int s = 0; s < 4; s++) begin
+        if (search_present(d, s)) begin
+          int dc = signed_byte(d, 9, s, 6);
+          int ds = signed_byte(d, 10, s, 6);
+          if (dc == 0 || dc > 16 || dc < -16 || ds == 0 || ds > 16 || ds < -16) return 11;
+        end
+      end
+    end
+    for (int source = 0; source < 2; source++) begin
+      for (int s = 0; s < 4; s++) begin
+        int offset;
+        int producer;
+        int producer_seq;
+        desc_t p;
+        if (!search_present(d, s) || !(source == 0 ? spatial : temporal)) continue;
+        if (field(d, 7 + source, 8 * s, 8) == 8'h80) continue;
+        offset = signed_byte(d, 7 + source, s, 8);
+        if (!((offset >= -15 && offset <= -1) || (offset >= 1 && offset <= 3))) return 12;
+        producer = wrap(index + offset, desc_size);
+        if (producer == index) return 12;
+        if (offset < 0) begin
+          producer_seq = earlier_at(seq, producer);
+          if (producer_seq >= 0) begin
+            p = log_desc[producer_seq];
+            if (field(p, 6, 24, 8) == group && field(p, 0, 0, 2) >= layer) return 12;
+          end
+        end else begin
+          producer_seq = later_at(seq, producer);
+          if (producer_seq < 0) return -1;
+          p = log_desc[producer_seq];
+          if (!(field(p, 6, 24, 8) == group && field(p, 0, 0, 2) < layer)) return 12;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit names_later(desc_t d);
+    for (int source = 0; source < 2; source++) begin
+      for (int s = 0; s < 4; s++) begin
+        int offset = signed_byte(d, 7 + source, s, 8);
+        if (offset >= 1 && offset <= 3) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Decoded job as the job table must carry it
+  function automatic job_t decode(desc_t d);
+    job_t job;
+    job = '0;
+    job.layer = d[0][1:0];
+    job.pair = d[0][2];
+    job.level_cplus = d[0][3];
+    job.pairing = d[0][4];
+    job.merged = d[0][5];
+    job.frac_enable = d[0][6];
+    job.pred_enable = d[0][15:8];
+    job.refs_a = d[0][17:16];
+    job.refs_b = d[0][19:18];
+    job.gop_log2 = d[0][22:20];
+    job.gop_level = d[0][27:24];
+    job.width = d[1][12:0];
+    job.height = d[1][27:16];
+    job.range_x = d[2][6:0];
+    job.range_y = d[2][12:8];
+    job.refine_x = d[2][22:16];
+    job.refine_y = d[2][28:24];
+    job.lambda = d[3][11:0];
+    job.stride = d[3][31:16];
+    job.mv_scale_x = d[4][11:0];
+    job.mv_scale_y = d[4][27:16];
+    job.pos_scale_x = d[5][15:0];
+    job.pos_scale_y = d[5][31:16];
+    job.src_blocks_x = d[6][8:0];
+    job.src_blocks_y = d[6][23:16];
+    job.group = d[6][31:24];
+    for (int s = 0; s < 4; s++) begin
+      job.spatial_producer[s] = d[7][8*s+:8];
+      job.temporal_producer[s] = d[8][8*s+:8];
+      job.dist_cur[s] = d[9][8*s+:6];
+      job.dist_src[s] = d[10][8*s+:6];
+      job.ref_addr[s] = d[13+s];
+      job.record_addr[s] = d[17+s];
+      job.spatial_addr[s] = d[21+s];
+      job.temporal_addr[s] = d[25+s];
+    end
+    job.cur_a_addr = d[11];
+    job.cur_b_addr = d[12];
+    job.cookie = d[31];
+    return job;
+  endfunction
+
+  // A plain valid job: one search, zero and centre predictors
+  int unsigned cookie_count = 0;
+
+  function automatic desc_t valid_desc(int group, int layer);
+    desc_t d = '0;
+    d[0]  = 32'h0000_0000 | (layer & 3) | (8'h03 << 8) | (1 << 16) | (2 << 20) | (1 << 24);
+    d[1]  = 64 | (32 << 16);
+    d[2]  = 16 | (8 << 8) | (4 << 16) | (4 << 24);
+    d[3]  = 12'h123 | (4 << 16);
+    d[4]  = 12'h100 | (12'h100 << 16);
+    d[5]  = 16'h8000 | (16'h8000 << 16);
+    d[6]  = 4 | (2 << 16) | ((group & 8'hFF) << 24);
+    d[7]  = 32'h8080_8080;
+    d[8]  = 32'h8080_8080;
+    d[9]  = 32'h0101_0101;
+    d[10] = 32'h0202_0202;
+    d[11] = 32'h0001_0000;
+    d[12] = 32'h0002_0000;
+    for (int s = 0; s < 4; s++) begin
+      d[13+s] = 32'h0010_0000 + s * 32'h100;
+      d[17+s] = 32'h0020_0000 + s * 32'h100;
+      d[21+s] = 32'h0030_0000 + s * 32'h100;
+      d[25+s] = 32'h0040_0000 + s * 32'h100;
+    end
+    d[29] = 32'hDEAD_BEEF;
+    d[30] = 32'hFFFF_FFFF;
+    return d;
+  endfunction
+
+  // A job with sources enabled and the given producer offsets for search 0
+  function automatic desc_t source_desc(int group, int layer, int spatial_offset,
+                                        int temporal_offset);
+    desc_t d = valid_desc(group, layer);
+    d[0][15:8] = 8'h87;
+    d[7][7:0]  = 8'(spatial_offset);
+    d[8][7:0]  = 8'(temporal_offset);
+    return d;
+  endfunction
+
+  // A job that breaks exactly one rule
+  function automatic desc_t invalid_desc(int rule);
+    desc_t d = valid_desc(1, 1);
+    unique case (rule)
+      1: d[1][12:0] = 13'd15;
+      2: d[3][31:16] = 16'd3;
+      3: d[0][19:18] = 2'd1;
+      4: d[2][12:8] = 5'd25;
+      5: d[2][22:16] = 7'd17;
+      6: begin
+        d[0][2] = 1'b1;
+        d[0][4] = 1'b1;
+        d[0][5] = 1'b1;
+        d[0][17:16] = 2'd2;
+        d[0][19:18] = 2'd2;
+        d[2][6:0] = 7'd90;
+      end
+      7: d[0][22:20] = 3'd5;
+      8: begin
+        d[0][1:0]  = 2'd0;
+        d[0][15:8] = 8'h04;
+      end
+      9: begin
+        d[0][15:8] = 8'h08;
+        d[6][8:0]  = 9'd257;
+      end
+      10: begin
+        d[0][15:8] = 8'h80;
+        d[25] = d[17];
+      end
+      11: begin
+        d[0][15:8] = 8'h80;
+        d[10][5:0] = 6'h2F;
+      end
+      12: begin
+        d[0][15:8] = 8'h80;
+        d[8][7:0]  = 8'd4;
+      end
+      default: ;
+    endcase
+    return d;
+  endfunction
+
+  // A random descriptor around the rule boundaries, without later producers
+  function automatic desc_t random_desc();
+    desc_t d = valid_desc($urandom_range(0, 2), $urandom_range(0, 3));
+    int pick = $urandom_range(0, 15);
+    if (pick == 0) d[1][12:0] = 13'($urandom_range(0, 1) ? 16 : $urandom_range(4090, 4100));
+    if (pick == 1) d[1][27:16] = 12'($urandom_range(2300, 2310));
+    if (pick == 2) d[3][31:16] = 16'($urandom_range(2, 5));
+    if (pick == 3) d[0][19:16] = 4'($urandom_range(0, 15));
+    if (pick == 4) d[2] = $urandom & 32'h1F7F_1F7F;
+    if (pick == 5) d[0][22:20] = 3'($urandom_range(0, 7));
+    if (pick == 6) d[0][27:24] = 4'($urandom_range(0, 6));
+    if (pick == 7) begin
+      d[0][5:2] = 4'($urandom_range(0, 15));
+      d[0][19:16] = 4'b1010;
+      d[13+$urandom_range(0, 3)] = d[13];
+    end
+    if (pick >= 8) begin
+      d[0][15:8] = 8'($urandom);
+      d[6][8:0] = 9'($urandom_range(0, 1) ? $urandom_range(0, 3) : $urandom_range(254, 258));
+      d[6][23:16] = 8'($urandom_range(0, 1) ? $urandom_range(0, 3) : $urandom_range(142, 146));
+      d[9] = $urandom & 32'h3F3F_3F3F;
+      d[10] = $urandom & 32'h3F3F_3F3F;
+      if ($urandom_range(0, 3) == 0) d[9][5:0] = 6'($urandom_range(14, 18));
+      d[7] = {4{8'h80}};
+      d[8] = {4{8'h80}};
+      d[7][7:0] = 8'($urandom_range(0, 3) == 0 ? 8'h80 : -$urandom_range(0, 17));
+      d[8][7:0] = 8'($urandom_range(0, 3) == 0 ? 8'h80 : -$urandom_range(0, 17));
+      if ($urandom_range(0, 7) == 0) d[21] = d[17];
+    end
+    return d;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Lite driver
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    reg_req = '0;
+    reg_req.b_ready = 1'b1;
+    reg_req.r_ready = 1'b1;
+  end
+
+  task automatic lite_write(input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb = 4'hF);
+    @(negedge clk);
+    reg_req.aw_valid = 1'b1;
+    reg_req.aw_addr  = addr;
+    reg_req.w_valid  = 1'b1;
+    reg_req.w_data   = data;
+    reg_req.w_strb   = strb;
+    do @(posedge clk); while (!(reg_rsp.aw_ready && reg_rsp.w_ready));
+    @(negedge clk);
+    reg_req.aw_valid = 1'b0;
+    reg_req.w_valid  = 1'b0;
+    while (!reg_rsp.b_valid) @(negedge clk);
+    check(reg_rsp.b_resp == RespOkay, "write response OKAY");
+  endtask
+
+  task automatic lite_read(input logic [11:0] addr, output logic [31:0] data);
+    @(negedge clk);
+    reg_req.ar_valid = 1'b1;
+    reg_req.ar_addr  = addr;
+    do @(posedge clk); while (!reg_rsp.ar_ready);
+    @(negedge clk);
+    reg_req.ar_valid = 1'b0;
+    while (!reg_rsp.r_valid) @(negedge clk);
+    data = reg_rsp.r_data;
+    check(reg_rsp.r_resp == RespOkay, "read response OKAY");
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] expected,
+                            input string name);
+    logic [31:0] value;
+    lite_read(addr, value);
+    check(value == expected, $sformatf(
+          "%s at 0x%03h reads 0x%08h, expected 0x%08h", name, addr, value, expected));
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] value);
+    lite_read(addr, value);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Fake rdma: bursts return after a random delay, beats interleave
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [39:0] addr;
+    read_tag_t tag;
+    int delay;
+    int beat;
+  } burst_t;
+
+  burst_t bursts[$];
+  read_tag_t last_tag;
+  bit last_open = 0;
+  int unsigned interleaved_beats = 0;
+  int unsigned desc_beats_delivered = 0;
+  int unsigned desc_bursts_accepted = 0;
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bursts.delete();
+      desc_req_ready <= 1'b0;
+      desc_beat_valid <= 1'b0;
+      desc_beat <= '0;
+    end else begin
+      automatic int candidates[$];
+      if (desc_req_valid && desc_req_ready) begin
+        burst_t burst;
+        burst.addr  = desc_req.addr;
+        burst.tag   = desc_req.tag;
+        burst.delay = $urandom_range(1, 24);
+        burst.beat  = 0;
+        bursts.push_back(burst);
+        desc_bursts_accepted++;
+      end
+      desc_req_ready <= $urandom_range(0, 3) != 0;
+      for (int i = 0; i < bursts.size(); i++) begin
+        if (bursts[i].delay > 0) bursts[i].delay--;
+        else candidates.push_back(i);
+      end
+      desc_beat_valid <= 1'b0;
+      if (candidates.size() > 0) begin
+        automatic int pick = candidates[$urandom_range(0, candidates.size()-1)];
+        automatic logic [39:0] offset = bursts[pick].addr - desc_base_addr;
+        automatic int entry = int'(offset >> 7);
+        automatic int half = int'(offset[6]);
+        read_beat_t beat;
+        beat = '0;
+        beat.tag = bursts[pick].tag;
+        beat.beat = 2'(bursts[pick].beat);
+        for (int word = 0; word < 4; word++) begin
+          beat.data[32*word+:32] = desc_mem[entry%MaxRing][16*half+4*bursts[pick].beat+word];
+        end
+        beat.error = desc_error_line.exists(bursts[pick].addr[39:6]);
+        beat.resp = beat.error ? wme_pkg::RespSlvErr : wme_pkg::RespOkay;
+        // Beats are dropped during an abort, as rdma does
+        if (!abort) begin
+          desc_beat_valid <= 1'b1;
+          desc_beat <= beat;
+          desc_beats_delivered++;
+          if (last_open && last_tag != beat.tag) interleaved_beats++;
+          last_tag  = beat.tag;
+          last_open = bursts[pick].beat != 3;
+        end
+        if (bursts[pick].beat == 3) bursts.delete(pick);
+        else bursts[pick].beat++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fake wdma: accepts completions after a delay and answers them
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [39:0]  addr;
+    logic [255:0] data;
+  } entry_t;
+
+  entry_t written[$];
+  bit wdma_pending = 0;
+  int wdma_delay = 0;
+  logic [39:0] wdma_addr;
+  bit wdma_hold = 0;
+  bit manual_done = 0;
+  logic manual_done_valid = 1'b0;
+  logic manual_done_error = 1'b0;
+  logic model_done_valid;
+  logic model_done_error;
+
+  assign completion_done_valid = manual_done ? manual_done_valid : model_done_valid;
+  assign completion_done_error = manual_done ? manual_done_error : model_done_error;
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completion_ready <= 1'b0;
+      model_done_valid <= 1'b0;
+      model_done_error <= 1'b0;
+      wdma_pending = 0;
+    end else begin
+      model_done_valid <= 1'b0;
+      model_done_error <= 1'b0;
+      if (completion_valid && completion_ready) begin
+        entry_t entry;
+        entry.addr = completion.addr;
+        entry.data = completion.data;
+        written.push_back(entry);
+        wdma_pending = 1;
+        wdma_delay = $urandom_range(1, 12);
+        wdma_addr = completion.addr;
+      end else if (wdma_pending && !manual_done && !wdma_hold) begin
+        if (wdma_delay > 0) begin
+          wdma_delay--;
+        end else begin
+          model_done_valid <= 1'b1;
+          model_done_error <= cmpl_error_addr.exists(wdma_addr);
+          wdma_pending = 0;
+        end
+      end
+      completion_ready <= $urandom_range(0, 2) != 0;
+    end
+  end
+
+  // Answer the pending completion from the test, aligned with other stimulus
+  task automatic manual_done_pulse(input bit error);
+    manual_done_valid = 1'b1;
+    manual_done_error = error;
+    wdma_pending = 0;
+    @(negedge clk);
+    manual_done_valid = 1'b0;
+    manual_done_error = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Fake units: start runnable jobs, finish them after a random time
+  // ---------------------------------------------------------------------------
+
+  bit running[JobSlots];
+  bit issued[JobSlots];
+  int countdown[JobSlots];
+  int running_index[JobSlots];
+  bit read_error_sent[JobSlots];
+  int flush_cycles = 0;
+  bit units_pause = 0;
+  int min_run = 2;
+  int max_run = 40;
+
+  // Expected sums and errors by ring index, set when the job finishes
+  logic [3:0][31:0] sum_cost[MaxRing];
+  logic [1:0][31:0] sum_bi[MaxRing];
+  bit done_write_error[MaxRing];
+  bit done_read_error[MaxRing];
+
+  assign units_idle = !(running[0] || running[1] || running[2] || running[3]) &&
+      bursts.size() == 0 && !wdma_pending && flush_cycles == 0;
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_start_valid <= 1'b0;
+      job_start_slot <= '0;
+      job_done_valid <= 1'b0;
+      job_done <= '0;
+      read_error_valid <= 1'b0;
+      read_error_slot <= '0;
+      for (int slot = 0; slot < JobSlots; slot++) begin
+        running[slot] = 0;
+        issued[slot]  = 0;
+      end
+      flush_cycles = 0;
+    end else begin
+      job_start_valid  <= 1'b0;
+      job_done_valid   <= 1'b0;
+      read_error_valid <= 1'b0;
+      if (flush_cycles > 0) flush_cycles--;
+      for (int slot = 0; slot < JobSlots; slot++) begin
+        if (!job_table[slot].valid) issued[slot] = 0;
+      end
+      if (abort) begin
+        for (int slot = 0; slot < JobSlots; slot++) begin
+          if (running[slot] && flush_cycles == 0) flush_cycles = $urandom_range(1, 10);
+          running[slot] = 0;
+        end
+      end else if (!units_pause) begin
+        automatic int order[$];
+        automatic bit finished = 0;
+        // Start one runnable job
+        for (int slot = 0; slot < JobSlots; slot++) order.push_back(slot);
+        order.shuffle();
+        foreach (order[i]) begin
+          automatic int slot = order[i];
+          if (job_table[slot].runnable && !job_table[slot].started && !issued[slot]) begin
+            job_start_valid <= 1'b1;
+            job_start_slot  <= slot_t'(slot);
+            issued[slot] = 1;
+            running[slot] = 1;
+            countdown[slot] = $urandom_range(min_run, max_run);
+            running_index[slot] = int'(job_table[slot].ring_index);
+            read_error_sent[slot] = 0;
+            break;
+          end
+        end
+        // Finish one job whose time is up, in any order
+        order.shuffle();
+        foreach (order[i]) begin
+          automatic int slot = order[i];
+          if (!running[slot]) continue;
+          if (countdown[slot] > 0) begin
+            countdown[slot]--;
+            if (countdown[slot] == 1 && inject_read_error[running_index[slot]] &&
+                !read_error_sent[slot]) begin
+              read_error_valid <= 1'b1;
+              read_error_slot  <= slot_t'(slot);
+              read_error_sent[slot] = 1;
+            end
+          end else if (!finished && !(read_error_valid && read_error_slot == slot_t'(slot))) begin
+            job_done_t done;
+            automatic int index = running_index[slot];
+            done.slot = slot_t'(slot);
+            done.write_error = inject_write_error[index];
+            for (int s = 0; s < 4; s++) done.cost_sum[s] = $urandom;
+            for (int p = 0; p < 2; p++) done.bi_cost_sum[p] = $urandom;
+            sum_cost[index] = done.cost_sum;
+            sum_bi[index] = done.bi_cost_sum;
+            done_write_error[index] = done.write_error;
+            done_read_error[index] = read_error_sent[slot];
+            job_done_valid <= 1'b1;
+            job_done <= done;
+            running[slot] = 0;
+            finished = 1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job table checks: decoded fields and producer indices
+  // ---------------------------------------------------------------------------
+
+  bit was_valid[JobSlots];
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slot = 0; slot < JobSlots; slot++) was_valid[slot] = 0;
+    end else begin
+      for (int slot = 0; slot < JobSlots; slot++) begin
+        if (job_table[slot].valid && !was_valid[slot]) begin
+          automatic int index = int'(job_table[slot].ring_index);
+          automatic int seq = -1;
+          desc_t d;
+          int reason;
+          for (int q = next_seq; q < log_index.size(); q++) begin
+            if (seq < 0 && log_index[q] == index) seq = q;
+          end
+          check(seq >= 0, $sformatf("table entry %0d was submitted", index));
+          if (seq < 0) seq = 0;
+          d = log_desc[seq];
+          reason = expected_reason(seq);
+          check(job_table[slot].job == decode(d), $sformatf("decoded job of entry %0d", index));
+          // Entries that name a later producer may only fail once it is checked
+          if (reason > 0 && !names_later(d)) begin
+            check(job_table[slot].done && job_table[slot].failed && !job_table[slot].runnable,
+                  $sformatf("invalid entry %0d is done and failed", index));
+          end
+          for (int s = 0; s < 4; s++) begin
+            automatic int spatial_offset = signed_byte(d, 7, s, 8);
+            automatic int temporal_offset = signed_byte(d, 8, s, 8);
+            if (reason == 0 && search_present(
+                    d, s
+                ) && d[0][14:10] != 0 && d[7][8*s+:8] != 8'h80) begin
+              check(int'(job_table[slot].spatial_source_index[s]) == wrap(
+                    index + spatial_offset, desc_size), $sformatf(
+                    "spatial producer index of entry %0d", index));
+            end
+            if (reason == 0 && search_present(d, s) && d[0][15] && d[8][8*s+:8] != 8'h80) begin
+              check(int'(job_table[slot].temporal_source_index[s]) == wrap(
+                    index + temporal_offset, desc_size), $sformatf(
+                    "temporal producer index of entry %0d", index));
+            end
+          end
+        end
+        was_valid[slot] = job_table[slot].valid;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion scoreboard
+  // ---------------------------------------------------------------------------
+
+  int unsigned expect_prod = 0;
+  int unsigned completions_checked = 0;
+  int unsigned reason_seen[13];
+  int unsigned status_seen[5];
+  logic [4:0] status_written[int];
+  bit entry_pending = 0;
+  logic [4:0] pending_status;
+  logic [HistoryDepth-1:0] history_expected = '0;
+  bit history_check = 0;
+
+  function automatic bit producer_failed(int seq);
+    desc_t d = log_desc[seq];
+    int index = log_index[seq];
+    bit spatial = (d[0][15:8] & 8'h7C) != 0;
+    bit temporal = d[0][15];
+    bit result = 0;
+    for (int source = 0; source < 2; source++) begin
+      for (int s = 0; s < 4; s++) begin
+        int offset;
+        int producer;
+        if (!search_present(d, s) || !(source == 0 ? spatial : temporal)) continue;
+        if (d[7+source][8*s+:8] == 8'h80) continue;
+        offset   = signed_byte(d, 7 + source, s, 8);
+        producer = wrap(index + offset, desc_size);
+        if (offset < 0) begin
+          int producer_seq = earlier_at(seq, producer);
+          if (producer_seq >= 0 && status_written.exists(
+                  producer_seq
+              ) && status_written[producer_seq][4:1] != 0)
+            result = 1;
+        end else begin
+          int producer_seq = later_at(seq, producer);
+          if (producer_seq >= 0 && expected_reason(producer_seq) != 0) result = 1;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  always @(posedge clk) begin
+    if (history_check) begin
+      check(failure_history == history_expected, $sformatf(
+            "failure history %04h, expected %04h", failure_history, history_expected));
+      history_check = 0;
+    end
+    if (rst_ni && completion_valid && completion_ready && next_seq >= log_index.size()) begin
+      check(0, "completion without a submitted job");
+    end else if (rst_ni && completion_valid && completion_ready) begin
+      automatic int seq = next_seq;
+      automatic int index = log_index[seq];
+      automatic desc_t d = log_desc[seq];
+      automatic int reason = expected_reason(seq);
+      logic [4:0] status;
+      automatic logic [7:0][31:0] words = completion.data;
+      status = 5'b00001;
+      status[1] = reason != 0;
+      if (reason == 0) begin
+        status[2] = done_read_error[index];
+        status[3] = done_write_error[index];
+        status[4] = producer_failed(seq);
+      end
+      check(completion.addr == cmpl_base_addr + 40'(32 * expect_prod), $sformatf(
+            "completion address for entry %0d", index));
+      check(words[0] == {8'(reason), 3'd0, status, 16'(index)}, $sformatf(
+            "completion word 0 of entry %0d: 0x%08h, expected 0x%08h",
+            index,
+            words[0],
+            {
+              8'(reason), 3'd0, status, 16'(index)
+            }
+            ));
+      check(words[1] == d[31], $sformatf("cookie of entry %0d", index));
+      for (int s = 0; s < 4; s++) begin
+        check(words[2+s] == ((reason == 0 && search_present(d, s)) ? sum_cost[index][s] : 32'd0),
+              $sformatf("cost sum %0d of entry %0d", s, index));
+      end
+      check(words[6] == ((reason == 0 && d[0][17:16] == 2) ? sum_bi[index][0] : 32'd0), $sformatf(
+            "bi sum A of entry %0d", index));
+      check(words[7] == ((reason == 0 && d[0][2] && d[0][19:18] == 2) ? sum_bi[index][1] : 32'd0),
+            $sformatf("bi sum B of entry %0d", index));
+      if (reason >= 0 && reason <= 12) reason_seen[reason]++;
+      for (int bit_index = 0; bit_index < 5; bit_index++)
+      status_seen[bit_index] += status[bit_index];
+      entry_pending  = 1;
+      pending_status = status;
+      completions_checked++;
+    end
+    if (rst_ni && completion_done_valid && entry_pending) begin
+      entry_pending = 0;
+      if (!completion_done_error) begin
+        history_expected[log_index[next_seq]%HistoryDepth] = pending_status[4:1] != 0;
+        history_check = 1;
+        status_written[next_seq] = pending_status;
+        next_seq++;
+        expect_prod = (expect_prod + 1) % cmpl_size;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counter events
+  // ---------------------------------------------------------------------------
+
+  bit events_on = 0;
+  longint unsigned event_count[NumCounters];
+
+  assign read_beat = {desc_beat_valid && !abort, event_read_beat[2:0]};
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_read_beat <= '0;
+      write_beat <= 1'b0;
+      array_busy <= 1'b0;
+      stripe_active <= 1'b0;
+    end else if (events_on) begin
+      event_read_beat <= 4'($urandom);
+      write_beat <= 1'($urandom);
+      array_busy <= 1'($urandom);
+      stripe_active <= 1'($urandom);
+    end else begin
+      event_read_beat <= '0;
+      write_beat <= 1'b0;
+      array_busy <= 1'b0;
+      stripe_active <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      for (int client = 0; client < 3; client++)
+      event_count[client] += 64'(event_read_beat[client]);
+      event_count[3] += 64'(desc_beat_valid && !abort);
+      event_count[4] += 64'(write_beat);
+      event_count[5] += 64'(array_busy);
+      event_count[6] += 64'(stripe_active);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test steps
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic configure_rings(input int dsize, input int csize);
+    desc_size = dsize;
+    cmpl_size = csize;
+    lite_write(RegDescBaseLow, desc_base_addr[31:0]);
+    lite_write(RegDescBaseHigh, 32'(desc_base_addr[39:32]));
+    lite_write(RegDescSize, dsize);
+    lite_write(RegCmplBaseLow, cmpl_base_addr[31:0]);
+    lite_write(RegCmplBaseHigh, 32'(cmpl_base_addr[39:32]));
+    lite_write(RegCmplSize, csize);
+  endtask
+
+  int unsigned desc_prod_shadow = 0;
+  int unsigned cmpl_cons_shadow = 0;
+
+  // Write the next ring entry once it is free; the doorbell is rung while waiting
+  task automatic submit(input desc_t d);
+    logic [31:0] cons;
+    int guard = 0;
+    read_reg(RegDescCons, cons);
+    while ((desc_prod_shadow + 1) % desc_size == cons && guard < 1000) begin
+      lite_write(RegDescProd, desc_prod_shadow);
+      wait_cycles(20);
+      read_reg(RegCmplProd, cons);
+      lite_write(RegCmplCons, cons);
+      read_reg(RegDescCons, cons);
+      guard++;
+    end
+    check(guard < 1000, "ring entry becomes free");
+    d[31] = 32'hC000_0000 | cookie_count++;
+    desc_mem[desc_prod_shadow] = d;
+    log_desc.push_back(d);
+    log_index.push_back(desc_prod_shadow);
+    desc_prod_shadow = (desc_prod_shadow + 1) % desc_size;
+  endtask
+
+  task automatic ring_doorbell();
+    lite_write(RegDescProd, desc_prod_shadow);
+  endtask
+
+  // Wait until every submitted job has its completion, keeping the ring drained
+  task automatic drain(input bit consume = 1);
+    int guard = 0;
+    logic [31:0] cons;
+    do begin
+      wait_cycles(20);
+      read_reg(RegDescCons, cons);
+      if (consume) begin
+        read_reg(RegCmplProd, cons);
+        lite_write(RegCmplCons, cons);
+        read_reg(RegDescCons, cons);
+      end
+      guard++;
+    end while (cons != desc_prod_shadow && guard < 2000);
+    check(cons == desc_prod_shadow, $sformatf("ring drained to %0d", desc_prod_shadow));
+  endtask
+
+  task automatic wait_idle();
+    logic [31:0] status;
+    int guard = 0;
+    do begin
+      read_reg(RegStatus, status);
+      guard++;
+    end while (status[0] && guard < 2000);
+    check(!status[0], "block goes idle");
+  endtask
+
+  task automatic clear_irq();
+    lite_write(RegIrqStatus, 32'hF);
+  endtask
+
+  // Reset values of every register
+  task automatic test_reset_values();
+    expect_reg(RegId, 32'h574D_0100, "ID");
+    expect_reg(RegCtrl, 0, "CTRL");
+    expect_reg(RegStatus, 0, "STATUS");
+    expect_reg(RegIrqStatus, 0, "IRQ_STATUS");
+    expect_reg(RegIrqEnable, 0, "IRQ_ENABLE");
+    expect_reg(RegFaultStatus, 0, "FAULT_STATUS");
+    expect_reg(RegFaultAddrLow, 0, "FAULT_ADDR_LO");
+    expect_reg(RegFaultAddrHigh, 0, "FAULT_ADDR_HI");
+    expect_reg(RegDescBaseLow, 0, "DESC_BASE_LO");
+    expect_reg(RegDescBaseHigh, 0, "DESC_BASE_HI");
+    expect_reg(RegDescSize, 0, "DESC_SIZE");
+    expect_reg(RegDescProd, 0, "DESC_PROD");
+    expect_reg(RegDescCons, 0, "DESC_CONS");
+    expect_reg(RegCmplBaseLow, 0, "CMPL_BASE_LO");
+    expect_reg(RegCmplBaseHigh, 0, "CMPL_BASE_HI");
+    expect_reg(RegCmplSize, 0, "CMPL_SIZE");
+    expect_reg(RegCmplProd, 0, "CMPL_PROD");
+    expect_reg(RegCmplCons, 0, "CMPL_CONS");
+    expect_reg(RegTaps0, 32'h14FB_0100, "FILTER_TAPS0");
+    expect_reg(RegTaps1, 32'h0001_FB14, "FILTER_TAPS1");
+    expect_reg(RegFilterCtrl, 32'h65, "FILTER_CTRL");
+    for (int word = 0; word < 2 * NumCounters; word++) begin
+      expect_reg(RegCounters + 12'(4 * word), 0, "counter");
+    end
+    for (int entry = 0; entry < CostTableEntries; entry++) begin
+      expect_reg(RegCostTable + 12'(4 * entry), 0, "COST_TABLE");
+    end
+    check(irq == 1'b0, "irq low after reset");
+    check(engine_cfg.taps == {32'h0001_FB14, 32'h14FB_0100}, "engine taps at reset");
+    check(engine_cfg.filter_shift == 4'd5 && engine_cfg.filter_length == 4'd6,
+          "engine filter at reset");
+  endtask
+
+  // Access types, strobes and unmapped offsets
+  logic [11:0] unmapped[8] = '{
+      12'h034,
+      12'h03C,
+      12'h058,
+      12'h06C,
+      12'h0B8,
+      12'h0FC,
+      12'h200,
+      12'hFFC
+  };
+
+  task automatic test_access();
+    logic [31:0] value;
+    lite_write(RegTaps0, 32'hA1B2_C3D4, 4'b0101);
+    expect_reg(RegTaps0, 32'h14B2_01D4, "FILTER_TAPS0 with strobes 0101");
+    lite_write(RegTaps0, 32'h14FB_0100);
+    lite_write(RegDescBaseLow, 32'hFFFF_FFFF, 4'b0001);
+    expect_reg(RegDescBaseLow, 32'h0000_00C0, "DESC_BASE_LO keeps bits 31:6");
+    lite_write(RegDescBaseLow, 32'h1234_5678, 4'b1110);
+    expect_reg(RegDescBaseLow, 32'h1234_56C0, "DESC_BASE_LO with strobes 1110");
+    lite_write(RegCmplBaseLow, 32'hFFFF_FFFF);
+    expect_reg(RegCmplBaseLow, 32'hFFFF_FFE0, "CMPL_BASE_LO keeps bits 31:5");
+    lite_write(RegDescBaseHigh, 32'hFFFF_FFFF);
+    expect_reg(RegDescBaseHigh, 32'h0000_00FF, "DESC_BASE_HI keeps bits 7:0");
+    lite_write(RegDescSize, 32'hFFFF_FFFF);
+    expect_reg(RegDescSize, 32'h0000_1FFF, "DESC_SIZE field");
+    lite_write(RegDescSize, 32'h0000_1234, 4'b0010);
+    expect_reg(RegDescSize, 32'h0000_12FF, "DESC_SIZE with strobe 0010");
+    lite_write(RegCostTable + 12'd20, 32'hFFFF_FF5A);
+    expect_reg(RegCostTable + 12'd20, 32'h5A, "COST_TABLE[5]");
+    lite_write(RegCostTable + 12'd20, 32'h0000_0077, 4'b1110);
+    expect_reg(RegCostTable + 12'd20, 32'h5A, "COST_TABLE[5] without byte 0");
+    check(engine_cfg.cost_table[5] == 8'h5A, "engine cost table entry 5");
+    lite_write(RegIrqEnable, 32'hFFFF_FFFF);
+    expect_reg(RegIrqEnable, 32'hF, "IRQ_ENABLE field");
+    lite_write(RegIrqEnable, 0);
+    lite_write(RegFilterCtrl, 32'h0000_0123);
+    expect_reg(RegFilterCtrl, 32'h23, "FILTER_CTRL field");
+    check(engine_cfg.filter_shift == 4'd3 && engine_cfg.filter_length == 4'd2, "engine filter");
+    lite_write(RegFilterCtrl, 32'h65);
+    // Read-only and unmapped offsets
+    lite_write(RegId, 32'h0);
+    expect_reg(RegId, 32'h574D_0100, "ID is read-only");
+    lite_write(RegStatus, 32'hF);
+    expect_reg(RegStatus, 0, "STATUS is read-only");
+    lite_write(RegDescCons, 32'h5);
+    expect_reg(RegDescCons, 0, "DESC_CONS is read-only");
+    lite_write(RegCmplProd, 32'h5);
+    expect_reg(RegCmplProd, 0, "CMPL_PROD is read-only");
+    lite_write(RegFaultStatus, 32'hF);
+    expect_reg(RegFaultStatus, 0, "FAULT_STATUS is read-only");
+    lite_write(RegCounters, 32'h1234);
+    expect_reg(RegCounters, 0, "counter is read-only");
+    foreach (unmapped[i]) begin
+      logic [11:0] offset;
+      offset = unmapped[i];
+      lite_write(offset, 32'hFFFF_FFFF);
+      expect_reg(offset, 0, "unmapped offset");
+    end
+    // Restore
+    lite_write(RegDescBaseLow, 0);
+    lite_write(RegDescBaseHigh, 0);
+    lite_write(RegDescSize, 0);
+    lite_write(RegCmplBaseLow, 0);
+    lite_write(RegCostTable + 12'd20, 0);
+    value = 0;
+  endtask
+
+  // A read in the cycle of a write to the same register sees the old value
+  task automatic test_read_during_write();
+    logic [31:0] value;
+    lite_write(RegCmplCons, 32'h11);
+    @(negedge clk);
+    reg_req.aw_valid = 1'b1;
+    reg_req.aw_addr  = RegCmplCons;
+    reg_req.w_valid  = 1'b1;
+    reg_req.w_data   = 32'h22;
+    reg_req.w_strb   = 4'hF;
+    reg_req.ar_valid = 1'b1;
+    reg_req.ar_addr  = RegCmplCons;
+    @(posedge clk);
+    check(reg_rsp.aw_ready && reg_rsp.ar_ready, "read and write accepted together");
+    @(negedge clk);
+    reg_req.aw_valid = 1'b0;
+    reg_req.w_valid  = 1'b0;
+    reg_req.ar_valid = 1'b0;
+    check(reg_rsp.r_valid && reg_rsp.r_data == 32'h11, "read in the write cycle sees old value");
+    check(reg_rsp.b_valid, "write response");
+    wait_cycles(2);
+    expect_reg(RegCmplCons, 32'h22, "write took effect");
+    lite_write(RegCmplCons, 0);
+    value = 0;
+  endtask
+
+  // Counters: byte and cycle counts, low-word capture, carry and clear
+  task automatic test_counters();
+    logic [31:0] low;
+    logic [31:0] high;
+    for (int c = 0; c < NumCounters; c++) event_count[c] = 0;
+    lite_write(RegCtrl, CtrlClear);
+    for (int c = 0; c < NumCounters; c++) event_count[c] = 0;
+    events_on = 1;
+    wait_cycles(300);
+    events_on = 0;
+    wait_cycles(4);
+    for (int c = 0; c < NumCounters; c++) begin
+      if (c == 3) continue;
+      read_reg(RegCounters + 12'(8 * c), low);
+      read_reg(RegCounters + 12'(8 * c + 4), high);
+      check({high, low} == event_count[c] * (c < 5 ? 16 : 1), $sformatf(
+            "counter %0d is %0d, expected %0d", c, {high, low}, event_count[c] * (c < 5 ? 16 : 1)));
+    end
+    // High word captured at the low read: low wraps between the two reads
+    // Preload the busy counter just below a carry of its low word
+    @(negedge clk);
+    force u_dut.u_regs.gen_counter[5].u_counter.low_q = 32'hFFFF_FFF0;
+    force u_dut.u_regs.gen_counter[5].u_counter.high_q = 32'h0000_0007;
+    @(negedge clk);
+    release u_dut.u_regs.gen_counter[5].u_counter.low_q;
+    release u_dut.u_regs.gen_counter[5].u_counter.high_q;
+    read_reg(RegCounters + 12'd40, low);
+    @(negedge clk);
+    force array_busy = 1'b1;
+    wait_cycles(40);
+    release array_busy;
+    array_busy = 1'b0;
+    read_reg(RegCounters + 12'd44, high);
+    check(low == 32'hFFFF_FFF0 && high == 32'h7, "high word captured with the low word");
+    read_reg(RegCounters + 12'd40, low);
+    read_reg(RegCounters + 12'd44, high);
+    check(high == 32'h8 && low < 32'h40, $sformatf("carry into the high word: %08h_%08h", high, low
+          ));
+    // An event in the cycle of CLEAR_COUNTERS is lost
+    @(negedge clk);
+    force array_busy = 1'b1;
+    reg_req.aw_valid = 1'b1;
+    reg_req.aw_addr  = RegCtrl;
+    reg_req.w_valid  = 1'b1;
+    reg_req.w_data   = CtrlClear;
+    reg_req.w_strb   = 4'hF;
+    do @(posedge clk); while (!reg_rsp.aw_ready);
+    @(negedge clk);
+    reg_req.aw_valid = 1'b0;
+    reg_req.w_valid  = 1'b0;
+    release array_busy;
+    array_busy = 1'b0;
+    wait_cycles(4);
+    read_reg(RegCounters + 12'd40, low);
+    read_reg(RegCounters + 12'd44, high);
+    check(low == 0 && high == 0, $sformatf("clear wins over an event: %0d", low));
+  endtask
+
+  // Every validation reason in order, each followed by a valid job
+  task automatic test_reasons();
+    clear_irq();
+    for (int rule = 1; rule <= 12; rule++) begin
+      desc_t d = invalid_desc(rule);
+      submit(d);
+      check(expected_reason(log_index.size() - 1) == rule, $sformatf(
+            "stimulus for rule %0d breaks it first", rule));
+      submit(valid_desc(1, 1));
+      ring_doorbell();
+      drain();
+    end
+    // Distances at the limit of rule 11 are legal
+    begin
+      desc_t d = valid_desc(2, 1);
+      d[0][15:8] = 8'h81;
+      d[9] = 32'h3010_3010;
+      d[10] = 32'h1030_1030;
+      submit(d);
+      check(expected_reason(log_index.size() - 1) == 0, "distances of magnitude 16 are legal");
+      ring_doorbell();
+      drain();
+    end
+    expect_reg(RegIrqStatus, 32'(IrqCompletion | IrqJobError), "IRQ after invalid jobs");
+    clear_irq();
+  endtask
+
+  // Producers named by positive, negative and no offsets
+  int waiting_index;
+
+  task automatic test_producers();
+    // Layer 1 entry uses a later layer 0 entry (positive), layer 2 uses an earlier one
+    submit(valid_desc(7, 0));
+    submit(source_desc(7, 2, -1, 8'h80));
+    submit(source_desc(7, 2, 1, -2));
+    submit(source_desc(7, 1, 8'h80, 8'h80));
+    // Same group, producer layer not lower: negative fails
+    submit(source_desc(7, 1, -1, 8'h80));
+    // A different group is free of the layer rule
+    submit(source_desc(8, 0, 8'h80, 8'h80));
+    submit(source_desc(9, 1, -1, 8'h80));
+    ring_doorbell();
+    drain();
+    // Two entries that name each other: the one with the lower layer fails
+    submit(source_desc(10, 1, 8'h80, 1));
+    submit(source_desc(10, 2, 8'h80, -1));
+    submit(valid_desc(10, 0));
+    submit(source_desc(11, 2, 8'h80, 1));
+    submit(source_desc(11, 2, 8'h80, -1));
+    submit(valid_desc(11, 0));
+    ring_doorbell();
+    drain();
+    // Positive producer fetched late: doorbell in two steps
+    waiting_index = desc_prod_shadow;
+    submit(source_desc(12, 2, 3, 8'h80));
+    submit(valid_desc(12, 1));
+    ring_doorbell();
+    wait_cycles(200);
+    begin
+      bit waiting = 0;
+      for (int slot = 0; slot < JobSlots; slot++) begin
+        if (job_table[slot].valid && int'(job_table[slot].ring_index) == waiting_index &&
+            !job_table[slot].runnable && !job_table[slot].done)
+          waiting = 1;
+      end
+      check(waiting, "job waits for a later producer, not runnable");
+    end
+    submit(valid_desc(12, 1));
+    submit(valid_desc(12, 0));
+    ring_doorbell();
+    drain();
+    // A later producer across the end of the ring
+    while (desc_prod_shadow != desc_size - 2) submit(valid_desc(14, 0));
+    submit(source_desc(14, 2, 3, 8'h80));
+    submit(source_desc(14, 2, 8'h80, 2));
+    submit(valid_desc(14, 1));
+    submit(valid_desc(14, 1));
+    ring_doorbell();
+    drain();
+    // An invalid producer marks the job source failed
+    inject_write_error[desc_prod_shadow] = 1;
+    submit(valid_desc(13, 0));
+    submit(source_desc(13, 1, 8'h80, -1));
+    submit(source_desc(13, 2, -2, 8'h80));
+    ring_doorbell();
+    drain();
+    clear_irq();
+  endtask
+
+  // Completion order with jobs that finish out of order, and a full completion ring
+  task automatic test_order_and_full();
+    logic [31:0] status;
+    logic [31:0] cons;
+    min_run = 1;
+    max_run = 200;
+    for (int i = 0; i < 12; i++) submit(valid_desc(20 + i, 0));
+    ring_doorbell();
+    drain();
+    min_run = 2;
+    max_run = 40;
+    // The completion ring holds cmpl_size - 1 unread entries
+    read_reg(RegCmplCons, cons);
+    for (int i = 0; i < cmpl_size + 2; i++) submit(valid_desc(40, 0));
+    ring_doorbell();
+    wait_cycles(600);
+    read_reg(RegStatus, status);
+    check(status[3] && status[0], "COMPLETION_FULL while the ring is full");
+    expect_reg(RegCmplProd, (cons + cmpl_size - 1) % cmpl_size,
+               "CMPL_PROD stops one short of CMPL_CONS");
+    lite_write(RegCmplCons, (cons + 2) % cmpl_size);
+    wait_cycles(200);
+    expect_reg(RegCmplProd, (cons + 1) % cmpl_size, "two more entries after CMPL_CONS moved");
+    drain();
+    read_reg(RegStatus, status);
+    check(!status[3], "COMPLETION_FULL clears");
+    clear_irq();
+  endtask
+
+  // Interrupt enable, level output, W1C and set-wins
+  task automatic test_interrupts();
+    logic [31:0] value;
+    clear_irq();
+    lite_write(RegIrqEnable, 32'(IrqCompletion));
+    wait_cycles(2);
+    check(!irq, "irq low with nothing pending");
+    submit(valid_desc(50, 0));
+    ring_doorbell();
+    drain();
+    wait_cycles(2);
+    check(irq, "irq high with COMPLETION enabled");
+    lite_write(RegIrqEnable, 32'(IrqJobError));
+    wait_cycles(2);
+    check(!irq, "irq low when the pending bit is disabled");
+    lite_write(RegIrqEnable, 32'(IrqCompletion));
+    lite_write(RegIrqStatus, 32'(IrqJobError));
+    expect_reg(RegIrqStatus, 32'(IrqCompletion), "W1C of another bit keeps COMPLETION");
+    lite_write(RegIrqStatus, 32'(IrqCompletion), 4'b1110);
+    expect_reg(RegIrqStatus, 32'(IrqCompletion), "W1C needs the byte strobe");
+    lite_write(RegIrqStatus, 32'(IrqCompletion));
+    expect_reg(RegIrqStatus, 0, "W1C clears COMPLETION");
+    wait_cycles(2);
+    check(!irq, "irq follows the clear");
+    // A clear in the cycle of a completion leaves the bit set
+    manual_done = 1;
+    submit(valid_desc(51, 0));
+    ring_doorbell();
+    while (!wdma_pending) @(negedge clk);
+    wait_cycles(3);
+    @(negedge clk);
+    reg_req.aw_valid = 1'b1;
+    reg_req.aw_addr = RegIrqStatus;
+    reg_req.w_valid = 1'b1;
+    reg_req.w_data = 32'hF;
+    reg_req.w_strb = 4'hF;
+    manual_done_valid = 1'b1;
+    manual_done_error = 1'b0;
+    wdma_pending = 0;
+    @(posedge clk);
+    check(reg_rsp.aw_ready && completion_done_valid, "clear and completion in one cycle");
+    @(negedge clk);
+    manual_done_valid = 1'b0;
+    reg_req.aw_valid = 1'b0;
+    reg_req.w_valid = 1'b0;
+    manual_done = 0;
+    expect_reg(RegIrqStatus, 32'(IrqCompletion), "set wins over W1C");
+    lite_write(RegIrqStatus, 32'hF);
+    lite_write(RegIrqEnable, 0);
+    drain();
+    read_reg(RegIrqStatus, value);
+    clear_irq();
+  endtask
+
+  // Descriptor read error: fault, halt, INIT recovers
+  task automatic test_desc_fault();
+    logic [31:0] value;
+    logic [39:0] line_addr;
+    int index;
+    clear_irq();
+    index = desc_prod_shadow;
+    line_addr = desc_base_addr + 40'(128 * index) + 40'd64;
+    desc_error_line[line_addr[39:6]] = 1;
+    submit(valid_desc(60, 0));
+    submit(valid_desc(60, 0));
+    ring_doorbell();
+    wait_cycles(300);
+    expect_reg(RegStatus, 32'h2, "HALTED and idle after a descriptor fault");
+    expect_reg(RegFaultStatus, 32'h9, "FAULT_STATUS descriptor read, SLVERR");
+    expect_reg(RegFaultAddrLow, line_addr[31:0], "FAULT_ADDR_LO");
+    expect_reg(RegFaultAddrHigh, 32'(line_addr[39:32]), "FAULT_ADDR_HI");
+    expect_reg(RegIrqStatus, 32'(IrqFault), "FAULT interrupt");
+    expect_reg(RegDescCons, index, "DESC_CONS unchanged");
+    desc_error_line.delete();
+    lite_write(RegCtrl, 0);
+    lite_write(RegCtrl, CtrlInit);
+    init_scoreboard();
+    expect_reg(RegStatus, 0, "INIT clears HALTED");
+    expect_reg(RegFaultStatus, 0, "INIT clears FAULT_STATUS");
+    expect_reg(RegFaultAddrLow, 0, "INIT clears FAULT_ADDR_LO");
+    lite_write(RegCtrl, CtrlEnable);
+    submit(valid_desc(61, 0));
+    submit(valid_desc(61, 1));
+    ring_doorbell();
+    drain();
+    clear_irq();
+    value = 0;
+  endtask
+
+  task automatic init_scoreboard();
+    reset_scoreboard();
+    lite_write(RegCmplCons, 0);
+    lite_write(RegDescProd, 0);
+  endtask
+
+  function automatic void reset_scoreboard();
+    next_seq = 0;
+    expect_prod = 0;
+    desc_prod_shadow = 0;
+    log_desc.delete();
+    log_index.delete();
+    status_written.delete();
+    entry_pending = 0;
+    history_expected = '0;
+  endfunction
+
+  // Completion write error: fault, INIT ignored while busy, abort then INIT
+  task automatic test_cmpl_fault();
+    logic [39:0] entry_addr;
+    entry_addr = cmpl_base_addr + 40'(32 * expect_prod);
+    cmpl_error_addr[entry_addr] = 1;
+    clear_irq();
+    submit(valid_desc(70, 0));
+    submit(valid_desc(71, 0));
+    ring_doorbell();
+    wait_cycles(400);
+    expect_reg(RegStatus, 32'h3, "HALTED and busy with a stranded job");
+    expect_reg(RegFaultStatus, 32'hA, "FAULT_STATUS completion write, SLVERR");
+    expect_reg(RegFaultAddrLow, entry_addr[31:0], "FAULT_ADDR_LO of the entry");
+    expect_reg(RegFaultAddrHigh, 32'(entry_addr[39:32]), "FAULT_ADDR_HI of the entry");
+    expect_reg(RegCmplProd, expect_prod, "CMPL_PROD unchanged");
+    expect_reg(RegIrqStatus, 32'(IrqFault), "FAULT interrupt");
+    cmpl_error_addr.delete();
+    lite_write(RegCtrl, CtrlInit);
+    expect_reg(RegStatus, 32'h3, "INIT is ignored while busy");
+    lite_write(RegCtrl, CtrlAbort);
+    wait_cycles(100);
+    expect_reg(RegIrqStatus, 32'(IrqFault | IrqAbortDone), "ABORT_DONE after the abort");
+    expect_reg(RegStatus, 32'h2, "halted, idle, abort done");
+    lite_write(RegCtrl, CtrlInit);
+    init_scoreboard();
+    expect_reg(RegStatus, 0, "INIT recovers");
+    lite_write(RegCtrl, CtrlEnable);
+    submit(valid_desc(72, 0));
+    ring_doorbell();
+    drain();
+    clear_irq();
+  endtask
+
+  // Abort with a completion write in flight
+  task automatic test_abort();
+    logic [31:0] value;
+    int index;
+    clear_irq();
+    wdma_hold = 1;
+    index = desc_prod_shadow;
+    for (int i = 0; i < 6; i++) submit(valid_desc(80, 0));
+    ring_doorbell();
+    while (!wdma_pending) @(negedge clk);
+    wait_cycles(5);
+    lite_write(RegCtrl, CtrlAbort | CtrlEnable);
+    read_reg(RegCtrl, value);
+    check(value == 32'h2, "CTRL reads ABORT set and ENABLE clear");
+    read_reg(RegStatus, value);
+    check(value[2] && value[0], "STATUS.ABORTING and BUSY");
+    check(abort, "abort output high");
+    wait_cycles(50);
+    check(abort, "abort waits for the completion in flight");
+    wdma_hold = 0;
+    while (abort) @(negedge clk);
+    wait_cycles(2);
+    check(!(job_table[0].valid || job_table[1].valid || job_table[2].valid || job_table[3].valid),
+          "table empty after the abort");
+    read_reg(RegIrqStatus, value);
+    check(value[2] && value[0], "ABORT_DONE and COMPLETION after the abort");
+    expect_reg(RegCmplProd, expect_prod, "CMPL_PROD moved for the finished entry");
+    expect_reg(RegDescCons, log_index[next_seq], "DESC_CONS names the first dropped job");
+    expect_reg(RegStatus, 0, "idle after the abort");
+    lite_write(RegCtrl, CtrlEnable);
+    drain();
+    clear_irq();
+  endtask
+
+  // Random descriptors with random delays and errors
+  task automatic test_random(input int count);
+    for (int i = 0; i < count; i++) begin
+      int index = desc_prod_shadow;
+      inject_read_error[index]  = $urandom_range(0, 7) == 0;
+      inject_write_error[index] = $urandom_range(0, 7) == 0;
+      submit(random_desc());
+      if ($urandom_range(0, 2) == 0 || i == count - 1) begin
+        ring_doorbell();
+        if ($urandom_range(0, 1) == 0) drain();
+      end
+    end
+    drain();
+    for (int i = 0; i < MaxRing; i++) begin
+      inject_read_error[i]  = 0;
+      inject_write_error[i] = 0;
+    end
+    clear_irq();
+  endtask
+
+  // Reset in the middle of traffic, then an access and a doorbell in the first cycle
+  task automatic test_reset_mid_traffic();
+    logic [31:0] value;
+    for (int i = 0; i < 8; i++) submit(valid_desc(90, 0));
+    ring_doorbell();
+    wait_cycles($urandom_range(30, 120));
+    #3;
+    rst_ni = 1'b0;
+    reg_req.aw_valid = 1'b1;
+    reg_req.w_valid = 1'b1;
+    reg_req.ar_valid = 1'b1;
+    #1;
+    check(
+        !reg_rsp.aw_ready && !reg_rsp.w_ready && !reg_rsp.ar_ready && !reg_rsp.b_valid &&
+          !reg_rsp.r_valid,
+        "register port quiet in reset");
+    check(!desc_req_valid && !completion_valid && !irq && !abort, "outputs low in reset");
+    check(!(job_table[0].valid || job_table[1].valid || job_table[2].valid || job_table[3].valid),
+          "table empty in reset");
+    reg_req.aw_valid = 1'b0;
+    reg_req.w_valid  = 1'b0;
+    reg_req.ar_valid = 1'b0;
+    wait_cycles(3);
+    // Release and drive a read and the doorbell in the first cycle
+    @(negedge clk);
+    rst_ni = 1'b1;
+    reset_scoreboard();
+    for (int i = 0; i < 3; i++) begin
+      desc_t d = valid_desc(91, 0);
+      d[31] = 32'hC000_0000 | cookie_count++;
+      desc_mem[i] = d;
+      log_desc.push_back(d);
+      log_index.push_back(i);
+    end
+    desc_prod_shadow = 3;
+    reg_req.aw_valid = 1'b1;
+    reg_req.aw_addr  = RegDescProd;
+    reg_req.w_valid  = 1'b1;
+    reg_req.w_data   = 32'(desc_prod_shadow);
+    reg_req.w_strb   = 4'hF;
+    reg_req.ar_valid = 1'b1;
+    reg_req.ar_addr  = RegId;
+    fork
+      begin
+        do @(posedge clk); while (!reg_rsp.aw_ready);
+        @(negedge clk);
+        reg_req.aw_valid = 1'b0;
+        reg_req.w_valid  = 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!reg_rsp.ar_ready);
+        @(negedge clk);
+        reg_req.ar_valid = 1'b0;
+        while (!reg_rsp.r_valid) @(negedge clk);
+        value = reg_rsp.r_data;
+      end
+    join
+    check(value == 32'h574D_0100, "read in the first cycle after reset");
+    expect_reg(RegDescProd, desc_prod_shadow, "doorbell in the first cycle after reset");
+    test_counters_zero();
+    configure_rings(desc_size, cmpl_size);
+    lite_write(RegCtrl, CtrlEnable);
+    drain();
+  endtask
+
+  task automatic test_counters_zero();
+    logic [31:0] value;
+    read_reg(RegCounters + 12'd24, value);
+    check(value == 0, "descriptor byte counter zero after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    desc_base_addr = 40'h12_3456_7840;
+    cmpl_base_addr = 40'h09_8765_4320;
+    desc_size = 16;
+    cmpl_size = 8;
+    for (int i = 0; i < MaxRing; i++) begin
+      desc_mem[i] = '0;
+      inject_read_error[i] = 0;
+      inject_write_error[i] = 0;
+      sum_cost[i] = '0;
+      sum_bi[i] = '0;
+      done_read_error[i] = 0;
+      done_write_error[i] = 0;
+    end
+    for (int c = 0; c < NumCounters; c++) event_count[c] = 0;
+    for (int r = 0; r <= 12; r++) reason_seen[r] = 0;
+    for (int b = 0; b < 5; b++) status_seen[b] = 0;
+
+    rst_ni = 1'b0;
+    wait_cycles(5);
+    @(negedge clk);
+    rst_ni = 1'b1;
+
+    test_reset_values();
+    test_access();
+    test_read_during_write();
+    test_counters();
+
+    configure_rings(16, 8);
+    lite_write(RegCtrl, CtrlEnable);
+    test_reasons();
+    test_producers();
+    test_order_and_full();
+    test_interrupts();
+    test_desc_fault();
+    test_cmpl_fault();
+    test_abort();
+
+    // A small ring exercises the wrap of producer indices
+    lite_write(RegCtrl, 0);
+    wait_idle();
+    configure_rings(5, 3);
+    lite_write(RegCtrl, CtrlInit);
+    init_scoreboard();
+    lite_write(RegCtrl, CtrlEnable);
+    test_random(40);
+
+    lite_write(RegCtrl, 0);
+    wait_idle();
+    configure_rings(32, 16);
+    lite_write(RegCtrl, CtrlInit);
+    init_scoreboard();
+    lite_write(RegCtrl, CtrlEnable);
+    test_random(150);
+
+    test_reset_mid_traffic();
+
+    check(completions_checked > 100, $sformatf("%0d completions checked", completions_checked));
+    for (int reason = 0; reason <= 12; reason++) begin
+      check(reason_seen[reason] > 0, $sformatf("reason %0d seen in a completion", reason));
+    end
+    for (int bit_index = 1; bit_index < 5; bit_index++) begin
+      check(status_seen[bit_index] > 0, $sformatf("status bit %0d seen", bit_index));
+    end
+    check(interleaved_beats > 0, "descriptor bursts interleaved");
+    $display("completions %0d, interleaved beats %0d, reasons %p, status bits %p",
+             completions_checked, interleaved_beats, reason_seen, status_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "%0d checks failed", failed);
+    $finish;
+  end
+
+endmodule

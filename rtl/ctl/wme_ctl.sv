@@ -1,0 +1,716 @@
+// Descriptor fetch, job table, checks and completions of Watzmann-ME. Slots are
+// taken and freed strictly in ring order, so the entry k places later sits k slots
+// on and the oldest slot is always the next to complete. Descriptors are checked one
+// at a time in ring order, and a producer named by a positive offset is checked when
+// that later descriptor is checked.
+module wme_ctl #(
+    parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg,
+    parameter type lite_req_t = wme_pkg::lite_req_t,
+    parameter type lite_rsp_t = wme_pkg::lite_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Register port and interrupt
+    input  lite_req_t reg_req_i,
+    output lite_rsp_t reg_rsp_o,
+    output logic      irq_o,
+
+    // Job table and register state seen by the units
+    output wme_pkg::job_entry_t [wme_pkg::JobSlots-1:0] job_table_o,
+    output logic [wme_pkg::HistoryDepth-1:0] failure_history_o,
+    output wme_pkg::engine_cfg_t engine_cfg_o,
+
+    // Job start from sched
+    input logic           job_start_valid_i,
+    input wme_pkg::slot_t job_start_slot_i,
+
+    // Descriptor reads through rdma
+    output logic                desc_req_valid_o,
+    input  logic                desc_req_ready_i,
+    output wme_pkg::read_req_t  desc_req_o,
+    input  logic                desc_beat_valid_i,
+    input  wme_pkg::read_beat_t desc_beat_i,
+
+    // Read errors of job traffic
+    input logic           read_error_valid_i,
+    input wme_pkg::slot_t read_error_slot_i,
+
+    // Job completion at the write port
+    input logic               job_done_valid_i,
+    input wme_pkg::job_done_t job_done_i,
+
+    // Completion entry writes through wdma
+    output logic                       completion_valid_o,
+    input  logic                       completion_ready_i,
+    output wme_pkg::completion_write_t completion_o,
+    input  logic                       completion_done_valid_i,
+    input  logic [1:0]                 completion_done_resp_i,
+
+    // Counter events
+    input logic [wme_pkg::NumClients-1:0] read_beat_i,
+    input logic                           write_beat_i,
+    input logic                           array_busy_i,
+    input logic                           stripe_active_i,
+
+    // Abort
+    output logic abort_o,
+    input  logic units_idle_i
+);
+
+  import wme_pkg::*;
+  import wme_ctl_pkg::*;
+
+  localparam int unsigned NumProducers = 2 * NumSearches;
+  localparam int unsigned IndexWidth = 12;
+  localparam int unsigned SizeWidth = 13;
+  // The check history reaches 15 entries back from the oldest job while up to three
+  // younger ones are already checked, so it is deeper than the failure history.
+  localparam int unsigned CheckHistoryDepth = 32;
+  localparam int unsigned HistoryWidth = $clog2(CheckHistoryDepth);
+  localparam int unsigned FailureWidth = $clog2(HistoryDepth);
+  localparam int unsigned CountWidth = $clog2(JobSlots + 1);
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [SizeWidth-1:0] size_t;
+  typedef logic [HistoryWidth-1:0] history_index_t;
+
+  typedef enum logic [1:0] {
+    SlotFree,
+    SlotFetch,
+    SlotReady,
+    SlotValid
+  } slot_state_e;
+
+  typedef enum logic {
+    CheckIdle,
+    CheckWait
+  } check_state_e;
+
+  // Register block
+  logic enable;
+  logic abort_start;
+  logic init;
+  logic busy;
+  logic [3:0] irq_set;
+  logic [33:0] desc_base;
+  size_t desc_size;
+  index_t desc_prod;
+  logic [34:0] cmpl_base;
+  size_t cmpl_size;
+  index_t cmpl_cons;
+
+  // Block state
+  logic abort_q;
+  logic halted_q;
+  logic [3:0] fault_status_q;
+  addr_t fault_addr_q;
+  logic fault_line_pending_q;
+  logic [IndexWidth:0] fault_line_offset_q;
+  index_t desc_cons_q;
+  index_t cmpl_prod_q;
+  logic [HistoryDepth-1:0] failure_history_q;
+
+  // Slots
+  slot_state_e state_q[JobSlots];
+  job_t job_q[JobSlots];
+  index_t ring_index_q[JobSlots];
+  history_index_t seq_q[JobSlots];
+  logic [1:0] half_done_q[JobSlots];
+  logic [1:0] outstanding_q[JobSlots];
+  logic runnable_q[JobSlots];
+  logic started_q[JobSlots];
+  logic done_q[JobSlots];
+  logic read_error_q[JobSlots];
+  logic write_error_q[JobSlots];
+  logic [7:0] reason_q[JobSlots];
+  logic [NumProducers-1:0] pending_q[JobSlots];
+  logic [NumProducers-1:0] producer_used_q[JobSlots];
+  logic [NumProducers-1:0] producer_earlier_q[JobSlots];
+  logic [NumProducers-1:0][3:0] producer_distance_q[JobSlots];
+  index_t [NumProducers-1:0] producer_index_q[JobSlots];
+  logic [NumSearches-1:0][31:0] cost_sum_q[JobSlots];
+  logic [1:0][31:0] bi_sum_q[JobSlots];
+  logic slot_failed[JobSlots];
+
+  // Ring positions
+  slot_t alloc_slot_q;
+  slot_t retire_slot_q;
+  slot_t check_slot_q;
+  logic [CountWidth-1:0] count_q;
+  index_t fetch_index_q;
+  history_index_t fetch_seq_q;
+  history_index_t retire_seq_q;
+
+  // Group, layer and failure of recent descriptors by fetch order
+  logic history_valid_q[CheckHistoryDepth];
+  logic [7:0] history_group_q[CheckHistoryDepth];
+  logic [1:0] history_layer_q[CheckHistoryDepth];
+  logic history_failed_q[CheckHistoryDepth];
+
+  // Fetch requests
+  logic request_valid_q;
+  logic request_half_q;
+  slot_t request_slot_q;
+  logic [33:0] request_line_q;
+  logic fetch_start;
+  index_t fetch_index_next;
+
+  // Descriptor beats
+  slot_t beat_slot;
+  logic beat_half;
+  logic beat_accept;
+  logic beat_store;
+  logic desc_fault;
+
+  // Checks
+  check_state_e check_state_q;
+  logic check_start;
+  logic check_done;
+  logic check_write;
+  logic [7:0] field_reason;
+  logic [NumProducers-1:0] check_used;
+  logic [NumProducers-1:0] check_bad;
+  logic [NumProducers-1:0] check_earlier;
+  logic [NumProducers-1:0][3:0] check_distance;
+  index_t [NumProducers-1:0] check_index;
+  logic [NumProducers-1:0] earlier_fail;
+  logic [NumProducers-1:0] later_wait;
+  logic [7:0] check_reason;
+  job_t check_job;
+  logic [NumProducers-1:0] named_match[JobSlots];
+  logic named_ok[JobSlots];
+
+  // Completion
+  logic oldest_ready;
+  logic source_failed;
+  logic retire;
+  logic cmpl_fault;
+  addr_t cmpl_fault_addr;
+  logic cmpl_full;
+  logic cmpl_busy;
+  logic retire_failed;
+  logic [NumSearches-1:0] oldest_present;
+  logic [1:0] oldest_bi_present;
+
+  // Abort
+  logic abort_end;
+  logic clear_table;
+
+  function automatic index_t next_index(index_t index, size_t size);
+    return (SizeWidth'(index) + 1'b1 == size) ? '0 : index + 1'b1;
+  endfunction
+
+  function automatic logic [NumSearches-1:0] present_searches(logic pair, logic [1:0] refs_a,
+                                                              logic [1:0] refs_b);
+    return {pair && refs_b > 2'd1, pair && refs_b > 2'd0, refs_a > 2'd1, refs_a > 2'd0};
+  endfunction
+
+  // Registers
+  wme_ctl_regs #(
+      .lite_req_t(lite_req_t),
+      .lite_rsp_t(lite_rsp_t)
+  ) u_regs (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .reg_req_i(reg_req_i),
+      .reg_rsp_o(reg_rsp_o),
+      .irq_o(irq_o),
+      .enable_o(enable),
+      .abort_start_o(abort_start),
+      .init_o(init),
+      .busy_i(busy),
+      .halted_i(halted_q),
+      .aborting_i(abort_q),
+      .completion_full_i(cmpl_full),
+      .irq_set_i(irq_set),
+      .fault_status_i(fault_status_q),
+      .fault_addr_i(fault_addr_q),
+      .desc_base_o(desc_base),
+      .desc_size_o(desc_size),
+      .desc_prod_o(desc_prod),
+      .desc_cons_i(desc_cons_q),
+      .cmpl_base_o(cmpl_base),
+      .cmpl_size_o(cmpl_size),
+      .cmpl_cons_o(cmpl_cons),
+      .cmpl_prod_i(cmpl_prod_q),
+      .engine_cfg_o(engine_cfg_o),
+      .read_beat_i(read_beat_i),
+      .write_beat_i(write_beat_i),
+      .array_busy_i(array_busy_i),
+      .stripe_active_i(stripe_active_i)
+  );
+
+  // Busy and abort
+  always_comb begin
+    busy = request_valid_q || check_state_q != CheckIdle || cmpl_busy || !units_idle_i ||
+        fault_line_pending_q;
+    for (int slot = 0; slot < JobSlots; slot++) begin
+      if (state_q[slot] != SlotFree || outstanding_q[slot] != 2'b00) busy = 1'b1;
+    end
+  end
+
+  // Beats that rdma accepted before the abort are dropped by rdma, so the end of the
+  // abort rests on the units being idle rather than on our own beat count.
+  assign abort_end = abort_q && units_idle_i && !cmpl_busy;
+  assign clear_table = abort_end || init;
+  assign abort_o = abort_q;
+
+  // Fetch requests
+  assign fetch_start = enable && !halted_q && !abort_q && !request_valid_q &&
+      count_q < CountWidth'(JobSlots) && fetch_index_q != desc_prod;
+  assign fetch_index_next = next_index(fetch_index_q, desc_size);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_valid_q <= 1'b0;
+      request_half_q  <= 1'b0;
+      request_slot_q  <= '0;
+      request_line_q  <= '0;
+    end else if (clear_table || abort_q) begin
+      request_valid_q <= 1'b0;
+    end else if (fetch_start) begin
+      request_valid_q <= 1'b1;
+      request_half_q  <= 1'b0;
+      request_slot_q  <= alloc_slot_q;
+      request_line_q  <= desc_base + 34'({fetch_index_q, 1'b0});
+    end else if (request_valid_q && desc_req_ready_i) begin
+      if (request_half_q) begin
+        request_valid_q <= 1'b0;
+      end else begin
+        request_half_q <= 1'b1;
+        request_line_q <= request_line_q + 34'd1;
+      end
+    end
+  end
+
+  assign desc_req_valid_o = request_valid_q && !abort_q;
+
+  always_comb begin
+    desc_req_o = '0;
+    desc_req_o.addr = {request_line_q, 6'd0};
+    desc_req_o.slot = request_slot_q;
+    desc_req_o.tag = ReadTagWidth'({request_slot_q, request_half_q});
+  end
+
+  // Descriptor beats, tagged with slot and half
+  assign beat_slot = desc_beat_i.tag[2:1];
+  assign beat_half = desc_beat_i.tag[0];
+  assign beat_accept = desc_beat_valid_i && !abort_q;
+  assign beat_store = beat_accept && state_q[beat_slot] == SlotFetch;
+  assign desc_fault = beat_store && desc_beat_i.error && !halted_q;
+
+  // Checks
+  assign check_start = check_state_q == CheckIdle && state_q[check_slot_q] == SlotReady &&
+      !abort_q && !clear_table;
+  assign check_write = check_state_q == CheckWait && check_done &&
+      state_q[check_slot_q] == SlotReady;
+  assign check_job = job_q[check_slot_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_state_q <= CheckIdle;
+    end else if (clear_table) begin
+      check_state_q <= CheckIdle;
+    end else if (check_start) begin
+      check_state_q <= CheckWait;
+    end else if (check_done) begin
+      check_state_q <= CheckIdle;
+    end
+  end
+
+  wme_ctl_validate #(
+      .MaxWidth(Cfg.MaxWidth),
+      .MaxHeight(Cfg.MaxHeight),
+      .MaxSourceBlocksX(Cfg.SourceRowBlocks)
+  ) u_validate (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(clear_table),
+      .start_i(check_start),
+      .job_i(check_job),
+      .ring_index_i(ring_index_q[check_slot_q]),
+      .desc_size_i(desc_size),
+      .done_o(check_done),
+      .field_reason_o(field_reason),
+      .producer_used_o(check_used),
+      .producer_bad_o(check_bad),
+      .producer_earlier_o(check_earlier),
+      .producer_distance_o(check_distance),
+      .producer_index_o(check_index)
+  );
+
+  // Producer rules against the history and the later slots
+  always_comb begin
+    for (int producer = 0; producer < NumProducers; producer++) begin
+      history_index_t position;
+      position = seq_q[check_slot_q] - HistoryWidth'(check_distance[producer]);
+      earlier_fail[producer] = check_used[producer] && !check_bad[producer] &&
+          check_earlier[producer] && history_valid_q[position] &&
+          history_group_q[position] == check_job.group &&
+          history_layer_q[position] >= check_job.layer;
+      later_wait[producer] = check_used[producer] && !check_bad[producer] &&
+          !check_earlier[producer];
+    end
+    if (field_reason != ReasonNone) check_reason = field_reason;
+    else if (|check_bad || |earlier_fail) check_reason = ReasonProducer;
+    else check_reason = ReasonNone;
+
+    for (int slot = 0; slot < JobSlots; slot++) begin
+      slot_t distance;
+      distance = check_slot_q - slot_t'(slot);
+      for (int producer = 0; producer < NumProducers; producer++) begin
+        named_match[slot][producer] = state_q[slot] == SlotValid && pending_q[slot][producer] &&
+            producer_distance_q[slot][producer] == 4'(distance);
+      end
+      named_ok[slot] = check_job.group == job_q[slot].group && check_job.layer < job_q[slot].layer;
+    end
+  end
+
+  // Slot table
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slot = 0; slot < JobSlots; slot++) begin
+        state_q[slot] <= SlotFree;
+        half_done_q[slot] <= '0;
+        outstanding_q[slot] <= '0;
+        runnable_q[slot] <= 1'b0;
+        started_q[slot] <= 1'b0;
+        done_q[slot] <= 1'b0;
+        read_error_q[slot] <= 1'b0;
+        write_error_q[slot] <= 1'b0;
+        reason_q[slot] <= '0;
+        pending_q[slot] <= '0;
+        producer_used_q[slot] <= '0;
+        producer_earlier_q[slot] <= '0;
+      end
+      alloc_slot_q <= '0;
+      retire_slot_q <= '0;
+      check_slot_q <= '0;
+      count_q <= '0;
+      fetch_index_q <= '0;
+      fetch_seq_q <= '0;
+      retire_seq_q <= '0;
+    end else if (clear_table) begin
+      for (int slot = 0; slot < JobSlots; slot++) begin
+        state_q[slot] <= SlotFree;
+        outstanding_q[slot] <= '0;
+      end
+      alloc_slot_q <= '0;
+      retire_slot_q <= '0;
+      check_slot_q <= '0;
+      count_q <= '0;
+      if (init) begin
+        fetch_index_q <= '0;
+        fetch_seq_q   <= '0;
+        retire_seq_q  <= '0;
+      end else begin
+        fetch_index_q <= desc_cons_q;
+        fetch_seq_q   <= retire_seq_q;
+      end
+    end else begin
+      // Allocation
+      if (fetch_start) begin
+        state_q[alloc_slot_q] <= SlotFetch;
+        ring_index_q[alloc_slot_q] <= fetch_index_q;
+        seq_q[alloc_slot_q] <= fetch_seq_q;
+        half_done_q[alloc_slot_q] <= '0;
+        runnable_q[alloc_slot_q] <= 1'b0;
+        started_q[alloc_slot_q] <= 1'b0;
+        done_q[alloc_slot_q] <= 1'b0;
+        read_error_q[alloc_slot_q] <= 1'b0;
+        write_error_q[alloc_slot_q] <= 1'b0;
+        pending_q[alloc_slot_q] <= '0;
+        alloc_slot_q <= alloc_slot_q + 1'b1;
+        fetch_index_q <= fetch_index_next;
+        fetch_seq_q <= fetch_seq_q + 1'b1;
+      end
+      count_q <= count_q + CountWidth'(fetch_start) - CountWidth'(retire);
+
+      // Requests in flight
+      if (desc_req_valid_o && desc_req_ready_i) begin
+        outstanding_q[request_slot_q][request_half_q] <= 1'b1;
+      end
+      if (beat_accept && desc_beat_i.beat == 2'd3) begin
+        outstanding_q[beat_slot][beat_half] <= 1'b0;
+      end
+
+      // Beats
+      if (beat_store) begin
+        job_q[beat_slot] <= store_beat(
+            job_q[beat_slot], {beat_half, desc_beat_i.beat}, desc_beat_i.data
+        );
+        if (desc_beat_i.beat == 2'd3) half_done_q[beat_slot][beat_half] <= 1'b1;
+      end
+      for (int slot = 0; slot < JobSlots; slot++) begin
+        if (state_q[slot] == SlotFetch && half_done_q[slot] == 2'b11) state_q[slot] <= SlotReady;
+      end
+
+      // Checked descriptor enters the table
+      if (check_write) begin
+        state_q[check_slot_q] <= SlotValid;
+        reason_q[check_slot_q] <= check_reason;
+        done_q[check_slot_q] <= check_reason != ReasonNone;
+        runnable_q[check_slot_q] <= check_reason == ReasonNone && later_wait == '0;
+        pending_q[check_slot_q] <= (check_reason == ReasonNone) ? later_wait : '0;
+        producer_used_q[check_slot_q] <= check_used;
+        producer_earlier_q[check_slot_q] <= check_earlier;
+        producer_distance_q[check_slot_q] <= check_distance;
+        producer_index_q[check_slot_q] <= check_index;
+        check_slot_q <= check_slot_q + 1'b1;
+
+        // Earlier jobs that wait for this descriptor
+        for (int slot = 0; slot < JobSlots; slot++) begin
+          if (named_match[slot] != '0) begin
+            if (!named_ok[slot]) begin
+              reason_q[slot] <= ReasonProducer;
+              done_q[slot] <= 1'b1;
+              pending_q[slot] <= '0;
+            end else begin
+              pending_q[slot] <= pending_q[slot] & ~named_match[slot];
+              if ((pending_q[slot] & ~named_match[slot]) == '0) runnable_q[slot] <= 1'b1;
+            end
+          end
+        end
+      end
+
+      // Unit events
+      if (job_start_valid_i && state_q[job_start_slot_i] == SlotValid) begin
+        started_q[job_start_slot_i] <= 1'b1;
+      end
+      if (read_error_valid_i && state_q[read_error_slot_i] == SlotValid) begin
+        read_error_q[read_error_slot_i] <= 1'b1;
+      end
+      if (job_done_valid_i && state_q[job_done_i.slot] == SlotValid) begin
+        done_q[job_done_i.slot] <= 1'b1;
+        write_error_q[job_done_i.slot] <= job_done_i.write_error;
+        cost_sum_q[job_done_i.slot] <= job_done_i.cost_sum;
+        bi_sum_q[job_done_i.slot] <= job_done_i.bi_cost_sum;
+      end
+
+      // Retirement
+      if (retire) begin
+        state_q[retire_slot_q] <= SlotFree;
+        retire_slot_q <= retire_slot_q + 1'b1;
+        retire_seq_q <= retire_seq_q + 1'b1;
+      end
+
+      // A fault drops every descriptor that has not been checked yet
+      if (desc_fault) begin
+        for (int slot = 0; slot < JobSlots; slot++) begin
+          if (state_q[slot] == SlotFetch || state_q[slot] == SlotReady) state_q[slot] <= SlotFree;
+        end
+        if (fetch_start) state_q[alloc_slot_q] <= SlotFree;
+      end
+    end
+  end
+
+  // History of checked descriptors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < CheckHistoryDepth; entry++) begin
+        history_valid_q[entry]  <= 1'b0;
+        history_failed_q[entry] <= 1'b0;
+      end
+    end else if (init) begin
+      for (int entry = 0; entry < CheckHistoryDepth; entry++) history_valid_q[entry] <= 1'b0;
+    end else begin
+      if (check_write) begin
+        history_valid_q[seq_q[check_slot_q]]  <= 1'b1;
+        history_failed_q[seq_q[check_slot_q]] <= 1'b0;
+      end
+      if (retire) history_failed_q[seq_q[retire_slot_q]] <= retire_failed;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_write) begin
+      history_group_q[seq_q[check_slot_q]] <= check_job.group;
+      history_layer_q[seq_q[check_slot_q]] <= check_job.layer;
+    end
+  end
+
+  // Source failure of the oldest job
+  always_comb begin
+    for (int slot = 0; slot < JobSlots; slot++) begin
+      slot_failed[slot] = state_q[slot] == SlotValid &&
+          (reason_q[slot] != ReasonNone || read_error_q[slot] || write_error_q[slot]);
+    end
+    source_failed = 1'b0;
+    for (int producer = 0; producer < NumProducers; producer++) begin
+      history_index_t position;
+      slot_t later_slot;
+      position = seq_q[retire_slot_q] - HistoryWidth'(producer_distance_q[retire_slot_q][producer]);
+      later_slot = retire_slot_q + producer_distance_q[retire_slot_q][producer][1:0];
+      if (producer_used_q[retire_slot_q][producer]) begin
+        if (producer_earlier_q[retire_slot_q][producer]) begin
+          if (history_valid_q[position] && history_failed_q[position]) source_failed = 1'b1;
+        end else if (slot_failed[later_slot]) begin
+          source_failed = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Completion
+  assign oldest_ready = state_q[retire_slot_q] == SlotValid && done_q[retire_slot_q];
+  assign oldest_present = present_searches(
+      job_q[retire_slot_q].pair, job_q[retire_slot_q].refs_a, job_q[retire_slot_q].refs_b
+  );
+  assign oldest_bi_present = {
+    job_q[retire_slot_q].pair && job_q[retire_slot_q].refs_b == 2'd2,
+    job_q[retire_slot_q].refs_a == 2'd2
+  };
+
+  wme_ctl_completion u_completion (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .abort_i(abort_q),
+      .halted_i(halted_q),
+      .oldest_ready_i(oldest_ready),
+      .ring_index_i(ring_index_q[retire_slot_q]),
+      .reason_i(reason_q[retire_slot_q]),
+      .cookie_i(job_q[retire_slot_q].cookie),
+      .read_error_i(read_error_q[retire_slot_q]),
+      .write_error_i(write_error_q[retire_slot_q]),
+      .source_failed_i(source_failed),
+      .present_i(oldest_present),
+      .bi_present_i(oldest_bi_present),
+      .cost_sum_i(cost_sum_q[retire_slot_q]),
+      .bi_sum_i(bi_sum_q[retire_slot_q]),
+      .cmpl_base_i(cmpl_base),
+      .cmpl_size_i(cmpl_size),
+      .cmpl_prod_i(cmpl_prod_q),
+      .cmpl_cons_i(cmpl_cons),
+      .completion_valid_o(completion_valid_o),
+      .completion_ready_i(completion_ready_i),
+      .completion_o(completion_o),
+      .completion_done_valid_i(completion_done_valid_i),
+      .completion_done_error_i(completion_done_resp_i[1]),
+      .retire_o(retire),
+      .fault_o(cmpl_fault),
+      .fault_addr_o(cmpl_fault_addr),
+      .failed_o(retire_failed),
+      .full_o(cmpl_full),
+      .busy_o(cmpl_busy)
+  );
+
+  // Ring indices, faults and the failure history
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= 1'b0;
+      halted_q <= 1'b0;
+      fault_status_q <= '0;
+      fault_addr_q <= '0;
+      fault_line_pending_q <= 1'b0;
+      fault_line_offset_q <= '0;
+      desc_cons_q <= '0;
+      cmpl_prod_q <= '0;
+      failure_history_q <= '0;
+    end else begin
+      if (abort_start) abort_q <= 1'b1;
+      else if (abort_end) abort_q <= 1'b0;
+
+      if (retire) begin
+        desc_cons_q <= next_index(desc_cons_q, desc_size);
+        cmpl_prod_q <= next_index(cmpl_prod_q, cmpl_size);
+        failure_history_q[ring_index_q[retire_slot_q][FailureWidth-1:0]] <= retire_failed;
+      end
+
+      // The descriptor address is formed in the cycle after the fault
+      fault_line_pending_q <= 1'b0;
+      if (fault_line_pending_q) begin
+        fault_addr_q <= AddrWidth'(desc_base + 34'(fault_line_offset_q)) << 6;
+      end
+      if (desc_fault) begin
+        halted_q <= 1'b1;
+        fault_status_q <= {desc_beat_i.resp, 2'b01};
+        fault_line_pending_q <= 1'b1;
+        fault_line_offset_q <= {ring_index_q[beat_slot], beat_half};
+      end else if (cmpl_fault && !halted_q) begin
+        halted_q <= 1'b1;
+        fault_status_q <= {completion_done_resp_i, 2'b10};
+        fault_addr_q <= cmpl_fault_addr;
+      end
+
+      if (init) begin
+        halted_q <= 1'b0;
+        fault_status_q <= '0;
+        fault_addr_q <= '0;
+        desc_cons_q <= '0;
+        cmpl_prod_q <= '0;
+        failure_history_q <= '0;
+      end
+    end
+  end
+
+  // Interrupt events
+  always_comb begin
+    irq_set = '0;
+    irq_set[0] = retire;
+    irq_set[1] = retire && retire_failed;
+    irq_set[2] = abort_end;
+    irq_set[3] = desc_fault || (cmpl_fault && !halted_q);
+  end
+
+  assign failure_history_o = failure_history_q;
+
+  // Job table
+  always_comb begin
+    for (int slot = 0; slot < JobSlots; slot++) begin
+      job_table_o[slot].valid = state_q[slot] == SlotValid;
+      job_table_o[slot].runnable = state_q[slot] == SlotValid && runnable_q[slot];
+      job_table_o[slot].started = state_q[slot] == SlotValid && started_q[slot];
+      job_table_o[slot].done = state_q[slot] == SlotValid && done_q[slot];
+      job_table_o[slot].failed = slot_failed[slot];
+      job_table_o[slot].ring_index = RingIndexWidth'(ring_index_q[slot]);
+      for (int search = 0; search < NumSearches; search++) begin
+        job_table_o[slot].spatial_source_index[search] =
+            RingIndexWidth'(producer_index_q[slot][search]);
+        job_table_o[slot].temporal_source_index[search] =
+            RingIndexWidth'(producer_index_q[slot][NumSearches+search]);
+      end
+      job_table_o[slot].job = job_q[slot];
+    end
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
+  request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_req_valid_o && !desc_req_ready_i |=> abort_q ||
+      (desc_req_valid_o && $stable(
+      desc_req_o
+  )));
+  table_count_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(JobSlots));
+  beat_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_store |-> outstanding_q[beat_slot][beat_half]);
+  start_runnable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_start_valid_i && !abort_q |->
+      job_table_o[job_start_slot_i].runnable && !job_table_o[job_start_slot_i].started);
+  done_started :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_done_valid_i && !abort_q |-> job_table_o[job_done_i.slot].started);
+  retire_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire |-> state_q[retire_slot_q] == SlotValid && done_q[retire_slot_q]);
+  abort_falls_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(abort_o) |-> $past(units_idle_i));
+  table_empty_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      abort_o
+  ) |-> job_table_o[0].valid == 1'b0 && job_table_o[1].valid == 1'b0 &&
+      job_table_o[2].valid == 1'b0 && job_table_o[3].valid == 1'b0);
+  beat_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_beat_valid_i |-> !$isunknown(
+      desc_beat_i.tag
+  ) && !$isunknown(
+      desc_beat_i.beat
+  ));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

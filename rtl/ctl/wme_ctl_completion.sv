@@ -1,0 +1,142 @@
+// Completion writer of wme_ctl. Once the oldest job is done and the completion ring
+// has room, the entry is built in one stage and handed to wdma; the next entry waits
+// for this one's response, because its address depends on CMPL_PROD moving. An
+// abort drops an entry that wdma has not accepted yet.
+module wme_ctl_completion (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic abort_i,
+    input logic halted_i,
+
+    // Oldest job
+    input logic                                  oldest_ready_i,
+    input logic [                    11:0]       ring_index_i,
+    input logic [                     7:0]       reason_i,
+    input logic [                    31:0]       cookie_i,
+    input logic                                  read_error_i,
+    input logic                                  write_error_i,
+    input logic                                  source_failed_i,
+    input logic [wme_pkg::NumSearches-1:0]       present_i,
+    input logic [                     1:0]       bi_present_i,
+    input logic [wme_pkg::NumSearches-1:0][31:0] cost_sum_i,
+    input logic [                     1:0][31:0] bi_sum_i,
+
+    // Completion ring
+    input logic [34:0] cmpl_base_i,
+    input logic [12:0] cmpl_size_i,
+    input logic [11:0] cmpl_prod_i,
+    input logic [11:0] cmpl_cons_i,
+
+    // Entry write through wdma
+    output logic                       completion_valid_o,
+    input  logic                       completion_ready_i,
+    output wme_pkg::completion_write_t completion_o,
+    input  logic                       completion_done_valid_i,
+    input  logic                       completion_done_error_i,
+
+    // Outcome
+    output logic           retire_o,
+    output logic           fault_o,
+    output wme_pkg::addr_t fault_addr_o,
+    output logic           failed_o,
+    output logic           full_o,
+    output logic           busy_o
+);
+
+  import wme_pkg::*;
+
+  typedef enum logic [1:0] {
+    CmplIdle,
+    CmplBuild,
+    CmplIssue,
+    CmplWait
+  } cmpl_state_e;
+
+  cmpl_state_e state_q;
+  completion_write_t entry_q;
+  logic failed_q;
+  logic [12:0] next_prod;
+  logic ring_full;
+  logic start;
+  logic [4:0] status;
+  logic [7:0][31:0] words;
+
+  assign next_prod = (13'(cmpl_prod_i) + 13'd1 == cmpl_size_i) ? 13'd0 : 13'(cmpl_prod_i) + 13'd1;
+  assign ring_full = next_prod == 13'(cmpl_cons_i);
+  assign start = state_q == CmplIdle && oldest_ready_i && !halted_i && !abort_i && !ring_full;
+
+  // Entry words
+  always_comb begin
+    logic invalid;
+    invalid = reason_i != ReasonNone;
+    status = '0;
+    status[StatusValid] = 1'b1;
+    status[StatusInvalid] = invalid;
+    status[StatusReadError] = read_error_i;
+    status[StatusWriteError] = write_error_i;
+    status[StatusSourceFailed] = source_failed_i && !invalid;
+
+    words = '0;
+    words[0] = {reason_i, 3'd0, status, 4'd0, ring_index_i};
+    words[1] = cookie_i;
+    for (int search = 0; search < NumSearches; search++) begin
+      words[2+search] = (present_i[search] && !invalid) ? cost_sum_i[search] : 32'd0;
+    end
+    for (int picture = 0; picture < 2; picture++) begin
+      words[6+picture] = (bi_present_i[picture] && !invalid) ? bi_sum_i[picture] : 32'd0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= CmplIdle;
+      failed_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        CmplIdle:  if (start) state_q <= CmplBuild;
+        CmplBuild: state_q <= abort_i ? CmplIdle : CmplIssue;
+        CmplIssue: begin
+          if (abort_i) state_q <= CmplIdle;
+          else if (completion_ready_i) state_q <= CmplWait;
+        end
+        CmplWait:  if (completion_done_valid_i) state_q <= CmplIdle;
+        default:   state_q <= CmplIdle;
+      endcase
+      if (state_q == CmplBuild) failed_q <= |status[StatusSourceFailed:StatusInvalid];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == CmplBuild) begin
+      entry_q.addr <= AddrWidth'(cmpl_base_i + 35'(cmpl_prod_i)) << 5;
+      entry_q.data <= words;
+    end
+  end
+
+  assign completion_valid_o = state_q == CmplIssue && !abort_i;
+  assign completion_o = entry_q;
+  assign retire_o = state_q == CmplWait && completion_done_valid_i && !completion_done_error_i;
+  assign fault_o = state_q == CmplWait && completion_done_valid_i && completion_done_error_i;
+  assign fault_addr_o = entry_q.addr;
+  assign failed_o = failed_q;
+  assign full_o = state_q == CmplIdle && oldest_ready_i && !halted_i && ring_full;
+  assign busy_o = state_q != CmplIdle;
+
+`ifndef SYNTHESIS
+  entry_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      completion_valid_o && !completion_ready_i && !abort_i |=>
+      abort_i || (completion_valid_o && $stable(
+      completion_o
+  )));
+  done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      completion_done_valid_i |-> state_q == CmplWait);
+  entry_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) completion_valid_o |-> !$isunknown(
+      completion_o
+  ));
+`endif
+
+endmodule

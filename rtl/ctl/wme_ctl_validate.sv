@@ -1,0 +1,228 @@
+// Descriptor checks of wme_ctl. A started descriptor passes two register stages:
+// the first evaluates the field rules and classifies the producer offsets, the
+// second picks the first failing field rule and resolves every producer to a ring
+// index. The producer rules that need other descriptors are left to the caller,
+// which gets the fetch distance of each producer for that.
+module wme_ctl_validate #(
+    parameter int unsigned MaxWidth = 4096,
+    parameter int unsigned MaxHeight = 2304,
+    parameter int unsigned MaxSourceBlocksX = 256
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    input logic                 start_i,
+    input wme_pkg::job_t        job_i,
+    input logic          [11:0] ring_index_i,
+    input logic          [12:0] desc_size_i,
+
+    output logic done_o,
+    output logic [7:0] field_reason_o,
+    output logic [2*wme_pkg::NumSearches-1:0] producer_used_o,
+    output logic [2*wme_pkg::NumSearches-1:0] producer_bad_o,
+    output logic [2*wme_pkg::NumSearches-1:0] producer_earlier_o,
+    output logic [2*wme_pkg::NumSearches-1:0][3:0] producer_distance_o,
+    output logic [2*wme_pkg::NumSearches-1:0][11:0] producer_index_o
+);
+
+  import wme_pkg::*;
+
+  localparam int unsigned NumProducers = 2 * NumSearches;
+  localparam int unsigned NumFieldRules = 11;
+
+  // Stage one inputs
+  logic                         stage1_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the checks read only some of the fields
+  job_t                         job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [            11:0]      ring_index_q;
+
+  // Stage two inputs
+  logic                         stage2_valid_q;
+  logic [ NumFieldRules:1]      rule_fail_q;
+  logic [NumProducers-1:0]      used_q;
+  logic [NumProducers-1:0]      bad_q;
+  logic [NumProducers-1:0]      earlier_q;
+  logic [NumProducers-1:0][3:0] distance_q;
+  logic [            11:0]      stage2_ring_index_q;
+
+  // Stage one results
+  logic [ NumSearches-1:0]      present;
+  logic                         spatial_enabled;
+  logic                         temporal_enabled;
+  logic [ NumFieldRules:1]      rule_fail;
+  logic [NumProducers-1:0]      used;
+  logic [NumProducers-1:0]      bad;
+  logic [NumProducers-1:0]      earlier;
+  logic [NumProducers-1:0][3:0] distance;
+  logic [            13:0]      width_tiles;
+  logic [             6:0]      range_x_limit;
+  logic [             2:0]      distinct_refs;
+
+  // Residue of a value below 16 modulo a ring size of at least two. Sizes from 16 up
+  // leave the value alone; smaller ones take three conditional subtractions.
+  function automatic logic [3:0] residue(logic [3:0] value, logic [12:0] size);
+    logic [5:0] rest;
+    logic [3:0] small_size;
+    if (size >= 13'd16) return value;
+    small_size = size[3:0];
+    rest = 6'(value);
+    if (rest >= 6'(small_size) << 2) rest = rest - (6'(small_size) << 2);
+    if (rest >= 6'(small_size) << 1) rest = rest - (6'(small_size) << 1);
+    if (rest >= 6'(small_size)) rest = rest - 6'(small_size);
+    return rest[3:0];
+  endfunction
+
+  function automatic logic distance_bad(logic signed [5:0] value);
+    return value == 6'sd0 || value > 6'sd16 || value < -6'sd16;
+  endfunction
+
+  always_comb begin
+    present[0] = job_q.refs_a > 2'd0;
+    present[1] = job_q.refs_a > 2'd1;
+    present[2] = job_q.pair && job_q.refs_b > 2'd0;
+    present[3] = job_q.pair && job_q.refs_b > 2'd1;
+    spatial_enabled = |job_q.pred_enable[PredSpatialDown:PredSpatial];
+    temporal_enabled = job_q.pred_enable[PredTemporal];
+  end
+
+  // Field rules
+  always_comb begin
+    width_tiles   = (14'(job_q.width) + 14'd15) >> 4;
+    range_x_limit = job_q.merged ? 7'd96 : 7'd48;
+
+    distinct_refs = '0;
+    for (int search = 0; search < NumSearches; search++) begin
+      logic seen;
+      seen = 1'b0;
+      for (int other = 0; other < search; other++) begin
+        if (present[other] && job_q.ref_addr[other] == job_q.ref_addr[search]) seen = 1'b1;
+      end
+      if (present[search] && !seen) distinct_refs = distinct_refs + 3'd1;
+    end
+
+    rule_fail = '0;
+    rule_fail[ReasonSize] = job_q.width < 13'd16 || job_q.width > 13'(MaxWidth) ||
+        job_q.height < 12'd16 || job_q.height > 12'(MaxHeight);
+    rule_fail[ReasonStride] = 16'(width_tiles) > job_q.stride;
+    rule_fail[ReasonRefs] = !(job_q.refs_a inside {2'd1, 2'd2}) ||
+        (job_q.pair ? !(job_q.refs_b inside {2'd1, 2'd2}) : job_q.refs_b != 2'd0);
+    rule_fail[ReasonRange] = job_q.range_y > 5'd24 || job_q.range_x > range_x_limit;
+    rule_fail[ReasonRefine] = job_q.refine_x > job_q.range_x || job_q.refine_y > job_q.range_y;
+    rule_fail[ReasonMerged] = job_q.merged && job_q.pairing && distinct_refs > 3'd2;
+    rule_fail[ReasonGop] = job_q.gop_log2 > 3'd4 || job_q.gop_level > 4'(job_q.gop_log2);
+    rule_fail[ReasonLayer] = job_q.layer == 2'd0 && spatial_enabled;
+    rule_fail[ReasonScale] = spatial_enabled &&
+        (job_q.src_blocks_x == 9'd0 || job_q.src_blocks_x > 9'(MaxSourceBlocksX) ||
+         job_q.src_blocks_y == 8'd0 || job_q.src_blocks_y > 8'd144);
+
+    for (int search = 0; search < NumSearches; search++) begin
+      for (int target = 0; target < NumSearches; target++) begin
+        if (present[search] && present[target]) begin
+          if (spatial_enabled && job_q.spatial_addr[search] == job_q.record_addr[target])
+            rule_fail[ReasonOwnField] = 1'b1;
+          if (temporal_enabled && job_q.temporal_addr[search] == job_q.record_addr[target])
+            rule_fail[ReasonOwnField] = 1'b1;
+        end
+      end
+      if (temporal_enabled && present[search] && (distance_bad(
+              job_q.dist_cur[search]
+          ) || distance_bad(
+              job_q.dist_src[search]
+          )))
+        rule_fail[ReasonDistance] = 1'b1;
+    end
+  end
+
+  // Producer offsets: -15 to -1 and 1 to 3 name an entry, 0x80 names none
+  always_comb begin
+    for (int producer = 0; producer < NumProducers; producer++) begin
+      logic [7:0] offset;
+      logic enabled;
+      logic in_range;
+      int unsigned search;
+      search = producer % NumSearches;
+      offset = (producer < NumSearches) ? job_q.spatial_producer[search] :
+          job_q.temporal_producer[search];
+      enabled = (producer < NumSearches) ? spatial_enabled : temporal_enabled;
+      used[producer] = present[search] && enabled && offset != ProducerNone;
+      earlier[producer] = offset[7];
+      in_range = (offset >= 8'hF1) || (offset >= 8'h01 && offset <= 8'h03);
+      distance[producer] = residue(offset[7] ? 4'(-offset) : offset[3:0], desc_size_i);
+      // An offset that wraps onto the entry itself can never be satisfied
+      bad[producer] = used[producer] && (!in_range || distance[producer] == 4'd0);
+    end
+  end
+
+  // Stage registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_valid_q <= 1'b0;
+      stage2_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      stage1_valid_q <= 1'b0;
+      stage2_valid_q <= 1'b0;
+    end else begin
+      stage1_valid_q <= start_i;
+      stage2_valid_q <= stage1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      job_q <= job_i;
+      ring_index_q <= ring_index_i;
+    end
+    if (stage1_valid_q) begin
+      rule_fail_q <= rule_fail;
+      used_q <= used;
+      bad_q <= bad;
+      earlier_q <= earlier;
+      distance_q <= distance;
+      stage2_ring_index_q <= ring_index_q;
+    end
+  end
+
+  // First failing field rule
+  always_comb begin
+    field_reason_o = ReasonNone;
+    for (int rule = NumFieldRules; rule >= 1; rule--) begin
+      if (rule_fail_q[rule]) field_reason_o = 8'(rule);
+    end
+  end
+
+  // Producer ring indices. Both the plain sum and the sum corrected by the ring size
+  // are formed in parallel, and the sign of one of them picks the result.
+  always_comb begin
+    for (int producer = 0; producer < NumProducers; producer++) begin
+      logic signed [12:0] plain;
+      logic signed [12:0] corrected;
+      if (earlier_q[producer]) begin
+        plain = 13'(stage2_ring_index_q) - 13'(distance_q[producer]);
+        corrected = 13'(stage2_ring_index_q) - 13'(distance_q[producer]) + 13'(desc_size_i);
+        producer_index_o[producer] = plain[12] ? corrected[11:0] : plain[11:0];
+      end else begin
+        plain = 13'(stage2_ring_index_q) + 13'(distance_q[producer]);
+        corrected = 13'(stage2_ring_index_q) + 13'(distance_q[producer]) - 13'(desc_size_i);
+        producer_index_o[producer] = corrected[12] ? plain[11:0] : corrected[11:0];
+      end
+    end
+  end
+
+  assign done_o = stage2_valid_q;
+  assign producer_used_o = used_q;
+  assign producer_bad_o = bad_q;
+  assign producer_earlier_o = earlier_q;
+  assign producer_distance_o = distance_q;
+
+`ifndef SYNTHESIS
+  one_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i |-> !stage1_valid_q && !stage2_valid_q);
+  ring_size_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i |-> desc_size_i >= 13'd2 && desc_size_i <= 13'd4096);
+`endif
+
+endmodule
