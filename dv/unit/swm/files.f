@@ -1,0 +1,3 @@
+-f rtl/common/files.f
+-f rtl/swm/files.f
+dv/unit/swm/tb_wme_swm.sv

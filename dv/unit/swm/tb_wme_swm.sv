@@ -1,0 +1,716 @@
+// Unit testbench of the search-window memory
+module tb_wme_swm;
+
+  import wme_pkg::*;
+
+  localparam int NumPictures = 4;
+  localparam int NumRings = 4;
+  localparam int MaxCycles = 2000000;
+  localparam int MaxLatency = 300;
+  localparam int ReadDelay = SwmImeLatency + 1;
+
+  typedef struct {
+    int ring;
+    bit chained;
+    int picture;
+    int tile_col0;
+    int num_cols;
+    int row0;
+    int num_rows;
+  } command_t;
+
+  typedef struct {
+    int command;
+    int tile_col;
+  } fill_t;
+
+  typedef struct {
+    longint unsigned addr;
+    int tag;
+    longint unsigned due;
+    int beat;
+  } burst_t;
+
+  typedef struct packed {
+    longint unsigned due;
+    ime_region_t data;
+  } ime_expect_t;
+
+  typedef struct packed {
+    longint unsigned due;
+    fme_region_t data;
+  } fme_expect_t;
+
+  logic clk;
+  logic rst_n;
+
+  logic window_cmd_valid;
+  logic window_cmd_ready;
+  window_cmd_t window_cmd;
+  logic fill_req_valid;
+  logic fill_req_ready;
+  read_req_t fill_req;
+  logic fill_beat_valid;
+  read_beat_t fill_beat;
+  seq_t [NumWindows-1:0] filled_seq;
+  logic release_valid;
+  window_id_t release_window;
+  seq_t release_seq;
+  logic ime_read_valid;
+  window_read_t ime_read;
+  ime_region_t ime_read_data;
+  logic fme_read_valid;
+  window_read_t fme_read;
+  fme_region_t fme_read_data;
+  logic abort;
+  logic idle;
+
+  wme_swm dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .window_cmd_valid_i(window_cmd_valid),
+      .window_cmd_ready_o(window_cmd_ready),
+      .window_cmd_i(window_cmd),
+      .fill_req_valid_o(fill_req_valid),
+      .fill_req_ready_i(fill_req_ready),
+      .fill_req_o(fill_req),
+      .fill_beat_valid_i(fill_beat_valid),
+      .fill_beat_i(fill_beat),
+      .filled_seq_o(filled_seq),
+      .release_valid_i(release_valid),
+      .release_window_i(release_window),
+      .release_seq_i(release_seq),
+      .ime_read_valid_i(ime_read_valid),
+      .ime_read_i(ime_read),
+      .ime_read_data_o(ime_read_data),
+      .fme_read_valid_i(fme_read_valid),
+      .fme_read_i(fme_read),
+      .fme_read_data_o(fme_read_data),
+      .abort_i(abort),
+      .idle_o(idle)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Pictures
+  longint unsigned picture_base[NumPictures];
+  int picture_stride[NumPictures];
+  int picture_width[NumPictures];
+  int picture_height[NumPictures];
+  int unsigned picture_salt;
+
+  // Test program and model state
+  command_t program_cmds[$];
+  int program_next;
+  command_t sent_cmds[$];
+  fill_t fills[NumRings][$];
+  int filled[NumRings];
+  int released[NumRings];
+  int expected_reads[longint unsigned];
+  burst_t bursts[$];
+  ime_expect_t ime_expects[$];
+  fme_expect_t fme_expects[$];
+
+  longint unsigned cycle;
+  int passed;
+  int failed;
+  int reported;
+  int beat_percent;
+  int busy_reads;
+  int tile_reads;
+  bit running;
+  bit aborting;
+  bit always_ready;
+  longint unsigned first_read_cycle;
+  longint unsigned last_read_cycle;
+
+  function automatic int clamp(int value, int low, int high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic int floor_div4(int value);
+    return (value >= 0) ? value / 4 : -((-value + 3) / 4);
+  endfunction
+
+  // Picture content, and different bytes in the unused part of edge tiles
+  function automatic pixel_t picture_pixel(int picture, int x, int y);
+    int unsigned hash;
+    hash = picture_salt ^ (picture * 32'h9e3779b1) ^ (x * 32'h85ebca6b) ^ (y * 32'hc2b2ae35);
+    hash = hash ^ (hash >> 15);
+    hash = hash * 32'h2c1b3c6d;
+    hash = hash ^ (hash >> 12);
+    return pixel_t'(hash);
+  endfunction
+
+  function automatic pixel_t memory_byte(int picture, int x, int y);
+    if (x >= picture_width[picture] || y >= picture_height[picture]) begin
+      return picture_pixel(picture + 17, x, y) ^ 8'h5a;
+    end
+    return picture_pixel(picture, x, y);
+  endfunction
+
+  function automatic pixel_t expect_pixel(int ring, int seq, int row, int pixel);
+    command_t command;
+    int tile_col;
+    int x;
+    int y;
+    command = sent_cmds[fills[ring][seq].command];
+    tile_col = fills[ring][seq].tile_col;
+    x = clamp(16 * tile_col + pixel, 0, picture_width[command.picture] - 1);
+    y = clamp(command.row0 + row, 0, picture_height[command.picture] - 1);
+    return picture_pixel(command.picture, x, y);
+  endfunction
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (reported < 20) $error("cycle %0d: %s", cycle, what);
+      reported++;
+    end
+  endtask
+
+  // Pictures of varied size, one smaller than a window and one wide enough for eight
+  // in-picture fills of 80 rows
+  task automatic make_pictures();
+    picture_salt = $urandom;
+    for (int picture = 0; picture < NumPictures; picture++) begin
+      if (picture == 1) begin
+        picture_width[picture]  = 256 + $urandom % 200;
+        picture_height[picture] = 96 + $urandom % 100;
+      end else if (picture == 0) begin
+        picture_width[picture]  = 16 + $urandom % 8;
+        picture_height[picture] = 16 + $urandom % 8;
+      end else begin
+        picture_width[picture]  = 16 + $urandom % 400;
+        picture_height[picture] = 16 + $urandom % 200;
+      end
+      picture_stride[picture] = (picture_width[picture] + 15) / 16 + $urandom % 3;
+      picture_base[picture]   = (longint'(picture + 1) << 30) + (longint'($urandom % 4096) << 6);
+    end
+  endtask
+
+  function automatic command_t random_command(int ring, bit chained, int picture);
+    command_t command;
+    int last_col;
+    int mode;
+    command.ring = ring;
+    command.chained = chained;
+    command.picture = picture;
+    last_col = (picture_width[picture] - 1) / 16;
+    command.tile_col0 = -5 + int'($urandom % (last_col + 6));
+    command.num_cols = ((command.tile_col0 < 0) ? 1 - command.tile_col0 : 1) + $urandom % 24;
+    command.num_rows = 16 + $urandom % 65;
+    mode = $urandom % 3;
+    if (mode == 0) begin
+      command.row0 = -(command.num_rows - 1) + int'($urandom % command.num_rows);
+    end else if (mode == 1) begin
+      command.row0 = picture_height[picture] - 1 - int'($urandom % command.num_rows);
+    end else begin
+      command.row0 = -(command.num_rows - 1) +
+          int'($urandom % (picture_height[picture] + command.num_rows - 1));
+    end
+    return command;
+  endfunction
+
+  // Jobs of one to three stripes; ring layouts change from job to job
+  task automatic make_program(int jobs);
+    program_cmds.delete();
+    program_next = 0;
+    for (int job = 0; job < jobs; job++) begin
+      int layout;
+      int stripes;
+      int rings[$];
+      bit chained[$];
+      int pictures[$];
+      // The first two jobs chain both pairs and then split them
+      if (job < 2) layout = (job == 0) ? 0 : 3;
+      else layout = $urandom % 4;
+      stripes = 1 + $urandom % 3;
+      rings.delete();
+      chained.delete();
+      case (layout)
+        0: begin
+          rings   = '{0, 2};
+          chained = '{1, 1};
+        end
+        1: begin
+          rings   = '{0, 1, 2};
+          chained = '{0, 0, 1};
+        end
+        2: begin
+          rings   = '{0, 2, 3};
+          chained = '{1, 0, 0};
+        end
+        default: begin
+          rings   = '{0, 1, 2, 3};
+          chained = '{0, 0, 0, 0};
+        end
+      endcase
+      pictures.delete();
+      foreach (rings[index]) pictures.push_back($urandom % NumPictures);
+      for (int stripe = 0; stripe < stripes; stripe++) begin
+        foreach (rings[index]) begin
+          program_cmds.push_back(random_command(rings[index], chained[index], pictures[index]));
+        end
+      end
+    end
+  endtask
+
+  function automatic window_cmd_t to_window_cmd(command_t command);
+    window_cmd_t result;
+    result.slot = slot_t'(command.picture);
+    result.window = window_id_t'(command.ring);
+    result.chained = command.chained;
+    result.ref_base = addr_t'(picture_base[command.picture]);
+    result.stride = 16'(picture_stride[command.picture]);
+    result.width = 13'(picture_width[command.picture]);
+    result.height = 12'(picture_height[command.picture]);
+    result.tile_col0 = pel_coord_t'(command.tile_col0);
+    result.num_cols = 9'(command.num_cols);
+    result.row0 = pel_coord_t'(command.row0);
+    result.num_rows = 7'(command.num_rows);
+    return result;
+  endfunction
+
+  // Fills of an accepted command and the tile reads the specification allows
+  task automatic accept_command(command_t command);
+    int picture;
+    int last_col;
+    int first_tile_row;
+    int last_tile_row;
+    picture = command.picture;
+    last_col = (picture_width[picture] - 1) / 16;
+    first_tile_row = clamp(floor_div4(command.row0), 0, 1 << 20);
+    last_tile_row = floor_div4(command.row0 + command.num_rows - 1);
+    if (last_tile_row > (picture_height[picture] - 1) / 4) begin
+      last_tile_row = (picture_height[picture] - 1) / 4;
+    end
+    sent_cmds.push_back(command);
+    for (int col = 0; col < command.num_cols; col++) begin
+      fill_t fill;
+      int tile_col;
+      tile_col = command.tile_col0 + col;
+      fill.command = sent_cmds.size() - 1;
+      fill.tile_col = tile_col;
+      fills[command.ring].push_back(fill);
+      if (tile_col >= 0 && tile_col <= last_col) begin
+        for (int tile_row = first_tile_row; tile_row <= last_tile_row; tile_row++) begin
+          longint unsigned addr;
+          addr = picture_base[picture] + longint'(tile_row) * picture_stride[picture] * 64 +
+              longint'(tile_col) * 64;
+          if (expected_reads.exists(addr)) expected_reads[addr]++;
+          else expected_reads[addr] = 1;
+        end
+      end
+    end
+  endtask
+
+  // A tile request: decode it, check it against the allowed reads, queue its burst
+  task automatic accept_request(read_req_t request);
+    longint unsigned addr;
+    int picture;
+    longint unsigned offset;
+    int tile_row;
+    int tile_col;
+    burst_t burst;
+    addr = longint'(request.addr);
+    picture = int'(addr >> 30) - 1;
+    if (tile_reads == 0) first_read_cycle = cycle;
+    last_read_cycle = cycle;
+    tile_reads++;
+    if (picture < 0 || picture >= NumPictures || addr < picture_base[picture] || addr[5:0] != 0) begin
+      check(0, $sformatf("read of %h outside every picture", addr));
+      return;
+    end
+    offset   = addr - picture_base[picture];
+    tile_row = int'(offset / (picture_stride[picture] * 64));
+    tile_col = int'((offset % (picture_stride[picture] * 64)) / 64);
+    check(
+        tile_col < (picture_width[picture] + 15) / 16 &&
+          tile_row < (picture_height[picture] + 3) / 4,
+        $sformatf("read of tile (%0d, %0d) outside picture %0d", tile_col, tile_row, picture));
+    check(int'(request.slot) == picture, "request carries the wrong job slot");
+    check(expected_reads.exists(addr) && expected_reads[addr] > 0, $sformatf(
+          "tile %h read more often than its fills need", addr));
+    if (expected_reads.exists(addr) && expected_reads[addr] > 0) expected_reads[addr]--;
+    burst.addr = addr;
+    burst.tag  = int'(request.tag);
+    burst.due  = cycle + 1 + $urandom % MaxLatency;
+    burst.beat = 0;
+    bursts.push_back(burst);
+  endtask
+
+  function automatic read_beat_t make_beat(burst_t burst);
+    read_beat_t beat;
+    int picture;
+    longint unsigned offset;
+    int tile_row;
+    int tile_col;
+    picture  = int'(burst.addr >> 30) - 1;
+    offset   = burst.addr - picture_base[picture];
+    tile_row = int'(offset / (picture_stride[picture] * 64));
+    tile_col = int'((offset % (picture_stride[picture] * 64)) / 64);
+    for (int pixel = 0; pixel < 16; pixel++) begin
+      beat.data[pixel*8+:8] =
+          memory_byte(picture, 16 * tile_col + pixel, 4 * tile_row + burst.beat);
+    end
+    beat.beat  = 2'(burst.beat);
+    beat.tag   = read_tag_t'(burst.tag);
+    beat.error = 1'b0;
+    return beat;
+  endfunction
+
+  // Ring slot of fill seq, and the held fill of the same layout that owns a column
+  function automatic int find_fill(int ring, bit chained, int slot);
+    int capacity;
+    capacity = chained ? 16 : 8;
+    for (int seq = released[ring]; seq < filled[ring]; seq++) begin
+      if (sent_cmds[fills[ring][seq].command].chained == chained && seq % capacity == slot) begin
+        return seq;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Pick a region inside held fills; returns the fill of each column
+  function automatic bit pick_region(int cols, int rows, output window_read_t request,
+                                     output int owner[32]);
+    int ring;
+    int seq;
+    bit chained;
+    int capacity;
+    int width;
+    int start_col;
+    int min_rows;
+    int first_ring;
+    ring = -1;
+    first_ring = $urandom % NumRings;
+    for (int step = 0; step < NumRings; step++) begin
+      int candidate;
+      candidate = (first_ring + step) % NumRings;
+      if (ring < 0 && filled[candidate] > released[candidate]) ring = candidate;
+    end
+    if (ring < 0) return 0;
+    if ($urandom % 2 == 0) seq = filled[ring] - 1;
+    else seq = released[ring] + int'($urandom % (filled[ring] - released[ring]));
+    chained = sent_cmds[fills[ring][seq].command].chained;
+    capacity = chained ? 16 : 8;
+    width = capacity * 16;
+    start_col = (seq % capacity) * 16 + int'($urandom % 16);
+    if ($urandom % 2 == 0) start_col = (start_col + width - cols + 1 + int'($urandom % 8)) % width;
+    min_rows = 80;
+    for (int col = 0; col < cols; col++) begin
+      int ring_col;
+      int owner_seq;
+      ring_col  = (start_col + col) % width;
+      owner_seq = find_fill(ring, chained, ring_col / 16);
+      if (owner_seq < 0) return 0;
+      owner[col] = owner_seq;
+      if (sent_cmds[fills[ring][owner_seq].command].num_rows < min_rows) begin
+        min_rows = sent_cmds[fills[ring][owner_seq].command].num_rows;
+      end
+    end
+    if (min_rows < rows) return 0;
+    request.window = window_id_t'(ring);
+    request.chained = chained;
+    request.col = 8'(start_col);
+    request.row = 7'($urandom % (min_rows - rows + 1));
+    return 1;
+  endfunction
+
+  task automatic issue_reads();
+    window_read_t request;
+    int owner[32];
+    ime_expect_t ime_item;
+    fme_expect_t fme_item;
+    ime_read_valid <= 1'b0;
+    fme_read_valid <= 1'b0;
+    ime_read <= window_read_t'($urandom);
+    fme_read <= window_read_t'($urandom);
+    if ($urandom % 10 != 0 && pick_region(ImeRegionCols, ImeRegionRows, request, owner)) begin
+      int capacity;
+      capacity = request.chained ? 256 : 128;
+      ime_read_valid <= 1'b1;
+      ime_read <= request;
+      ime_item.due = cycle + ReadDelay;
+      for (int row = 0; row < ImeRegionRows; row++) begin
+        for (int col = 0; col < ImeRegionCols; col++) begin
+          ime_item.data[row][col] = expect_pixel(
+              int'(request.window),
+              owner[col],
+              int'(request.row) + row,
+              (int'(request.col) + col) % capacity % 16
+          );
+        end
+      end
+      ime_expects.push_back(ime_item);
+      if (!idle) busy_reads++;
+    end
+    if ($urandom % 10 != 0 && pick_region(FmeRegionCols, FmeRegionRows, request, owner)) begin
+      int capacity;
+      capacity = request.chained ? 256 : 128;
+      fme_read_valid <= 1'b1;
+      fme_read <= request;
+      fme_item.due = cycle + ReadDelay;
+      for (int row = 0; row < FmeRegionRows; row++) begin
+        for (int col = 0; col < FmeRegionCols; col++) begin
+          fme_item.data[row][col] = expect_pixel(
+              int'(request.window),
+              owner[col],
+              int'(request.row) + row,
+              (int'(request.col) + col) % capacity % 16
+          );
+        end
+      end
+      fme_expects.push_back(fme_item);
+      if (!idle) busy_reads++;
+    end
+  endtask
+
+  task automatic check_reads();
+    if (ime_expects.size() > 0 && ime_expects[0].due == cycle) begin
+      check(ime_read_data === ime_expects[0].data, "IME region differs from the picture");
+      void'(ime_expects.pop_front());
+    end
+    if (fme_expects.size() > 0 && fme_expects[0].due == cycle) begin
+      check(fme_read_data === fme_expects[0].data, "FME region differs from the picture");
+      void'(fme_expects.pop_front());
+    end
+  endtask
+
+  // Filled pointers only move forward and never past the fills that exist
+  task automatic follow_filled();
+    for (int ring = 0; ring < NumRings; ring++) begin
+      int step;
+      step = int'(seq_t'(filled_seq[ring] - seq_t'(filled[ring])));
+      if (step != 0) begin
+        check(filled[ring] + step <= fills[ring].size(), $sformatf(
+              "ring %0d filled pointer %0d passes its %0d fills",
+              ring,
+              filled[ring] + step,
+              fills[ring].size()
+              ));
+        if (filled[ring] + step <= fills[ring].size()) filled[ring] += step;
+      end
+    end
+  endtask
+
+  task automatic issue_release(bit all);
+    int ring;
+    release_valid <= 1'b0;
+    release_window <= window_id_t'($urandom);
+    release_seq <= seq_t'($urandom);
+    if (!all && $urandom % 6 != 0) return;
+    ring = $urandom % NumRings;
+    if (filled[ring] == released[ring]) return;
+    if (all) released[ring] = filled[ring];
+    else released[ring] += 1 + int'($urandom % (filled[ring] - released[ring]));
+    release_valid <= 1'b1;
+    release_window <= window_id_t'(ring);
+    release_seq <= seq_t'(released[ring]);
+  endtask
+
+  // Fake rdma: random latency, bursts interleaved beat by beat, no backpressure
+  task automatic drive_beat();
+    int eligible[$];
+    fill_beat_valid <= 1'b0;
+    fill_beat <= read_beat_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    foreach (bursts[index]) begin
+      if (bursts[index].due <= cycle) eligible.push_back(index);
+    end
+    if (eligible.size() == 0) return;
+    if (aborting || int'($urandom % 100) < beat_percent) begin
+      int pick;
+      pick = eligible[$urandom%eligible.size()];
+      if (!aborting) begin
+        fill_beat_valid <= 1'b1;
+        fill_beat <= make_beat(bursts[pick]);
+      end
+      bursts[pick].beat++;
+      if (bursts[pick].beat == 4) bursts.delete(pick);
+    end
+  endtask
+
+  task automatic drive_command();
+    if (aborting) begin
+      window_cmd_valid <= 1'b0;
+      return;
+    end
+    if (window_cmd_valid && !window_cmd_ready) return;
+    window_cmd_valid <= 1'b0;
+    if (!running || program_next >= program_cmds.size() || $urandom % 4 == 0) return;
+    window_cmd_valid <= 1'b1;
+    window_cmd <= to_window_cmd(program_cmds[program_next]);
+  endtask
+
+  // Everything the testbench does at one clock edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (cycle > MaxCycles) begin
+        $display("program %0d of %0d commands, %0d bursts outstanding", program_next,
+                 program_cmds.size(), bursts.size());
+        for (int ring = 0; ring < NumRings; ring++) begin
+          $display("ring %0d: %0d fills, %0d filled, %0d released", ring, fills[ring].size(),
+                   filled[ring], released[ring]);
+        end
+        $fatal(1, "watchdog: no end after %0d cycles", MaxCycles);
+      end
+      check_reads();
+      if (fill_req_valid && fill_req_ready) begin
+        if (aborting) check(0, "tile read issued during abort");
+        else accept_request(fill_req);
+      end
+      fill_req_ready <= always_ready || $urandom % 4 != 0;
+      drive_beat();
+      if (window_cmd_valid && window_cmd_ready) begin
+        accept_command(program_cmds[program_next]);
+        program_next++;
+      end
+      drive_command();
+      if (aborting) begin
+        release_valid  <= 1'b0;
+        ime_read_valid <= 1'b0;
+        fme_read_valid <= 1'b0;
+      end else begin
+        follow_filled();
+        issue_release(0);
+        issue_reads();
+      end
+    end
+  end
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Run a program to its end: release everything and wait for idle
+  task automatic finish_program();
+    int unsigned missing;
+    while (program_next < program_cmds.size()) wait_cycles(1);
+    forever begin
+      bit done;
+      done = 1;
+      for (int ring = 0; ring < NumRings; ring++) begin
+        if (filled[ring] != fills[ring].size()) done = 0;
+      end
+      if (done) break;
+      wait_cycles(1);
+    end
+    wait_cycles(20);
+    check(idle, "not idle after every fill completed");
+    check(bursts.size() == 0, "bursts still outstanding at the end");
+    missing = 0;
+    foreach (expected_reads[addr]) missing += expected_reads[addr];
+    check(missing == 0, $sformatf("%0d tile reads missing", missing));
+  endtask
+
+  task automatic reset_model();
+    sent_cmds.delete();
+    expected_reads.delete();
+    for (int ring = 0; ring < NumRings; ring++) begin
+      fills[ring].delete();
+      filled[ring]   = 0;
+      released[ring] = 0;
+    end
+  endtask
+
+  task automatic run_abort();
+    int hold;
+    @(negedge clk);
+    aborting = 1;
+    running = 0;
+    abort = 1'b1;
+    hold = 4 + $urandom % 30;
+    while (hold > 0 || bursts.size() != 0) begin
+      @(negedge clk);
+      if (hold > 0) hold--;
+    end
+    check(idle, "not idle during abort");
+    reset_model();
+    ime_expects.delete();
+    fme_expects.delete();
+    abort = 1'b0;
+    aborting = 0;
+    @(negedge clk);
+    check(filled_seq == '0, "filled pointers not cleared by abort");
+    check(idle, "not idle after abort");
+  endtask
+
+  initial begin
+    int seed;
+    int jobs;
+    if (!$value$plusargs("jobs=%d", jobs)) jobs = 30;
+    rst_n = 1'b0;
+    abort = 1'b0;
+    window_cmd_valid = 1'b0;
+    fill_req_ready = 1'b0;
+    fill_beat_valid = 1'b0;
+    release_valid = 1'b0;
+    ime_read_valid = 1'b0;
+    fme_read_valid = 1'b0;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    reported = 0;
+    busy_reads = 0;
+    tile_reads = 0;
+    running = 0;
+    aborting = 0;
+    always_ready = 0;
+    first_read_cycle = 0;
+    last_read_cycle = 0;
+    beat_percent = 100;
+    make_pictures();
+    reset_model();
+    repeat (5) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    check(idle, "not idle after reset");
+
+    // Throughput: eight free slots take eight fills of 20 tile rows back to back
+    program_cmds.delete();
+    program_next = 0;
+    program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 8,
+                           row0: 0, num_rows: 80});
+    always_ready = 1;
+    running = 1;
+    finish_program();
+    always_ready = 0;
+    $display("phase 0: %0d tile reads in %0d cycles", tile_reads,
+             last_read_cycle - first_read_cycle + 1);
+    check(tile_reads == 160 && last_read_cycle - first_read_cycle == 159, $sformatf(
+          "%0d tile reads took %0d cycles", tile_reads, last_read_cycle - first_read_cycle + 1));
+
+    // Full program with the beat bus saturated
+    make_program(jobs);
+    running = 1;
+    finish_program();
+    $display("phase 1: %0d cycles, %0d tile reads", cycle, tile_reads);
+
+    // Abort in the middle of filling
+    make_program(jobs);
+    beat_percent = 70;
+    running = 1;
+    wait_cycles(2000 + $urandom % 4000);
+    check(!idle, "idle in the middle of a program");
+    run_abort();
+    $display("phase 2: abort at cycle %0d", cycle);
+
+    // Normal traffic after the abort
+    make_program(jobs);
+    running = 1;
+    finish_program();
+    $display("phase 3: %0d cycles, %0d tile reads, %0d region reads while filling", cycle,
+             tile_reads, busy_reads);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "%0d checks failed", failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,77 @@
+// Types shared by the window memory submodules
+package wme_swm_pkg;
+
+  localparam int unsigned NumRings = wme_pkg::NumWindows;
+  localparam int unsigned SlotsPerWindow = 8;
+  localparam int unsigned NumSlots = NumRings * SlotsPerWindow;
+  localparam int unsigned SlotWidth = $clog2(NumSlots);
+  localparam int unsigned RingIndexWidth = 4;
+  localparam int unsigned WindowRows = 80;
+  localparam int unsigned RowWidth = 7;
+  localparam int unsigned SlotPixels = wme_pkg::TileCols;
+  localparam int unsigned RowBits = SlotPixels * 8;
+  localparam int unsigned TileIndexWidth = 5;
+  localparam int unsigned WordPixels = 8;
+  localparam int unsigned WordBits = WordPixels * 8;
+  localparam int unsigned RepeatDepth = 8;
+  localparam int unsigned CreditWidth = $clog2(RepeatDepth + 1);
+
+  typedef logic [SlotWidth-1:0] slot_id_t;
+  typedef logic [RingIndexWidth-1:0] ring_position_t;
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic signed [8:0] window_row_t;
+  typedef logic [TileIndexWidth-1:0] tile_index_t;
+  typedef logic [RowBits-1:0] row_data_t;
+  typedef logic [CreditWidth-1:0] credit_t;
+  typedef logic [7:0] event_count_t;
+
+  // What a fill writes
+  typedef enum logic [1:0] {
+    FillTiles = 2'd0,
+    FillPadLeft = 2'd1,
+    FillPadRight = 2'd2
+  } fill_kind_e;
+
+  // Edge sides of a ring
+  localparam int unsigned SideLeft = 0;
+  localparam int unsigned SideRight = 1;
+
+  // Row mapping of one fill, shared by all fills of a command
+  typedef struct packed {
+    row_t rows;
+    window_row_t offset;
+    row_t top_rows;
+    logic [7:0] last_row;
+    logic top_repeat;
+    logic bottom_repeat;
+    logic [3:0] last_pixel;
+  } fill_rows_t;
+
+  // Fill start, from the fill sequencer to the write side
+  typedef struct packed {
+    slot_id_t slot;
+    wme_pkg::window_id_t ring;
+    ring_position_t ring_index;
+    logic chained;
+    fill_kind_e kind;
+    event_count_t events;
+    logic left_edge;
+    logic right_edge;
+    fill_rows_t geometry;
+  } fill_start_t;
+
+  // One 16-pixel row written into both copies
+  typedef struct packed {
+    slot_id_t slot;
+    row_t row;
+    row_data_t data;
+  } row_write_t;
+
+  // Read tag of a tile request
+  typedef struct packed {
+    logic [wme_pkg::ReadTagWidth-SlotWidth-TileIndexWidth-1:0] unused;
+    slot_id_t slot;
+    tile_index_t tile;
+  } tile_tag_t;
+
+endpackage
