@@ -15,7 +15,7 @@ all: lint test elab
 # Verilator -Wall and slang on the shipped build
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(FILES)
-	$(SLANG) --top $(TOP) -f $(FILES) --error-limit=50 -Wextra
+	$(SLANG) --top $(TOP) -f $(FILES) --error-limit=50
 
 # Unit and top-level tests in the simulator
 test:

@@ -18,7 +18,6 @@ package wme_pkg;
   localparam int unsigned MaxBlocksY = 144;
   localparam int unsigned JobSlots = 4;
   localparam int unsigned NumWindows = 4;
-  localparam int unsigned HistoryDepth = 16;
 
   // Widths
   localparam int unsigned AddrWidth = 40;

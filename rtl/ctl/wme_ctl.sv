@@ -18,7 +18,6 @@ module wme_ctl #(
 
     // Job table and register state seen by the units
     output wme_pkg::job_entry_t [wme_pkg::JobSlots-1:0] job_table_o,
-    output logic [wme_pkg::HistoryDepth-1:0] failure_history_o,
     output wme_pkg::engine_cfg_t engine_cfg_o,
 
     // Job start from sched
@@ -68,7 +67,6 @@ module wme_ctl #(
   // younger ones are already checked, so it is deeper than the failure history.
   localparam int unsigned CheckHistoryDepth = 32;
   localparam int unsigned HistoryWidth = $clog2(CheckHistoryDepth);
-  localparam int unsigned FailureWidth = $clog2(HistoryDepth);
   localparam int unsigned CountWidth = $clog2(JobSlots + 1);
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -109,7 +107,6 @@ module wme_ctl #(
   logic [IndexWidth:0] fault_line_offset_q;
   index_t desc_cons_q;
   index_t cmpl_prod_q;
-  logic [HistoryDepth-1:0] failure_history_q;
 
   // Slots
   slot_state_e state_q[JobSlots];
@@ -606,7 +603,6 @@ module wme_ctl #(
       fault_line_offset_q <= '0;
       desc_cons_q <= '0;
       cmpl_prod_q <= '0;
-      failure_history_q <= '0;
     end else begin
       if (abort_start) abort_q <= 1'b1;
       else if (abort_end) abort_q <= 1'b0;
@@ -614,7 +610,6 @@ module wme_ctl #(
       if (retire) begin
         desc_cons_q <= next_index(desc_cons_q, desc_size);
         cmpl_prod_q <= next_index(cmpl_prod_q, cmpl_size);
-        failure_history_q[ring_index_q[retire_slot_q][FailureWidth-1:0]] <= retire_failed;
       end
 
       // The descriptor address is formed in the cycle after the fault
@@ -639,7 +634,6 @@ module wme_ctl #(
         fault_addr_q <= '0;
         desc_cons_q <= '0;
         cmpl_prod_q <= '0;
-        failure_history_q <= '0;
       end
     end
   end
@@ -653,7 +647,6 @@ module wme_ctl #(
     irq_set[3] = desc_fault || (cmpl_fault && !halted_q);
   end
 
-  assign failure_history_o = failure_history_q;
 
   // Job table
   always_comb begin

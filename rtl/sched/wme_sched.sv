@@ -14,9 +14,6 @@ module wme_sched #(
 
     // Job table
     input wme_pkg::job_entry_t [wme_pkg::JobSlots-1:0] job_table_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // retired producers count as started, ctl reports failures
-    input logic [wme_pkg::HistoryDepth-1:0] failure_history_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wme_pkg::block_coord_t [wme_pkg::JobSlots-1:0] watermark_i,
 
     // Job start, to ctl and wdma

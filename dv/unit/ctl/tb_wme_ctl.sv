@@ -54,7 +54,6 @@ module tb_wme_ctl;
   lite_rsp_t reg_rsp;
   logic irq;
   job_entry_t [JobSlots-1:0] job_table;
-  logic [HistoryDepth-1:0] failure_history;
   engine_cfg_t engine_cfg;
   logic job_start_valid;
   slot_t job_start_slot;
@@ -87,7 +86,6 @@ module tb_wme_ctl;
       .reg_rsp_o(reg_rsp),
       .irq_o(irq),
       .job_table_o(job_table),
-      .failure_history_o(failure_history),
       .engine_cfg_o(engine_cfg),
       .job_start_valid_i(job_start_valid),
       .job_start_slot_i(job_start_slot),
@@ -800,8 +798,6 @@ module tb_wme_ctl;
   logic [4:0] status_written[int];
   bit entry_pending = 0;
   logic [4:0] pending_status;
-  logic [HistoryDepth-1:0] history_expected = '0;
-  bit history_check = 0;
 
   function automatic bit producer_failed(int seq);
     desc_t d = log_desc[seq];
@@ -833,11 +829,6 @@ module tb_wme_ctl;
   endfunction
 
   always @(posedge clk) begin
-    if (history_check) begin
-      check(failure_history == history_expected, $sformatf(
-            "failure history %04h, expected %04h", failure_history, history_expected));
-      history_check = 0;
-    end
     if (rst_ni && completion_valid && completion_ready && next_seq >= log_index.size()) begin
       check(0, "completion without a submitted job");
     end else if (rst_ni && completion_valid && completion_ready) begin
@@ -883,8 +874,6 @@ module tb_wme_ctl;
     if (rst_ni && completion_done_valid && entry_pending) begin
       entry_pending = 0;
       if (!completion_done_error) begin
-        history_expected[log_index[next_seq]%HistoryDepth] = pending_status[4:1] != 0;
-        history_check = 1;
         status_written[next_seq] = pending_status;
         next_seq++;
         expect_prod = (expect_prod + 1) % cmpl_size;
@@ -1418,7 +1407,6 @@ module tb_wme_ctl;
     log_index.delete();
     status_written.delete();
     entry_pending = 0;
-    history_expected = '0;
   endfunction
 
   // Completion write error: fault, INIT ignored while busy, abort then INIT

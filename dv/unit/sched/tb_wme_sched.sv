@@ -18,7 +18,6 @@ module tb_wme_sched;
   logic rst_n;
 
   job_entry_t [JobSlots-1:0] job_table;
-  logic [HistoryDepth-1:0] failure_history;
   block_coord_t [JobSlots-1:0] watermark;
   logic job_start_valid;
   slot_t job_start_slot;
@@ -49,7 +48,6 @@ module tb_wme_sched;
       .clk_i(clk),
       .rst_ni(rst_n),
       .job_table_i(job_table),
-      .failure_history_i(failure_history),
       .watermark_i(watermark),
       .job_start_valid_o(job_start_valid),
       .job_start_slot_o(job_start_slot),
@@ -1224,7 +1222,6 @@ module tb_wme_sched;
     fetch_wait = 5;
     abort_left = 0;
     abort_armed = 1'b1;
-    failure_history = '0;
     make_scenario();
     abort_at_job = num_jobs / 3 + $urandom_range(0, num_jobs / 3);
     for (int i = 0; i < MaxJobs; i++) begin
