@@ -1,0 +1,830 @@
+// Unit testbench of wme_fme
+module tb_wme_fme;
+
+  import wme_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int PicWidth = 88;
+  localparam int PicHeight = 56;
+  localparam int BlocksX = (PicWidth + 15) / 16;
+  localparam int BlocksY = (PicHeight + 15) / 16;
+  localparam int WindowRows = 80;
+
+  logic clk;
+  logic rst_n;
+  job_entry_t [JobSlots-1:0] job_table;
+  engine_cfg_t engine_cfg;
+  logic in_valid;
+  logic in_ready;
+  ime_result_t in_data;
+  logic read_valid;
+  window_read_t read_req;
+  fme_region_t read_data;
+  fme_region_t read_pipe;
+  logic release_valid;
+  window_id_t release_window;
+  seq_t release_seq;
+  logic out_valid;
+  logic out_ready;
+  fme_result_t out_data;
+  logic abort;
+  logic idle;
+
+  int passed;
+  int accepted;
+  bit armed;
+  int failed;
+  longint cycle;
+  int ready_percent;
+
+  // Ring mapping of the search last accepted on each window
+  typedef struct {
+    bit chained;
+    int seq_left;
+    int win_x0;
+    int win_y0;
+    int area_left;
+    int area_right;
+    int area_top;
+    int area_bottom;
+  } ring_map_t;
+  ring_map_t ring_map[4];
+  ring_map_t pending_map[$];
+
+  fme_result_t expected[$];
+  ime_result_t sent_inputs[$];
+  ring_map_t sent_maps[$];
+  int expected_release[$];
+  longint handshake_cycles[$];
+
+  wme_fme u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .job_table_i        (job_table),
+      .engine_cfg_i       (engine_cfg),
+      .ime_result_valid_i (in_valid),
+      .ime_result_ready_o (in_ready),
+      .ime_result_i       (in_data),
+      .window_read_valid_o(read_valid),
+      .window_read_o      (read_req),
+      .window_read_data_i (read_data),
+      .release_valid_o    (release_valid),
+      .release_window_o   (release_window),
+      .release_seq_o      (release_seq),
+      .result_valid_o     (out_valid),
+      .result_ready_i     (out_ready),
+      .result_o           (out_data),
+      .abort_i            (abort),
+      .idle_o             (idle)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog expired");
+  end
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model, written from the Fractional refinement section
+  // ---------------------------------------------------------------------------
+
+  class fme_model;
+    byte unsigned pic[PicHeight][PicWidth];
+    logic [7:0] cost_table[64];
+    bit trace;
+    // Tap c[k] sits at index k + 3
+    int taps[8];
+    int shift;
+    int length;
+    int lambda;
+    bit frac_on;
+    int hraw_memo[longint];
+    int even_memo[longint];
+
+    function void clear_memo();
+      hraw_memo.delete();
+      even_memo.delete();
+    endfunction
+
+    function int clampi(int value, int low, int high);
+      return (value < low) ? low : (value > high) ? high : value;
+    endfunction
+
+    function int ref_px(int x, int y);
+      return pic[clampi(y, 0, PicHeight-1)][clampi(x, 0, PicWidth-1)];
+    endfunction
+
+    function bit tap_used(int k);
+      return (k >= -(length / 2 - 1)) && (k <= length / 2);
+    endfunction
+
+    function int clip8(int value);
+      return clampi(value, 0, 255);
+    endfunction
+
+    function int hraw(int x, int y);
+      longint key;
+      int sum;
+      key = (longint'(x) << 32) ^ longint'(y & 32'hffff);
+      if (hraw_memo.exists(key)) return hraw_memo[key];
+      sum = 0;
+      for (int k = -3; k <= 4; k++) if (tap_used(k)) sum += taps[k+3] * ref_px(x + k, y);
+      hraw_memo[key] = sum;
+      return sum;
+    endfunction
+
+    function int round_shift(longint value, int bits);
+      if (bits == 0) return int'(value);
+      return int'((value + (longint'(1) << (bits - 1))) >>> bits);
+    endfunction
+
+    // Sample at half-pel position (hx / 2, hy / 2)
+    function int even_sample(int hx, int hy);
+      longint key;
+      int x;
+      int y;
+      int value;
+      key = (longint'(hx) << 32) ^ longint'(hy & 32'hffff);
+      if (even_memo.exists(key)) return even_memo[key];
+      x = hx >>> 1;
+      y = hy >>> 1;
+      if ((hx & 1) == 0 && (hy & 1) == 0) begin
+        value = ref_px(x, y);
+      end else if ((hy & 1) == 0) begin
+        value = clip8(round_shift(hraw(x, y), shift));
+      end else if ((hx & 1) == 0) begin
+        int sum;
+        sum = 0;
+        for (int k = -3; k <= 4; k++) if (tap_used(k)) sum += taps[k+3] * ref_px(x, y + k);
+        value = clip8(round_shift(sum, shift));
+      end else begin
+        longint sum;
+        sum = 0;
+        for (int m = -3; m <= 4; m++) if (tap_used(m)) sum += longint'(taps[m+3]) * hraw(x, y + m);
+        value = clip8(round_shift(sum, 2 * shift));
+      end
+      even_memo[key] = value;
+      return value;
+    endfunction
+
+    // Sample at quarter-pel position (a / 4, b / 4)
+    function int quarter_sample(int a, int b);
+      bit odd_a;
+      bit odd_b;
+      odd_a = (a & 1) != 0;
+      odd_b = (b & 1) != 0;
+      if (!odd_a && !odd_b) return even_sample(a >>> 1, b >>> 1);
+      if (odd_a && !odd_b)
+        return (even_sample((a - 1) >>> 1, b >>> 1) + even_sample((a + 1) >>> 1, b >>> 1) + 1) >> 1;
+      if (!odd_a && odd_b)
+        return (even_sample(a >>> 1, (b - 1) >>> 1) + even_sample(a >>> 1, (b + 1) >>> 1) + 1) >> 1;
+      return (even_sample(
+          (a - 1) >>> 1, (b - 1) >>> 1
+      ) + even_sample(
+          (a + 1) >>> 1, (b + 1) >>> 1
+      ) + 1) >> 1;
+    endfunction
+
+    function int part_x(int p);
+      return (p == 4 || p == 6 || p == 8) ? 8 : 0;
+    endfunction
+    function int part_y(int p);
+      return (p == 2 || p == 7 || p == 8) ? 8 : 0;
+    endfunction
+    function int part_w(int p);
+      return (p <= 2) ? 16 : 8;
+    endfunction
+    function int part_h(int p);
+      return (p == 0 || p == 3 || p == 4) ? 16 : 8;
+    endfunction
+
+    function int mv_cost(int qx, int qy, mv_t p);
+      int dx;
+      int dy;
+      dx = qx - int'(p.x);
+      dy = qy - int'(p.y);
+      if (dx < 0) dx = -dx;
+      if (dy < 0) dy = -dy;
+      if (dx > 63) dx = 63;
+      if (dy > 63) dy = 63;
+      return ((lambda * int'(cost_table[dx])) % (1 << 20) +
+              (lambda * int'(cost_table[dy])) % (1 << 20) + 8) >> 4;
+    endfunction
+
+    function int part_sad(int p, int x0, int y0, int qx, int qy, block_t cur);
+      int sad;
+      sad = 0;
+      for (int w = part_y(p); w < part_y(p) + part_h(p); w++) begin
+        for (int u = part_x(p); u < part_x(p) + part_w(p); u++) begin
+          int d;
+          d = int'(cur[w][u]) - quarter_sample(4 * (x0 + u) + qx, 4 * (y0 + w) + qy);
+          sad += (d < 0) ? -d : d;
+        end
+      end
+      return sad;
+    endfunction
+
+    // Every integer sample of the candidate inside the window area
+    function bit candidate_used(int p, int x0, int y0, int qx, int qy, ring_map_t area);
+      int ix;
+      int iy;
+      int low_x;
+      int high_x;
+      int low_y;
+      int high_y;
+      ix = qx >>> 2;
+      iy = qy >>> 2;
+      low_x = x0 + part_x(p) + ix;
+      high_x = low_x + part_w(p) - 1;
+      low_y = y0 + part_y(p) + iy;
+      high_y = low_y + part_h(p) - 1;
+      if ((qx & 3) != 0) begin
+        low_x -= length / 2 - 1;
+        high_x += length / 2;
+      end
+      if ((qy & 3) != 0) begin
+        low_y -= length / 2 - 1;
+        high_y += length / 2;
+      end
+      return low_x >= area.area_left && high_x <= area.area_right && low_y >= area.area_top &&
+          high_y <= area.area_bottom;
+    endfunction
+
+    // Key order: cost, |x| + |y|, y, x
+    function bit key_less(int cost_a, int x_a, int y_a, int cost_b, int x_b, int y_b);
+      int mag_a;
+      int mag_b;
+      mag_a = ((x_a < 0) ? -x_a : x_a) + ((y_a < 0) ? -y_a : y_a);
+      mag_b = ((x_b < 0) ? -x_b : x_b) + ((y_b < 0) ? -y_b : y_b);
+      if (cost_a != cost_b) return cost_a < cost_b;
+      if (mag_a != mag_b) return mag_a < mag_b;
+      if (y_a != y_b) return y_a < y_b;
+      return x_a < x_b;
+    endfunction
+
+    function fme_result_t model(ime_result_t r, ring_map_t area);
+      fme_result_t e;
+      int x0;
+      int y0;
+      hraw_memo.delete();
+      even_memo.delete();
+      x0 = 16 * int'(r.search.bx);
+      y0 = 16 * int'(r.search.by);
+      e.search = r.search;
+      e.cost_pred = r.cost_pred;
+      e.cur = r.cur;
+      for (int p = 0; p < 9; p++) begin
+        int bx;
+        int by;
+        int bc;
+        bx = int'(r.best[p].x);
+        by = int'(r.best[p].y);
+        bc = int'(r.cost[p]);
+        if (frac_on) begin
+          for (int pass = 0; pass < 2; pass++) begin
+            int step;
+            int cx;
+            int cy;
+            step = (pass == 0) ? 2 : 1;
+            cx   = bx;
+            cy   = by;
+            for (int ny = -1; ny <= 1; ny++) begin
+              for (int nx = -1; nx <= 1; nx++) begin
+                int qx;
+                int qy;
+                int cost;
+                if (nx == 0 && ny == 0) continue;
+                qx = cx + step * nx;
+                qy = cy + step * ny;
+                if (!candidate_used(p, x0, y0, qx, qy, area)) continue;
+                cost = part_sad(p, x0, y0, qx, qy, r.cur) + mv_cost(qx, qy, r.cost_pred);
+                if (trace)
+                  $display("  partition %0d pass %0d (%0d,%0d) cost %0d", p, pass, qx, qy, cost);
+                if (key_less(cost, qx, qy, bc, bx, by)) begin
+                  bx = qx;
+                  by = qy;
+                  bc = cost;
+                end
+              end
+            end
+          end
+        end
+        e.best[p].x = mv_comp_t'(bx);
+        e.best[p].y = mv_comp_t'(by);
+        e.cost[p]   = cost_t'(bc);
+      end
+      for (int w = 0; w < 16; w++) begin
+        for (int u = 0; u < 16; u++) begin
+          e.pred[w][u] = pixel_t
+              '(quarter_sample(4 * (x0 + u) + int'(e.best[0].x), 4 * (y0 + w) + int'(e.best[0].y)));
+        end
+      end
+      return e;
+    endfunction
+  endclass
+
+  fme_model ref_model;
+
+  // ---------------------------------------------------------------------------
+  // Window port: 24x4 regions in ring coordinates, two cycles late; pixels
+  // outside the search's window area come back unknown
+  // ---------------------------------------------------------------------------
+
+  function automatic fme_region_t region(window_read_t req);
+    fme_region_t data;
+    ring_map_t map;
+    int ring_cols;
+    int start;
+    map = ring_map[req.window];
+    ring_cols = map.chained ? 256 : 128;
+    start = (map.seq_left % (ring_cols / 16)) * 16;
+    for (int row = 0; row < 4; row++) begin
+      for (int col = 0; col < 24; col++) begin
+        int offset;
+        int x;
+        int y;
+        offset = ((int'(req.col) + col - start) % ring_cols + ring_cols) % ring_cols;
+        x = map.win_x0 + offset;
+        while (x >= map.area_left - 16 + ring_cols) x -= ring_cols;
+        while (x < map.area_left - 16) x += ring_cols;
+        y = map.win_y0 + int'(req.row) + row;
+        if (x < map.area_left || x > map.area_right || y < map.area_top || y > map.area_bottom)
+          data[row][col] = 'x;
+        else data[row][col] = pixel_t'(ref_model.ref_px(x, y));
+      end
+    end
+    return data;
+  endfunction
+
+  always @(posedge clk) begin
+    read_data <= read_pipe;
+    if (armed && read_valid) begin
+      read_pipe <= region(read_req);
+      check(int'(read_req.row) + 3 < WindowRows, "window read below the window");
+    end else begin
+      read_pipe <= 'x;
+    end
+  end
+
+  // Candidates of a mismatching search as the model sees them. The filter and
+  // lambda are the current ones, which still match within a job.
+  function automatic void trace_search(ime_result_t r, ring_map_t area);
+    $display("trace of block (%0d,%0d), area x %0d to %0d, y %0d to %0d", r.search.bx, r.search.by,
+             area.area_left, area.area_right, area.area_top, area.area_bottom);
+    for (int p = 0; p < 9; p++) begin
+      $display("  partition %0d integer best (%0d,%0d) cost %0d", p, r.best[p].x, r.best[p].y,
+               r.cost[p]);
+    end
+    ref_model.trace = 1'b1;
+    void'(ref_model.model(r, area));
+    ref_model.trace = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+
+  // Inputs are driven at the falling edge and counted here at the rising one
+  always @(posedge clk) begin
+    if (armed && !abort && in_valid && in_ready) begin
+      ring_map[in_data.search.window] = pending_map.pop_front();
+      accepted++;
+    end
+  end
+
+  always @(posedge clk) out_ready <= ($urandom_range(99) < ready_percent);
+
+  always @(posedge clk) begin
+    if (armed && !abort && out_valid && out_ready) begin
+      handshake_cycles.push_back(cycle);
+      if (expected.size() == 0) begin
+        check(1'b0, "result with none expected");
+      end else begin
+        fme_result_t e;
+        ime_result_t r_in;
+        ring_map_t   m_in;
+        e = expected.pop_front();
+        r_in = sent_inputs.pop_front();
+        m_in = sent_maps.pop_front();
+        if (out_data.best !== e.best) trace_search(r_in, m_in);
+        check(out_data.search === e.search && out_data.cost_pred === e.cost_pred,
+              "search fields mismatch");
+        for (int p = 0; p < 9; p++) begin
+          check(out_data.best[p] === e.best[p] && out_data.cost[p] === e.cost[p], $sformatf(
+                "block (%0d,%0d) partition %0d: vector (%0d,%0d) cost %0d, expected (%0d,%0d) %0d",
+                e.search.bx,
+                e.search.by,
+                p,
+                out_data.best[p].x,
+                out_data.best[p].y,
+                out_data.cost[p],
+                e.best[p].x,
+                e.best[p].y,
+                e.cost[p]
+                ));
+        end
+        check(out_data.cur === e.cur, "current block mismatch");
+        check(out_data.pred === e.pred, $sformatf(
+              "prediction mismatch at (%0d,%0d)", e.best[0].x, e.best[0].y));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (armed && !abort && release_valid) begin
+      if (expected_release.size() == 0) begin
+        check(1'b0, "release with none expected");
+      end else begin
+        int e;
+        e = expected_release.pop_front();
+        check({release_window, release_seq} === e[17:0], $sformatf(
+              "release %0d/%0d expected %0d/%0d", release_window, release_seq, e[17:16], e[15:0]));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  typedef enum {
+    ContentRandom,
+    ContentSmooth,
+    ContentFlat,
+    ContentContrast
+  } content_e;
+
+  typedef enum {
+    VectorsNear,
+    VectorsEdge
+  } vectors_e;
+
+  int search_count;
+  int pred_spread;
+  slot_t job_slot;
+
+  task automatic set_filter(int t0, int t1, int t2, int t3, int t4, int t5, int t6, int t7, int s,
+                            int n);
+    int values[8];
+    values = '{t0, t1, t2, t3, t4, t5, t6, t7};
+    for (int i = 0; i < 8; i++) begin
+      engine_cfg.taps[i] = 8'(values[i]);
+      ref_model.taps[i]  = values[i];
+    end
+    engine_cfg.filter_shift = 4'(s);
+    engine_cfg.filter_length = 4'(n);
+    ref_model.shift = s;
+    ref_model.length = n;
+  endtask
+
+  task automatic set_content(content_e content);
+    int level;
+    level = $urandom_range(255);
+    for (int y = 0; y < PicHeight; y++) begin
+      for (int x = 0; x < PicWidth; x++) begin
+        case (content)
+          ContentRandom: ref_model.pic[y][x] = 8'($urandom());
+          ContentSmooth:
+          ref_model.pic[y][x] = 8'(ref_model.clampi(128 + ((x * 7 + y * 3) % 64) - 32 +
+                                                    (x * y) % 17 + $urandom_range(6), 0, 255));
+          ContentFlat: ref_model.pic[y][x] = 8'(level);
+          default: ref_model.pic[y][x] = ($urandom_range(1) != 0) ? 8'd255 : 8'd0;
+        endcase
+      end
+    end
+  endtask
+
+  task automatic new_job(bit frac, int lambda_value, int range_x, int range_y);
+    job_slot = slot_t'($urandom());
+    ref_model.lambda = lambda_value;
+    ref_model.frac_on = frac;
+    job_table[job_slot].job.lambda = LambdaWidth'(lambda_value);
+    job_table[job_slot].job.frac_enable = frac;
+    job_table[job_slot].job.range_x = 7'(range_x);
+    job_table[job_slot].job.range_y = 5'(range_y);
+    for (int i = 0; i < 64; i++) begin
+      engine_cfg.cost_table[i] = 8'($urandom_range(40));
+      ref_model.cost_table[i]  = engine_cfg.cost_table[i];
+    end
+  endtask
+
+  // One search: window area, integer bests inside the range, the current block
+  // taken near a fractional vector, integer costs from the model
+  function automatic ime_result_t make_search(vectors_e vectors, bit first, bit last,
+                                              output ring_map_t map, input content_e content);
+    ime_result_t r;
+    int range_x;
+    int range_y;
+    int cx;
+    int cy;
+    int x0;
+    int y0;
+    int tx;
+    int ty;
+    int ring_cols;
+    range_x = int'(job_table[job_slot].job.range_x);
+    range_y = int'(job_table[job_slot].job.range_y);
+    r = '0;
+    r.search.slot = job_slot;
+    r.search.search = search_id_t'($urandom());
+    r.search.bx = block_coord_t'($urandom_range(BlocksX - 1));
+    r.search.by = block_coord_t'($urandom_range(BlocksY - 1));
+    x0 = 16 * int'(r.search.bx);
+    y0 = 16 * int'(r.search.by);
+    cx = $urandom_range(12) - 6;
+    cy = $urandom_range(8) - 4;
+    r.search.center.x = mv_comp_t'(cx);
+    r.search.center.y = mv_comp_t'(cy);
+    r.search.window = window_id_t'(search_count % 4);
+    r.search.chained = (range_x > 40) || ($urandom_range(3) == 0);
+    r.search.seq_left = seq_t'($urandom());
+    r.search.release_valid = $urandom_range(1);
+    r.search.release_seq = seq_t'($urandom());
+    r.search.bi_pair = $urandom_range(1);
+    r.search.block_index = 16'($urandom());
+    r.search.row_end = $urandom_range(1);
+    r.search.rows_done = block_coord_t'($urandom());
+    r.search.first = first;
+    r.search.last = last;
+    map.chained = r.search.chained;
+    map.seq_left = int'(r.search.seq_left);
+    map.area_left = x0 + cx - range_x;
+    map.area_right = x0 + cx + range_x + 15;
+    map.area_top = y0 + cy - range_y;
+    map.area_bottom = y0 + cy + range_y + 15;
+    ring_cols = map.chained ? 256 : 128;
+    map.win_x0 = map.area_left - $urandom_range(ring_cols - (map.area_right - map.area_left + 1));
+    // The area often touches the top or bottom window row, so that reads of
+    // the filter margin are clamped
+    case ($urandom_range(
+        2
+    ))
+      0: map.win_y0 = map.area_top;
+      1: map.win_y0 = map.area_bottom + 1 - WindowRows;
+      default:
+      map.win_y0 = map.area_top - $urandom_range(WindowRows - (map.area_bottom - map.area_top + 1));
+    endcase
+    r.search.win_x0 = pel_coord_t'(map.win_x0);
+    r.search.win_y0 = pel_coord_t'(map.win_y0);
+
+    // Current block near a fractional vector
+    tx = 4 * (cx + $urandom_range(2 * range_x) - range_x) + $urandom_range(6) - 3;
+    ty = 4 * (cy + $urandom_range(2 * range_y) - range_y) + $urandom_range(6) - 3;
+    ref_model.clear_memo();
+    for (int w = 0; w < 16; w++) begin
+      for (int u = 0; u < 16; u++) begin
+        int value;
+        value = ref_model.quarter_sample(4 * (x0 + u) + tx, 4 * (y0 + w) + ty);
+        if (content != ContentFlat) value = ref_model.clampi(value + $urandom_range(6) - 3, 0, 255);
+        r.cur[w][u] = pixel_t'(value);
+      end
+    end
+    r.cost_pred.x = mv_comp_t'(tx + $urandom_range(2 * pred_spread) - pred_spread);
+    r.cost_pred.y = mv_comp_t'(ty + $urandom_range(2 * pred_spread) - pred_spread);
+
+    for (int p = 0; p < 9; p++) begin
+      int vx;
+      int vy;
+      int cost;
+      if (vectors == VectorsEdge) begin
+        vx = ($urandom_range(1) != 0) ? cx - range_x : cx + range_x;
+        vy = ($urandom_range(1) != 0) ? cy - range_y : cy + range_y;
+        if ($urandom_range(3) == 0) vx = cx + $urandom_range(2 * range_x) - range_x;
+        if ($urandom_range(3) == 0) vy = cy + $urandom_range(2 * range_y) - range_y;
+      end else begin
+        vx = ref_model.clampi(((tx + 2) >>> 2) + $urandom_range(2) - 1, cx - range_x, cx + range_x);
+        vy = ref_model.clampi(((ty + 2) >>> 2) + $urandom_range(2) - 1, cy - range_y, cy + range_y);
+      end
+      r.best[p].x = mv_comp_t'(4 * vx);
+      r.best[p].y = mv_comp_t'(4 * vy);
+      cost = ref_model.part_sad(p, x0, y0, 4 * vx, 4 * vy, r.cur) +
+          ref_model.mv_cost(4 * vx, 4 * vy, r.cost_pred);
+      if ($urandom_range(7) == 0) cost += $urandom_range(40);
+      r.cost[p] = cost_t'(cost);
+    end
+    return r;
+  endfunction
+
+  task automatic send(ime_result_t r, ring_map_t map, int gap_percent);
+    int count_before;
+    while ($urandom_range(99) < gap_percent) @(negedge clk);
+    pending_map.push_back(map);
+    count_before = accepted;
+    in_data = r;
+    in_valid = 1'b1;
+    do @(negedge clk); while (accepted == count_before);
+    in_valid = 1'b0;
+    in_data  = 'x;
+    expected.push_back(ref_model.model(r, map));
+    sent_inputs.push_back(r);
+    sent_maps.push_back(map);
+    if (r.search.release_valid)
+      expected_release.push_back({14'd0, r.search.window, r.search.release_seq});
+    search_count++;
+  endtask
+
+  task automatic wait_drain(string name);
+    int guard;
+    guard = 0;
+    while ((expected.size() != 0 || !idle) && guard < 40000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(expected.size() == 0, $sformatf("%s: %0d results missing", name, expected.size()));
+    check(expected_release.size() == 0, $sformatf("%s: releases missing", name));
+    check(idle === 1'b1, $sformatf("%s: not idle after the last result", name));
+  endtask
+
+  task automatic run(string name, content_e content, vectors_e vectors, int searches,
+                     int gap_percent, int ready);
+    set_content(content);
+    ready_percent = ready;
+    for (int s = 0; s < searches; s++) begin
+      ime_result_t r;
+      ring_map_t   map;
+      r = make_search(vectors, s == 0, s == searches - 1, map, content);
+      send(r, map, gap_percent);
+    end
+    wait_drain(name);
+  endtask
+
+  // A second job follows without a drain; only the slot and lambda change, as
+  // the cost table and filter must hold still while the block is busy
+  task automatic run_two_jobs();
+    set_content(ContentSmooth);
+    ready_percent = 100;
+    pred_spread   = 0;
+    for (int job = 0; job < 6; job++) begin
+      if (job != 0) begin
+        job_table[slot_t'(job_slot+1)] = job_table[job_slot];
+        job_slot = slot_t'(job_slot + 1);
+        ref_model.lambda = (job % 2 == 0) ? 0 : 4000 + $urandom_range(95);
+        job_table[job_slot].job.lambda = LambdaWidth'(ref_model.lambda);
+      end
+      for (int s = 0; s < 4; s++) begin
+        ime_result_t r;
+        ring_map_t   map;
+        r = make_search(VectorsNear, s == 0, s == 3, map, ContentSmooth);
+        send(r, map, 0);
+      end
+    end
+    wait_drain("job change");
+    pred_spread = 20;
+  endtask
+
+  // Back to back at full rate: results must leave every 64 cycles
+  task automatic run_rate(int searches);
+    ready_percent = 100;
+    handshake_cycles.delete();
+    set_content(ContentSmooth);
+    fork
+      begin
+        for (int s = 0; s < searches; s++) begin
+          ime_result_t r;
+          ring_map_t   map;
+          r = make_search(VectorsNear, s == 0, s == searches - 1, map, ContentSmooth);
+          send(r, map, 0);
+        end
+      end
+    join
+    wait_drain("rate");
+    for (int i = 2; i < handshake_cycles.size(); i++) begin
+      check(handshake_cycles[i] - handshake_cycles[i-1] == 64, $sformatf(
+            "results %0d and %0d are %0d cycles apart",
+            i - 1,
+            i,
+            handshake_cycles[i] - handshake_cycles[i-1]
+            ));
+    end
+    check(handshake_cycles.size() == searches, "rate: result count");
+  endtask
+
+  // Abort in the middle of a stream, then a fresh job
+  task automatic run_abort();
+    set_content(ContentRandom);
+    ready_percent = 50;
+    fork
+      begin
+        for (int s = 0; s < 6; s++) begin
+          ime_result_t r;
+          ring_map_t   map;
+          r = make_search(VectorsNear, s == 0, 1'b0, map, ContentRandom);
+          send(r, map, 0);
+        end
+      end
+      begin
+        repeat (150 + $urandom_range(60)) @(negedge clk);
+      end
+    join_any
+    disable fork;
+    in_valid = 1'b0;
+    abort = 1'b1;
+    @(negedge clk);
+    expected.delete();
+    expected_release.delete();
+    pending_map.delete();
+    repeat (4) @(negedge clk);
+    abort = 1'b0;
+    @(negedge clk);
+    check(idle === 1'b1, "not idle after abort");
+    new_job(1'b1, $urandom_range(64), 8, 6);
+    run("after abort", ContentRandom, VectorsNear, 4, 0, 80);
+  endtask
+
+  initial begin
+    passed = 0;
+    ref_model = new();
+    accepted = 0;
+    armed = 1'b0;
+    failed = 0;
+    cycle = 0;
+    search_count = 0;
+    pred_spread = 20;
+    ready_percent = 100;
+    in_valid = 1'b0;
+    in_data = '0;
+    abort = 1'b0;
+    job_table = '0;
+    engine_cfg = '0;
+    read_pipe = 'x;
+    // Reset falls after the first edge so that it is seen from any start state
+    rst_n = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    armed = 1'b1;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+
+    // H.264 six-tap
+    set_filter(0, 1, -5, 20, 20, -5, 1, 0, 5, 6);
+    new_job(1'b1, $urandom_range(30), 16, 12);
+    run("six-tap", ContentSmooth, VectorsNear, 10, 20, 70);
+    new_job(1'b1, $urandom_range(200), 24, 16);
+    run("six-tap random", ContentRandom, VectorsNear, 6, 0, 100);
+
+    // HEVC eight-tap half-pel
+    set_filter(-1, 4, -11, 40, 40, -11, 4, -1, 6, 8);
+    new_job(1'b1, $urandom_range(30), 12, 8);
+    run("eight-tap", ContentSmooth, VectorsNear, 10, 10, 60);
+
+    // Bilinear; the taps outside the length must count as zero
+    set_filter(77, -50, 33, 32, 32, 90, -128, 127, 6, 2);
+    new_job(1'b1, $urandom_range(30), 8, 8);
+    run("bilinear", ContentSmooth, VectorsNear, 8, 10, 80);
+
+    // Negative taps and clipping at both ends
+    set_filter(-9, 21, -52, 104, 104, -52, 21, -9, 7, 8);
+    new_job(1'b1, $urandom_range(30), 10, 8);
+    run("clipping", ContentContrast, VectorsNear, 8, 0, 100);
+
+    // Integer bests on the window-area edge, small and large ranges
+    set_filter(0, 1, -5, 20, 20, -5, 1, 0, 5, 6);
+    new_job(1'b1, $urandom_range(30), 2, 1);
+    run("edge small", ContentSmooth, VectorsEdge, 8, 0, 100);
+    set_filter(-1, 4, -11, 40, 40, -11, 4, -1, 6, 8);
+    new_job(1'b1, $urandom_range(30), 44, 20);
+    run("edge large", ContentSmooth, VectorsEdge, 8, 0, 100);
+    new_job(1'b1, $urandom_range(30), 0, 0);
+    run("edge zero range", ContentRandom, VectorsEdge, 4, 0, 100);
+
+    // Flat content: every cost ties, the key decides
+    new_job(1'b1, 0, 8, 8);
+    run("flat", ContentFlat, VectorsNear, 6, 0, 100);
+    new_job(1'b1, 25, 8, 8);
+    run("flat with vector cost", ContentFlat, VectorsEdge, 6, 0, 100);
+
+    // Fractional search off
+    new_job(1'b0, $urandom_range(100), 12, 8);
+    run("frac off", ContentRandom, VectorsNear, 6, 20, 70);
+
+    // Job change without a drain
+    new_job(1'b1, 0, 12, 8);
+    run_two_jobs();
+
+    // Throughput
+    set_filter(0, 1, -5, 20, 20, -5, 1, 0, 5, 6);
+    new_job(1'b1, $urandom_range(30), 16, 8);
+    run_rate(12);
+
+    // Abort
+    new_job(1'b1, $urandom_range(30), 16, 8);
+    run_abort();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_wme_fme failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,656 @@
+// Fractional refinement. Each search is fetched and interpolated into one of two
+// plane buffers while the previous search runs its 64-cycle half- and quarter-pel
+// passes from the other. The fetch reads, for every partition, the 24-column
+// region around its integer best in 42 window reads; the passes end with the nine
+// reported vectors and the 16x16 prediction, which are handed to bip in order.
+module wme_fme #(
+    /* verilator lint_off UNUSEDPARAM */  // common parameter of the search units
+    parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also sampled by the disable of the assertions
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input wme_pkg::job_entry_t [wme_pkg::JobSlots-1:0] job_table_i,
+    input wme_pkg::engine_cfg_t engine_cfg_i,
+
+    // Integer results from ime
+    input  logic                 ime_result_valid_i,
+    output logic                 ime_result_ready_o,
+    input  wme_pkg::ime_result_t ime_result_i,
+
+    // Window port
+    output logic                  window_read_valid_o,
+    output wme_pkg::window_read_t window_read_o,
+    input  wme_pkg::fme_region_t  window_read_data_i,
+
+    // Slot release to swm
+    output logic                release_valid_o,
+    output wme_pkg::window_id_t release_window_o,
+    output wme_pkg::seq_t       release_seq_o,
+
+    // Refined results to bip
+    output logic                 result_valid_o,
+    input  logic                 result_ready_i,
+    output wme_pkg::fme_result_t result_o,
+
+    input  logic abort_i,
+    output logic idle_o
+);
+
+  import wme_pkg::*;
+  import wme_fme_pkg::*;
+
+  localparam int unsigned RowWidth = 10;
+  localparam int unsigned LastRow = Cfg.WindowRows - FetchRows;
+  localparam int unsigned SlotCols = 16;
+
+  typedef logic signed [RowWidth-1:0] win_row_t;
+
+  typedef enum logic [1:0] {
+    BufferFree,
+    BufferFilling,
+    BufferReady,
+    BufferPassing
+  } buffer_state_e;
+
+  typedef enum logic [1:0] {
+    TableIdle,
+    TableLoad,
+    TableWait
+  } table_state_e;
+
+  // One search held with its plane buffer
+  typedef struct packed {
+    search_t search;
+    mv_t cost_pred;
+    mv_t [NumPartitions-1:0] best;
+    cost_t [NumPartitions-1:0] cost;
+    block_t cur;
+    logic frac_enable;
+  } held_t;
+
+  // Fetch origins, window-area checks and cost-predictor offsets of each
+  // partition, derived from a held search one cycle after it arrives
+  typedef struct packed {
+    area_ok_t [NumPartitions-1:0]  area_ok;
+    logic [NumPartitions-1:0][7:0] col;
+    win_row_t [NumPartitions-1:0]  row;
+    mv_diff_t [NumPartitions-1:0]  pred_diff;
+  } geometry_t;
+
+  // Input side
+  logic accept;
+  held_t incoming;
+  logic geometry_valid_q;
+  logic geometry_buffer_q;
+  geometry_t geometry;
+  geometry_t geometry_q[2];
+
+  // Buffers
+  buffer_state_e [1:0] buffer_state_q;
+  held_t held_q[2];
+  logic fetch_ptr_q;
+  logic pass_ptr_q;
+
+  // Fetch
+  logic fetch_active_q;
+  logic [StepWidth-1:0] fetch_step_q;
+  logic fetch_buffer_q;
+  logic fetch_last;
+  logic read_valid_q;
+  window_read_t read_q;
+  fetch_tag_t read_tag_q;
+  logic tag1_valid_q;
+  fetch_tag_t tag1_q;
+  logic tag2_valid_q;
+  fetch_tag_t tag2_q;
+  logic release_valid_q;
+  window_id_t release_window_q;
+  seq_t release_seq_q;
+
+  // Filter to planes
+  logic row_write;
+  logic row_buffer;
+  part_t row_part;
+  logic [FetchRows-1:0] row_enable;
+  row_index_t [FetchRows-1:0] row_index;
+  pixel_t [FetchRows-1:0][IntDim-1:0] int_rows;
+  pixel_t [FetchRows-1:0][HalfDim-1:0] hor_rows;
+  logic [FetchRows-1:0] ver_enable;
+  row_index_t [FetchRows-1:0] ver_index;
+  pixel_t [FetchRows-1:0][IntDim-1:0] ver_rows;
+  logic dia_write;
+  logic dia_buffer;
+  part_t dia_part;
+  logic [FetchRows-1:0] dia_enable;
+  row_index_t [FetchRows-1:0] dia_index;
+  pixel_t [FetchRows-1:0][HalfDim-1:0] dia_rows;
+  logic fetch_done;
+  logic fetch_done_buffer;
+  logic filter_busy;
+
+  // Passes
+  logic pass_start;
+  logic start_ready;
+  logic lane_valid;
+  logic [1:0] lane_level;
+  logic lane_buffer;
+  sample_sel_t [LevelSlots-1:0] lane_sel;
+  logic [LevelSlots-1:0][SadWidth-1:0] slot_sad;
+  logic final_valid;
+  logic [1:0] final_level;
+  logic final_buffer;
+  mv_t [LevelSlots-1:0] final_vec;
+  cost_t [LevelSlots-1:0] final_cost;
+  logic select_table_busy;
+  logic select_busy;
+  mv_t [1:0][NumPartitions-1:0] held_best;
+  cost_t [1:0][NumPartitions-1:0] held_cost;
+  area_ok_t [1:0][NumPartitions-1:0] held_area_ok;
+  mv_diff_t [1:0][NumPartitions-1:0] held_pred_diff;
+  logic [1:0] held_frac;
+  block_t [1:0] held_cur;
+
+  // Vector cost table
+  table_state_e table_state_q;
+  logic table_current_q;
+  logic table_load;
+  logic table_ready;
+  lambda_table_t cost_lut;
+  logic next_first;
+
+  // Results
+  logic [1:0] credits_q;
+  logic result_valid_q;
+  fme_result_t result_q;
+  logic collect_valid_q;
+  logic collect_buffer_q;
+  mv_t [NumPartitions-1:0] collect_best_q;
+  cost_t [NumPartitions-1:0] collect_cost_q;
+  logic pred_request_q;
+  mv_t pred_offset;
+  block_t pred;
+  logic move;
+  logic pop;
+
+  // Incoming search
+  always_comb begin
+    incoming.search = ime_result_i.search;
+    incoming.cost_pred = ime_result_i.cost_pred;
+    incoming.best = ime_result_i.best;
+    incoming.cost = ime_result_i.cost;
+    incoming.cur = ime_result_i.cur;
+    incoming.frac_enable = job_table_i[ime_result_i.search.slot].job.frac_enable;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) held_q[fetch_ptr_q] <= incoming;
+  end
+
+  // Geometry of the search accepted in the previous cycle
+  always_comb begin
+    slot_t slot;
+    mv_t center;
+    mv_t cost_pred;
+    mv_t [NumPartitions-1:0] best;
+    int block_x;
+    int block_y;
+    int win_x0;
+    int win_y0;
+    int half;
+    int ring_base;
+    int ring_mask;
+    int area_left;
+    int area_right;
+    int area_top;
+    int area_bottom;
+    slot = held_q[geometry_buffer_q].search.slot;
+    center = held_q[geometry_buffer_q].search.center;
+    cost_pred = held_q[geometry_buffer_q].cost_pred;
+    best = held_q[geometry_buffer_q].best;
+    block_x = BlockSize * int'(held_q[geometry_buffer_q].search.bx);
+    block_y = BlockSize * int'(held_q[geometry_buffer_q].search.by);
+    win_x0 = int'(held_q[geometry_buffer_q].search.win_x0);
+    win_y0 = int'(held_q[geometry_buffer_q].search.win_y0);
+    half = int'(engine_cfg_i.filter_length[3:1]);
+    if (half > 4) half = 4;
+    if (half < 1) half = 1;
+    ring_mask = held_q[geometry_buffer_q].search.chained ? 2 * Cfg.WindowSlots - 1 :
+        Cfg.WindowSlots - 1;
+    ring_base = int'(held_q[geometry_buffer_q].search.seq_left) & ring_mask;
+    area_left = int'(center.x) - int'(job_table_i[slot].job.range_x);
+    area_right = int'(center.x) + int'(job_table_i[slot].job.range_x) + BlockSize - 1;
+    area_top = int'(center.y) - int'(job_table_i[slot].job.range_y);
+    area_bottom = int'(center.y) + int'(job_table_i[slot].job.range_y) + BlockSize - 1;
+    for (int part = 0; part < NumPartitions; part++) begin
+      int left;
+      int top;
+      int width;
+      int height;
+      left = int'(part_x0(part)) + (int'(best[part].x) >>> 2);
+      top = int'(part_y0(part)) + (int'(best[part].y) >>> 2);
+      width = int'(part_width(part));
+      height = int'(part_height(part));
+      geometry.area_ok[part].x_minus = (left - half >= area_left) &&
+          (left + width - 2 + half <= area_right);
+      geometry.area_ok[part].x_plus = (left + 1 - half >= area_left) &&
+          (left + width - 1 + half <= area_right);
+      geometry.area_ok[part].y_minus = (top - half >= area_top) &&
+          (top + height - 2 + half <= area_bottom);
+      geometry.area_ok[part].y_plus = (top + 1 - half >= area_top) &&
+          (top + height - 1 + half <= area_bottom);
+      geometry.col[part] = 8'((ring_base * SlotCols + block_x + left - int'(FilterMargin) -
+                               win_x0) & (SlotCols * (ring_mask + 1) - 1));
+      geometry.row[part] = win_row_t'(block_y + top - int'(FilterMargin) - win_y0);
+      geometry.pred_diff[part].x = diff_t'(best[part].x) - diff_t'(cost_pred.x);
+      geometry.pred_diff[part].y = diff_t'(best[part].y) - diff_t'(cost_pred.y);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      geometry_valid_q  <= 1'b0;
+      geometry_buffer_q <= 1'b0;
+    end else if (abort_i) begin
+      geometry_valid_q <= 1'b0;
+    end else begin
+      geometry_valid_q <= accept;
+      if (accept) geometry_buffer_q <= fetch_ptr_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (geometry_valid_q) geometry_q[geometry_buffer_q] <= geometry;
+  end
+
+  // Fetch sequencer: one window read a cycle over the 42 steps of a search
+  assign fetch_last = fetch_step_q == StepWidth'(NumReads - 1);
+  assign ime_result_ready_o = !abort_i && (buffer_state_q[fetch_ptr_q] == BufferFree) &&
+      !geometry_valid_q && (!fetch_active_q || fetch_last);
+  assign accept = ime_result_valid_i && ime_result_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_active_q <= 1'b0;
+      fetch_step_q   <= '0;
+      fetch_buffer_q <= 1'b0;
+    end else if (abort_i) begin
+      fetch_active_q <= 1'b0;
+      fetch_step_q   <= '0;
+      fetch_buffer_q <= 1'b0;
+    end else if (geometry_valid_q) begin
+      fetch_active_q <= 1'b1;
+      fetch_step_q   <= '0;
+      fetch_buffer_q <= geometry_buffer_q;
+    end else if (fetch_active_q) begin
+      fetch_step_q <= fetch_step_q + 1'b1;
+      if (fetch_last) fetch_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fetch_ptr_q <= 1'b0;
+    else if (abort_i) fetch_ptr_q <= 1'b0;
+    else if (accept) fetch_ptr_q <= !fetch_ptr_q;
+  end
+
+  // Window read of the current step; rows are clamped into the window and the
+  // tag says how far the returned rows are shifted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) read_valid_q <= 1'b0;
+    else if (abort_i) read_valid_q <= 1'b0;
+    else read_valid_q <= fetch_active_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_active_q) begin
+      int unsigned part;
+      int unsigned read;
+      int row;
+      int clamped;
+      part = 0;
+      read = 0;
+      for (int index = 0; index < NumPartitions; index++) begin
+        if (int'(fetch_step_q) >= int'(part_first_step(index))) begin
+          part = index;
+          read = int'(fetch_step_q) - int'(part_first_step(index));
+        end
+      end
+      row = int'(geometry_q[fetch_buffer_q].row[part]) + FetchRows * int'(read);
+      clamped = (row < 0) ? 0 : (row > int'(LastRow)) ? int'(LastRow) : row;
+      read_q.window <= held_q[fetch_buffer_q].search.window;
+      read_q.chained <= held_q[fetch_buffer_q].search.chained;
+      read_q.col <= geometry_q[fetch_buffer_q].col[part];
+      read_q.row <= 7'(clamped);
+      read_tag_q.buffer <= fetch_buffer_q;
+      read_tag_q.part <= part_t'(part);
+      read_tag_q.read <= 3'(read);
+      read_tag_q.shift <= 4'(clamped - row);
+      read_tag_q.last <= fetch_last;
+    end
+  end
+
+  assign window_read_valid_o = read_valid_q;
+  assign window_read_o = read_q;
+
+  // Tags wait for the window latency
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag1_valid_q <= 1'b0;
+      tag2_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      tag1_valid_q <= 1'b0;
+      tag2_valid_q <= 1'b0;
+    end else begin
+      tag1_valid_q <= read_valid_q;
+      tag2_valid_q <= tag1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag1_q <= read_tag_q;
+    tag2_q <= tag1_q;
+  end
+
+  // Release once the last region of the search is back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) release_valid_q <= 1'b0;
+    else if (abort_i) release_valid_q <= 1'b0;
+    else
+      release_valid_q <= tag2_valid_q && tag2_q.last && held_q[tag2_q.buffer].search.release_valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    release_window_q <= held_q[tag2_q.buffer].search.window;
+    release_seq_q <= held_q[tag2_q.buffer].search.release_seq;
+  end
+
+  assign release_valid_o = release_valid_q;
+  assign release_window_o = release_window_q;
+  assign release_seq_o = release_seq_q;
+
+  // Interpolation
+  wme_fme_filter u_filter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (abort_i),
+      .taps_i       (engine_cfg_i.taps),
+      .shift_i      (engine_cfg_i.filter_shift),
+      .length_i     (engine_cfg_i.filter_length),
+      .read_valid_i (tag2_valid_q),
+      .read_tag_i   (tag2_q),
+      .read_data_i  (window_read_data_i),
+      .row_write_o  (row_write),
+      .row_buffer_o (row_buffer),
+      .row_part_o   (row_part),
+      .row_enable_o (row_enable),
+      .row_index_o  (row_index),
+      .int_rows_o   (int_rows),
+      .hor_rows_o   (hor_rows),
+      .ver_enable_o (ver_enable),
+      .ver_index_o  (ver_index),
+      .ver_rows_o   (ver_rows),
+      .dia_write_o  (dia_write),
+      .dia_buffer_o (dia_buffer),
+      .dia_part_o   (dia_part),
+      .dia_enable_o (dia_enable),
+      .dia_index_o  (dia_index),
+      .dia_rows_o   (dia_rows),
+      .done_o       (fetch_done),
+      .done_buffer_o(fetch_done_buffer),
+      .busy_o       (filter_busy)
+  );
+
+  // Buffer states
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_state_q <= {BufferFree, BufferFree};
+    end else if (abort_i) begin
+      buffer_state_q <= {BufferFree, BufferFree};
+    end else begin
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        if (accept && fetch_ptr_q == 1'(buffer)) buffer_state_q[buffer] <= BufferFilling;
+        if (fetch_done && fetch_done_buffer == 1'(buffer)) buffer_state_q[buffer] <= BufferReady;
+        if (pass_start && pass_ptr_q == 1'(buffer)) buffer_state_q[buffer] <= BufferPassing;
+        if (move && collect_buffer_q == 1'(buffer)) buffer_state_q[buffer] <= BufferFree;
+      end
+    end
+  end
+
+  // Vector cost table, reloaded for the first search of a job once the passes
+  // of the previous job no longer read it
+  assign next_first = held_q[pass_ptr_q].search.first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_state_q   <= TableIdle;
+      table_current_q <= 1'b0;
+    end else if (abort_i) begin
+      table_state_q   <= TableIdle;
+      table_current_q <= 1'b0;
+    end else begin
+      unique case (table_state_q)
+        TableIdle: begin
+          if (buffer_state_q[pass_ptr_q] == BufferReady && next_first && !table_current_q &&
+              !select_table_busy)
+            table_state_q <= TableLoad;
+        end
+        TableLoad: table_state_q <= TableWait;
+        TableWait: begin
+          if (table_ready) begin
+            table_state_q   <= TableIdle;
+            table_current_q <= 1'b1;
+          end
+        end
+        default:   table_state_q <= TableIdle;
+      endcase
+      if (pass_start && next_first) table_current_q <= 1'b0;
+    end
+  end
+
+  assign table_load = (table_state_q == TableLoad);
+
+  wme_lambda_table u_lambda_table (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (table_load),
+      .lambda_i    (job_table_i[held_q[pass_ptr_q].search.slot].job.lambda),
+      .cost_table_i(engine_cfg_i.cost_table),
+      .ready_o     (table_ready),
+      .table_o     (cost_lut)
+  );
+
+  // Pass start
+  assign pass_start = !abort_i && (buffer_state_q[pass_ptr_q] == BufferReady) &&
+      (credits_q < 2'd2) && start_ready && (table_state_q == TableIdle) &&
+      (!next_first || table_current_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pass_ptr_q <= 1'b0;
+    else if (abort_i) pass_ptr_q <= 1'b0;
+    else if (pass_start) pass_ptr_q <= !pass_ptr_q;
+  end
+
+  always_comb begin
+    for (int buffer = 0; buffer < 2; buffer++) begin
+      held_best[buffer] = held_q[buffer].best;
+      held_cost[buffer] = held_q[buffer].cost;
+      held_area_ok[buffer] = geometry_q[buffer].area_ok;
+      held_pred_diff[buffer] = geometry_q[buffer].pred_diff;
+      held_frac[buffer] = held_q[buffer].frac_enable;
+      held_cur[buffer] = held_q[buffer].cur;
+    end
+  end
+
+  wme_fme_select u_select (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (abort_i),
+      .start_i       (pass_start),
+      .start_buffer_i(pass_ptr_q),
+      .start_ready_o (start_ready),
+      .best_i        (held_best),
+      .cost_i        (held_cost),
+      .pred_diff_i   (held_pred_diff),
+      .area_ok_i     (held_area_ok),
+      .frac_enable_i (held_frac),
+      .cost_lut_i    (cost_lut),
+      .lane_valid_o  (lane_valid),
+      .lane_level_o  (lane_level),
+      .lane_buffer_o (lane_buffer),
+      .lane_sel_o    (lane_sel),
+      .slot_sad_i    (slot_sad),
+      .final_valid_o (final_valid),
+      .final_level_o (final_level),
+      .final_buffer_o(final_buffer),
+      .final_vec_o   (final_vec),
+      .final_cost_o  (final_cost),
+      .table_busy_o  (select_table_busy),
+      .busy_o        (select_busy)
+  );
+
+  wme_fme_sad u_sad (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (abort_i),
+      .row_write_i  (row_write),
+      .row_buffer_i (row_buffer),
+      .row_part_i   (row_part),
+      .row_enable_i (row_enable),
+      .row_index_i  (row_index),
+      .int_rows_i   (int_rows),
+      .hor_rows_i   (hor_rows),
+      .ver_enable_i (ver_enable),
+      .ver_index_i  (ver_index),
+      .ver_rows_i   (ver_rows),
+      .dia_write_i  (dia_write),
+      .dia_buffer_i (dia_buffer),
+      .dia_part_i   (dia_part),
+      .dia_enable_i (dia_enable),
+      .dia_index_i  (dia_index),
+      .dia_rows_i   (dia_rows),
+      .lane_valid_i (lane_valid),
+      .lane_level_i (lane_level),
+      .lane_buffer_i(lane_buffer),
+      .lane_sel_i   (lane_sel),
+      .cur_i        (held_cur),
+      .slot_sad_o   (slot_sad),
+      .pred_valid_i (pred_request_q),
+      .pred_buffer_i(collect_buffer_q),
+      .pred_sel_i   (offset_sel(int'(pred_offset.x), int'(pred_offset.y))),
+      .pred_o       (pred)
+  );
+
+  // Collect the finals of the four levels; the 16x16 prediction is sampled
+  // right after its level ends
+  assign pred_offset.x = collect_best_q[Part16x16].x - held_q[collect_buffer_q].best[Part16x16].x;
+  assign pred_offset.y = collect_best_q[Part16x16].y - held_q[collect_buffer_q].best[Part16x16].y;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      collect_valid_q  <= 1'b0;
+      collect_buffer_q <= 1'b0;
+      pred_request_q   <= 1'b0;
+    end else if (abort_i) begin
+      collect_valid_q <= 1'b0;
+      pred_request_q  <= 1'b0;
+    end else begin
+      pred_request_q <= final_valid && (final_level == 2'd0);
+      if (final_valid) collect_buffer_q <= final_buffer;
+      if (final_valid && final_level == 2'd3) collect_valid_q <= 1'b1;
+      else if (move) collect_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (final_valid) begin
+      for (int slot = 0; slot < LevelSlots; slot++) begin
+        if (slot_exists(final_level, slot)) begin
+          collect_best_q[level_part(final_level, slot)] <= final_vec[slot];
+          collect_cost_q[level_part(final_level, slot)] <= final_cost[slot];
+        end
+      end
+    end
+  end
+
+  // Result register and its credits: a pass starts only when its result will
+  // find room, so the collect registers are never overwritten
+  assign move = collect_valid_q && (!result_valid_q || result_ready_i) && !abort_i;
+  assign pop  = result_valid_q && result_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+      credits_q <= '0;
+    end else if (abort_i) begin
+      result_valid_q <= 1'b0;
+      credits_q <= '0;
+    end else begin
+      if (move) result_valid_q <= 1'b1;
+      else if (pop) result_valid_q <= 1'b0;
+      credits_q <= credits_q + 2'(pass_start) - 2'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (move) begin
+      result_q.search <= held_q[collect_buffer_q].search;
+      result_q.cost_pred <= held_q[collect_buffer_q].cost_pred;
+      result_q.best <= collect_best_q;
+      result_q.cost <= collect_cost_q;
+      result_q.cur <= held_q[collect_buffer_q].cur;
+      result_q.pred <= pred;
+    end
+  end
+
+  assign result_valid_o = result_valid_q;
+  assign result_o = result_q;
+
+  assign idle_o = (buffer_state_q == {BufferFree, BufferFree}) && !geometry_valid_q &&
+      !fetch_active_q &&
+      !read_valid_q && !tag1_valid_q && !tag2_valid_q && !filter_busy && !select_busy &&
+      !collect_valid_q && !result_valid_q && (table_state_q == TableIdle) && !pred_request_q;
+
+`ifndef SYNTHESIS
+  if (part_first_step(NumPartitions) != NumReads) begin : gen_read_count_check
+    $error("NumReads does not match the partition reads");
+  end
+
+  result_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_o && !result_ready_i && !abort_i |=> abort_i || result_valid_o);
+  result_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_o && !result_ready_i && !abort_i |=> abort_i || $stable(
+      result_o
+  ));
+  input_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ime_result_valid_i |-> !$isunknown(
+      ime_result_i.search
+  ));
+  no_ready_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !ime_result_ready_o);
+  credits_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credits_q <= 2'd2);
+  read_rows_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_read_valid_o |-> window_read_o.row <= 7'(LastRow));
+  read_cols_in_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_read_valid_o && !window_read_o.chained |->
+      window_read_o.col < 8'(SlotCols * Cfg.WindowSlots));
+  collect_not_overwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      final_valid && final_level == 2'd0 |-> !collect_valid_q || move);
+  // Back-to-back results leave one pass apart
+  result_spacing :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pop ##1 !pop [* (PassCycles - 1)] ##1 pop);
+  fetch_ahead_of_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_start |-> buffer_state_q[pass_ptr_q] == BufferReady);
+`endif
+
+endmodule
