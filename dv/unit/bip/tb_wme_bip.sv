@@ -1,0 +1,359 @@
+// Unit testbench of wme_bip
+module tb_wme_bip;
+
+  import wme_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 200000;
+
+  logic clk;
+  logic rst_n;
+  job_entry_t [JobSlots-1:0] job_table;
+  engine_cfg_t engine_cfg;
+  logic in_valid;
+  logic in_ready;
+  fme_result_t in_data;
+  logic rec_valid;
+  logic rec_ready;
+  record_t rec;
+  logic abort;
+  logic idle;
+
+  int passed;
+  int accepted;
+  bit armed;
+  int failed;
+  int ready_percent;
+  longint cycle;
+
+  // Expected records in order
+  typedef struct {record_t rec;} expect_t;
+  expect_t expected[$];
+
+  // Held list-0 state of the reference model
+  logic model_held;
+  block_t model_pred;
+  mv_t model_vec;
+  mv_t model_cost_pred;
+
+  wme_bip u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .job_table_i       (job_table),
+      .engine_cfg_i      (engine_cfg),
+      .fme_result_valid_i(in_valid),
+      .fme_result_ready_o(in_ready),
+      .fme_result_i      (in_data),
+      .record_valid_o    (rec_valid),
+      .record_ready_i    (rec_ready),
+      .record_o          (rec),
+      .abort_i           (abort),
+      .idle_o            (idle)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog expired");
+  end
+
+  // Vector cost straight from the specification
+  function automatic int mv_cost(mv_t q, mv_t p, int lambda);
+    int dx;
+    int dy;
+    int lx;
+    int ly;
+    dx = int'(q.x) - int'(p.x);
+    dy = int'(q.y) - int'(p.y);
+    if (dx < 0) dx = -dx;
+    if (dy < 0) dy = -dy;
+    if (dx > 63) dx = 63;
+    if (dy > 63) dy = 63;
+    lx = (lambda * int'(engine_cfg.cost_table[dx])) % (1 << 20);
+    ly = (lambda * int'(engine_cfg.cost_table[dy])) % (1 << 20);
+    return (lx + ly + 8) >> 4;
+  endfunction
+
+  // Record bytes as the Record fields table lays them out
+  function automatic logic [RecordBits-1:0] pack(fme_result_t r, int bi_cost, bit bi_valid,
+                                                 bit frac);
+    byte unsigned bytes[64];
+    logic [RecordBits-1:0] bits;
+    foreach (bytes[i]) bytes[i] = 0;
+    for (int p = 0; p < 9; p++) begin
+      int vx;
+      int vy;
+      vx = int'(r.best[p].x) & 16'hffff;
+      vy = int'(r.best[p].y) & 16'hffff;
+      for (int b = 0; b < 16; b++) begin
+        put_bit(bytes, 32 * p + b, (vx >> b) & 1);
+        put_bit(bytes, 32 * p + 16 + b, (vy >> b) & 1);
+      end
+      for (int b = 0; b < 20; b++) put_bit(bytes, 288 + 20 * p + b, (int'(r.cost[p]) >> b) & 1);
+    end
+    for (int b = 0; b < 20; b++) put_bit(bytes, 468 + b, (bi_cost >> b) & 1);
+    put_bit(bytes, 488, bi_valid);
+    put_bit(bytes, 489, frac);
+    for (int i = 0; i < RecordBits; i++) bits[i] = bytes[i/8][i%8];
+    return bits;
+  endfunction
+
+  function automatic void put_bit(ref byte unsigned bytes[64], input int index, input int value);
+    if (value != 0) bytes[index/8] = bytes[index/8] | (8'd1 << (index % 8));
+  endfunction
+
+  // Expected record of one input, updating the model's held list-0 state
+  function automatic record_t model(fme_result_t r);
+    record_t e;
+    int bi_cost;
+    bit bi_valid;
+    job_t job;
+    job = job_table[r.search.slot].job;
+    bi_valid = r.search.bi_pair;
+    bi_cost = 0;
+    if (bi_valid) begin
+      int sad;
+      sad = 0;
+      for (int y = 0; y < 16; y++) begin
+        for (int x = 0; x < 16; x++) begin
+          int b;
+          int d;
+          b = (int'(model_pred[y][x]) + int'(r.pred[y][x]) + 1) >> 1;
+          d = int'(r.cur[y][x]) - b;
+          sad += (d < 0) ? -d : d;
+        end
+      end
+      bi_cost = sad + mv_cost(model_vec, model_cost_pred, job.lambda) +
+          mv_cost(r.best[0], r.cost_pred, job.lambda);
+    end
+    if (r.search.search[0] == 1'b0) begin
+      model_held = 1'b1;
+      model_pred = r.pred;
+      model_vec = r.best[0];
+      model_cost_pred = r.cost_pred;
+    end
+    e.slot = r.search.slot;
+    e.search = r.search.search;
+    e.addr = (addr_t'(job.record_addr[r.search.search]) << 6) + addr_t'(r.search.block_index) * 64;
+    e.data = pack(r, bi_cost, bi_valid, job.frac_enable);
+    e.cost16 = r.cost[0];
+    e.bi_valid = bi_valid;
+    e.bi_cost = cost_t'(bi_cost);
+    e.row_end = r.search.row_end;
+    e.rows_done = r.search.rows_done;
+    e.last = r.search.last;
+    return e;
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // Inputs are driven at the falling edge and counted here at the rising one
+  always @(posedge clk) begin
+    if (armed && !abort && in_valid && in_ready) accepted++;
+  end
+
+  // Record monitor
+  always @(posedge clk) begin
+    if (armed && rec_valid && rec_ready && !abort) begin
+      if (expected.size() == 0) begin
+        check(1'b0, "record with none expected");
+      end else begin
+        record_t e;
+        e = expected.pop_front().rec;
+        check(rec.data === e.data, $sformatf("record data mismatch search %0d", e.search));
+        check(rec.addr === e.addr && rec.slot === e.slot && rec.search === e.search, $sformatf(
+              "record address %h expected %h", rec.addr, e.addr));
+        check(rec.cost16 === e.cost16 && rec.bi_valid === e.bi_valid && rec.bi_cost === e.bi_cost,
+              $sformatf(
+              "record costs %0d %0d %0d expected %0d %0d %0d",
+              rec.cost16,
+              rec.bi_valid,
+              rec.bi_cost,
+              e.cost16,
+              e.bi_valid,
+              e.bi_cost
+              ));
+        check(rec.row_end === e.row_end && rec.rows_done === e.rows_done && rec.last === e.last,
+              "record bookkeeping mismatch");
+      end
+    end
+  end
+
+  always @(posedge clk) rec_ready <= ($urandom_range(99) < ready_percent);
+
+  function automatic fme_result_t random_result(slot_t slot, search_id_t search, bit bi_pair,
+                                                int bx, int by, bit first, bit last);
+    fme_result_t r;
+    r = '0;
+    r.search.slot = slot;
+    r.search.search = search;
+    r.search.bx = block_coord_t'(bx);
+    r.search.by = block_coord_t'(by);
+    r.search.bi_pair = bi_pair;
+    r.search.block_index = 16'(by * 40 + bx);
+    r.search.first = first;
+    r.search.last = last;
+    r.search.row_end = ($urandom_range(7) == 0);
+    r.search.rows_done = block_coord_t'($urandom());
+    r.search.window = window_id_t'($urandom());
+    r.search.release_seq = seq_t'($urandom());
+    for (int p = 0; p < 9; p++) begin
+      r.best[p].x = mv_comp_t'($urandom_range(400) - 200);
+      r.best[p].y = mv_comp_t'($urandom_range(200) - 100);
+      r.cost[p]   = cost_t'($urandom());
+    end
+    if ($urandom_range(3) == 0) r.best[0].x = mv_comp_t'($urandom());
+    r.cost_pred.x = mv_comp_t'($urandom_range(400) - 200);
+    r.cost_pred.y = mv_comp_t'($urandom_range(200) - 100);
+    for (int y = 0; y < 16; y++) begin
+      for (int x = 0; x < 16; x++) begin
+        r.cur[y][x] = pixel_t'($urandom());
+        r.pred[y][x] = ($urandom_range(3) == 0) ? pixel_t'($urandom()) :
+            pixel_t'(int'(r.cur[y][x]) + $urandom_range(8) - 4);
+      end
+    end
+    return r;
+  endfunction
+
+  task automatic send(fme_result_t r, int gap_percent);
+    int count_before;
+    while ($urandom_range(99) < gap_percent) @(negedge clk);
+    count_before = accepted;
+    in_data = r;
+    in_valid = 1'b1;
+    do @(negedge clk); while (accepted == count_before);
+    in_valid = 1'b0;
+    in_data  = 'x;
+    expected.push_back('{rec: model(r)});
+  endtask
+
+  task automatic new_job(slot_t slot);
+    job_table[slot].job.lambda = LambdaWidth'($urandom());
+    if ($urandom_range(2) == 0) job_table[slot].job.lambda = LambdaWidth'($urandom_range(40));
+    job_table[slot].job.frac_enable = $urandom_range(1);
+    for (int s = 0; s < 4; s++) job_table[slot].job.record_addr[s] = $urandom();
+    job_table[slot].job.refs_a = 2'($urandom_range(1, 2));
+    job_table[slot].job.refs_b = 2'($urandom_range(1, 2));
+    for (int i = 0; i < 64; i++) engine_cfg.cost_table[i] = 8'($urandom());
+  endtask
+
+  task automatic wait_drain();
+    int guard;
+    guard = 0;
+    while ((expected.size() != 0 || !idle) && guard < 20000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(expected.size() == 0, "records missing at drain");
+    check(idle === 1'b1, "not idle at drain");
+  endtask
+
+  // One job of blocks, each block with one or two references
+  task automatic run_job(slot_t slot, int blocks, int gap_percent);
+    int sent;
+    new_job(slot);
+    sent = 0;
+    for (int b = 0; b < blocks; b++) begin
+      bit two_refs;
+      bit picture;
+      picture  = $urandom_range(1);
+      two_refs = (picture ? job_table[slot].job.refs_b : job_table[slot].job.refs_a) == 2;
+      send(random_result(
+           slot, {picture, 1'b0}, 1'b0, b % 40, b / 40, sent == 0, !two_refs && b == blocks - 1),
+           gap_percent);
+      sent++;
+      if (two_refs) begin
+        send(random_result(slot, {picture, 1'b1}, 1'b1, b % 40, b / 40, 1'b0, b == blocks - 1),
+             gap_percent);
+        sent++;
+      end
+    end
+    wait_drain();
+  endtask
+
+  // Back-to-back pairs at full rate, to see one result a cycle pass
+  task automatic run_rate(slot_t slot);
+    longint start;
+    new_job(slot);
+    job_table[slot].job.refs_a = 2'd2;
+    ready_percent = 100;
+    start = cycle;
+    for (int b = 0; b < 32; b++) begin
+      send(random_result(slot, 2'd0, 1'b0, b, 0, b == 0, 1'b0), 0);
+      send(random_result(slot, 2'd1, 1'b1, b, 0, 1'b0, b == 31), 0);
+    end
+    check(cycle - start < 64 + 80, $sformatf("64 results took %0d cycles", cycle - start));
+    wait_drain();
+  endtask
+
+  // Abort after a list-0 result; the next pair must not see the dropped prediction
+  task automatic run_abort(slot_t slot);
+    fme_result_t first_list0;
+    new_job(slot);
+    job_table[slot].job.refs_a = 2'd2;
+    ready_percent = 30;
+    first_list0 = random_result(slot, 2'd0, 1'b0, 3, 1, 1'b1, 1'b0);
+    send(first_list0, 0);
+    repeat ($urandom_range(4)) @(negedge clk);
+    abort = 1'b1;
+    @(negedge clk);
+    expected.delete();
+    repeat (3) @(negedge clk);
+    abort = 1'b0;
+    @(negedge clk);
+    check(idle === 1'b1, "not idle after abort");
+    check(u_dut.held_valid_q === 1'b0, "held prediction survived abort");
+    model_held = 1'b0;
+    ready_percent = 70;
+    new_job(slot);
+    job_table[slot].job.refs_a = 2'd2;
+    send(random_result(slot, 2'd0, 1'b0, 4, 1, 1'b1, 1'b0), 0);
+    send(random_result(slot, 2'd1, 1'b1, 4, 1, 1'b0, 1'b1), 0);
+    wait_drain();
+  endtask
+
+  initial begin
+    passed = 0;
+    accepted = 0;
+    armed = 1'b0;
+    failed = 0;
+    cycle = 0;
+    ready_percent = 70;
+    model_held = 1'b0;
+    in_valid = 1'b0;
+    in_data = '0;
+    abort = 1'b0;
+    job_table = '0;
+    engine_cfg = '0;
+    // Reset falls after the first edge so that it is seen from any start state
+    rst_n = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    armed = 1'b1;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+
+    for (int j = 0; j < 6; j++) begin
+      ready_percent = (j % 2 == 0) ? 100 : 40;
+      run_job(slot_t'(j % 4), 24, (j % 3) * 30);
+    end
+    run_rate(2'd1);
+    run_abort(2'd2);
+    ready_percent = 60;
+    run_job(2'd3, 16, 10);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_wme_bip failed");
+    $finish;
+  end
+
+endmodule

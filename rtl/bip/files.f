@@ -1,0 +1,1 @@
+rtl/bip/wme_bip.sv

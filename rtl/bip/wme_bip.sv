@@ -1,0 +1,326 @@
+// Bi-prediction and record packing. The list-0 result of a picture with two
+// references is held until its list-1 search; a list-1 result with bi_pair set is averaged with the held prediction,
+// scored against the current block with both vector costs, and every result is
+// packed into a 64-byte record for wdma. The pipeline has three stages that move
+// together whenever the record register is free, so one result a cycle can pass.
+module wme_bip #(
+    /* verilator lint_off UNUSEDPARAM */  // common parameter of the search units
+    parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also sampled by the disable of the assertions
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input wme_pkg::job_entry_t [wme_pkg::JobSlots-1:0] job_table_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the cost table is used here
+    input wme_pkg::engine_cfg_t engine_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Refined results from fme
+    input  logic                 fme_result_valid_i,
+    output logic                 fme_result_ready_o,
+    input  wme_pkg::fme_result_t fme_result_i,
+
+    // Records to wdma
+    output logic             record_valid_o,
+    input  logic             record_ready_i,
+    output wme_pkg::record_t record_o,
+
+    input  logic abort_i,
+    output logic idle_o
+);
+
+  import wme_pkg::*;
+
+  localparam int unsigned SadWidth = 16;
+  localparam int unsigned RowSumWidth = 12;
+  localparam int unsigned VectorBits = 32;
+  localparam int unsigned CostBase = NumPartitions * VectorBits;
+  localparam int unsigned BiCostBase = CostBase + NumPartitions * CostWidth;
+  localparam int unsigned BiValidBit = BiCostBase + CostWidth;
+  localparam int unsigned FracBit = BiValidBit + 1;
+  localparam int unsigned BlockIndexShift = 6;
+
+  typedef enum logic [1:0] {
+    TableIdle,
+    TableLoad,
+    TableWait
+  } table_state_e;
+
+  // Held list-0 prediction
+  typedef struct packed {
+    slot_t slot;
+    block_coord_t bx;
+    block_coord_t by;
+    mv_t vector;
+    mv_t cost_pred;
+    block_t pred;
+  } held_t;
+
+  // Per-stage bookkeeping
+  typedef struct packed {
+    slot_t slot;
+    search_id_t search;
+    mv_t [NumPartitions-1:0] best;
+    cost_t [NumPartitions-1:0] cost;
+    logic frac_enable;
+    logic bi_valid;
+    logic row_end;
+    block_coord_t rows_done;
+    logic last;
+  } info_t;
+
+  logic table_ready;
+  lambda_table_t cost_lut;
+  table_state_e table_state_q;
+  logic table_load;
+  logic table_current_q;
+
+  logic advance;
+  logic accept;
+  logic pipe_empty;
+
+  held_t held_q;
+  logic held_valid_q;
+  logic bi_now;
+  logic hold_now;
+
+  logic stage1_valid_q;
+  info_t stage1_info_q;
+  pixel_t [BlockSize-1:0][BlockSize-1:0] stage1_diff_q;
+  lambda_cost_t [3:0] stage1_lut_q;
+  addr_t stage1_base_q;
+  addr_t stage1_offset_q;
+
+  logic stage2_valid_q;
+  info_t stage2_info_q;
+  logic [BlockSize-1:0][RowSumWidth-1:0] stage2_row_sum_q;
+  cost_t [1:0] stage2_mv_cost_q;
+  addr_t stage2_addr_q;
+
+  logic record_valid_q;
+  record_t record_q;
+
+  // Lambda table, loaded when a new job's first result is at the input
+  wme_lambda_table u_lambda_table (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (table_load),
+      .lambda_i    (job_table_i[fme_result_i.search.slot].job.lambda),
+      .cost_table_i(engine_cfg_i.cost_table),
+      .ready_o     (table_ready),
+      .table_o     (cost_lut)
+  );
+
+  assign pipe_empty = !stage1_valid_q && !stage2_valid_q && !record_valid_q;
+  assign advance = !record_valid_q || record_ready_i;
+
+  // Look-ups happen at the input, so the table can be reloaded as soon as the
+  // previous job's last result has been accepted.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_state_q   <= TableIdle;
+      table_current_q <= 1'b0;
+    end else if (abort_i) begin
+      table_state_q   <= TableIdle;
+      table_current_q <= 1'b0;
+    end else begin
+      unique case (table_state_q)
+        TableIdle: begin
+          if (fme_result_valid_i && fme_result_i.search.first && !table_current_q)
+            table_state_q <= TableLoad;
+        end
+        TableLoad: table_state_q <= TableWait;
+        TableWait: begin
+          if (table_ready) begin
+            table_state_q   <= TableIdle;
+            table_current_q <= 1'b1;
+          end
+        end
+        default:   table_state_q <= TableIdle;
+      endcase
+      if (accept && fme_result_i.search.first) table_current_q <= 1'b0;
+    end
+  end
+
+  assign table_load = (table_state_q == TableLoad);
+
+  // A first result waits for its own table; later results of the job flow freely
+  assign fme_result_ready_o = !abort_i && advance && (table_state_q == TableIdle) &&
+      (!fme_result_i.search.first || table_current_q);
+  assign accept = fme_result_valid_i && fme_result_ready_o;
+  assign bi_now = fme_result_i.search.bi_pair && held_valid_q;
+  assign hold_now = !fme_result_i.search.search[0] &&
+      ((fme_result_i.search.search[1] ? job_table_i[fme_result_i.search.slot].job.refs_b :
+      job_table_i[fme_result_i.search.slot].job.refs_a) == 2'd2);
+
+  // Held list-0 result
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      held_valid_q <= 1'b0;
+    end else if (accept && (hold_now || fme_result_i.search.bi_pair)) begin
+      held_valid_q <= hold_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept && hold_now) begin
+      held_q.slot <= fme_result_i.search.slot;
+      held_q.bx <= fme_result_i.search.bx;
+      held_q.by <= fme_result_i.search.by;
+      held_q.vector <= fme_result_i.best[Part16x16];
+      held_q.cost_pred <= fme_result_i.cost_pred;
+      held_q.pred <= fme_result_i.pred;
+    end
+  end
+
+  // Stage 1: average, difference, table look-ups, address terms
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      stage1_valid_q <= 1'b0;
+    end else if (advance) begin
+      stage1_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && accept) begin
+      stage1_info_q.slot <= fme_result_i.search.slot;
+      stage1_info_q.search <= fme_result_i.search.search;
+      stage1_info_q.best <= fme_result_i.best;
+      stage1_info_q.cost <= fme_result_i.cost;
+      stage1_info_q.frac_enable <= job_table_i[fme_result_i.search.slot].job.frac_enable;
+      stage1_info_q.bi_valid <= bi_now;
+      stage1_info_q.row_end <= fme_result_i.search.row_end;
+      stage1_info_q.rows_done <= fme_result_i.search.rows_done;
+      stage1_info_q.last <= fme_result_i.search.last;
+      for (int row = 0; row < BlockSize; row++) begin
+        for (int col = 0; col < BlockSize; col++) begin
+          pixel_t average;
+          pixel_t current;
+          average = 8'((9'(held_q.pred[row][col]) + 9'(fme_result_i.pred[row][col]) + 9'd1) >> 1);
+          current = fme_result_i.cur[row][col];
+          stage1_diff_q[row][col] <= (current > average) ? current - average : average - current;
+        end
+      end
+      stage1_lut_q[0] <= cost_lut[cost_index(held_q.vector.x, held_q.cost_pred.x)];
+      stage1_lut_q[1] <= cost_lut[cost_index(held_q.vector.y, held_q.cost_pred.y)];
+      stage1_lut_q[2] <= cost_lut[cost_index(
+          fme_result_i.best[Part16x16].x, fme_result_i.cost_pred.x
+      )];
+      stage1_lut_q[3] <= cost_lut[cost_index(
+          fme_result_i.best[Part16x16].y, fme_result_i.cost_pred.y
+      )];
+      stage1_base_q <= addr_t'(job_table_i[fme_result_i.search.slot].job.record_addr[
+          fme_result_i.search.search]) << BlockIndexShift;
+      stage1_offset_q <= addr_t'(fme_result_i.search.block_index) << BlockIndexShift;
+    end
+  end
+
+  // Stage 2: row sums, vector costs, record address
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      stage2_valid_q <= 1'b0;
+    end else if (advance) begin
+      stage2_valid_q <= stage1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && stage1_valid_q) begin
+      stage2_info_q <= stage1_info_q;
+      for (int row = 0; row < BlockSize; row++) begin
+        logic [RowSumWidth-1:0] row_sum;
+        row_sum = '0;
+        for (int col = 0; col < BlockSize; col++) begin
+          row_sum = row_sum + RowSumWidth'(stage1_diff_q[row][col]);
+        end
+        stage2_row_sum_q[row] <= row_sum;
+      end
+      stage2_mv_cost_q[0] <= vector_cost(stage1_lut_q[0], stage1_lut_q[1]);
+      stage2_mv_cost_q[1] <= vector_cost(stage1_lut_q[2], stage1_lut_q[3]);
+      stage2_addr_q <= stage1_base_q + stage1_offset_q;
+    end
+  end
+
+  // Stage 3: bi cost and record packing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      record_valid_q <= 1'b0;
+    end else if (advance) begin
+      record_valid_q <= stage2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance && stage2_valid_q) begin
+      logic [SadWidth-1:0] sad;
+      cost_t bi_cost;
+      logic [RecordBits-1:0] data;
+      sad = '0;
+      for (int row = 0; row < BlockSize; row++) begin
+        sad = sad + SadWidth'(stage2_row_sum_q[row]);
+      end
+      bi_cost = stage2_info_q.bi_valid ?
+          CostWidth'(sad) + stage2_mv_cost_q[0] + stage2_mv_cost_q[1] : '0;
+
+      data = '0;
+      for (int part = 0; part < NumPartitions; part++) begin
+        data[VectorBits*part+:MvWidth] = stage2_info_q.best[part].x;
+        data[VectorBits*part+MvWidth+:MvWidth] = stage2_info_q.best[part].y;
+        data[CostBase+CostWidth*part+:CostWidth] = stage2_info_q.cost[part];
+      end
+      data[BiCostBase+:CostWidth] = bi_cost;
+      data[BiValidBit] = stage2_info_q.bi_valid;
+      data[FracBit] = stage2_info_q.frac_enable;
+
+      record_q.slot <= stage2_info_q.slot;
+      record_q.search <= stage2_info_q.search;
+      record_q.addr <= stage2_addr_q;
+      record_q.data <= data;
+      record_q.cost16 <= stage2_info_q.cost[Part16x16];
+      record_q.bi_valid <= stage2_info_q.bi_valid;
+      record_q.bi_cost <= bi_cost;
+      record_q.row_end <= stage2_info_q.row_end;
+      record_q.rows_done <= stage2_info_q.rows_done;
+      record_q.last <= stage2_info_q.last;
+    end
+  end
+
+  assign record_valid_o = record_valid_q;
+  assign record_o = record_q;
+  assign idle_o = pipe_empty && !held_valid_q && (table_state_q == TableIdle);
+
+`ifndef SYNTHESIS
+  record_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid_o && !record_ready_i && !abort_i |=> abort_i || record_valid_o);
+  record_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid_o && !record_ready_i && !abort_i |=> abort_i || $stable(
+      record_o
+  ));
+  input_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fme_result_valid_i |-> !$isunknown(
+      fme_result_i.search
+  ));
+  list1_has_list0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && fme_result_i.search.bi_pair |-> held_valid_q &&
+      held_q.slot == fme_result_i.search.slot && held_q.bx == fme_result_i.search.bx &&
+      held_q.by == fme_result_i.search.by);
+  no_ready_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !fme_result_ready_o);
+`endif
+
+endmodule
