@@ -8,9 +8,7 @@ failing-tests section, so a listed test is reported but does not fail the run.
 Failing tests
 -------------
 
-- ``top_random_11``: STATUS.BUSY stays set after every submitted job has completed.
-- ``top_random_12``: same symptom as seed 11.
-- ``top_random_14``: same symptom as seed 11.
+None.
 
 Targets not met
 ---------------
