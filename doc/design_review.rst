@@ -22,14 +22,14 @@ no test in the suite shows the case yet.
      - high
      - Half-pel passes of all four levels (32 cycles), then all quarter-pel passes (32
        cycles); half-pel planes of every level held and double-buffered.
-     - Not yet covered
+     - ``unit_fme_*`` (64-cycle spacing back to back, asserted); fme cycles per search in the throughput run: not yet covered
    * - 2
      - 32 read bursts at 300 cycles deliver 6.7 bytes per cycle against about 9.4 needed
        by top-rung pair searches, so the ladder projects above 100% of 480 MHz.
      - high
      - 64 read bursts in flight by default as a configuration field, ID width to match;
        the interface specification states the departure and the figures at 32.
-     - Not yet covered
+     - ``unit_rdma_*`` (13.1 bytes per cycle at 64 bursts, 6.6 at 32, 300-cycle latency); throughput and occupancy at 32 bursts: not yet covered
    * - 3
      - IME issued the next search's predictor pass before the current refinement; at a
        stripe boundary the next region's slots were held by the current search, so
@@ -37,21 +37,21 @@ no test in the suite shows the case yet.
      - high
      - Issue early only when the next region is filled, otherwise refine first; IME
        holds two current blocks and two sets of minima.
-     - Not yet covered
+     - ``unit_ime_*`` (early pass only when filled, read order and cycle counts, progress assertion); ``top_cplus_pairing_22`` (merged P at ±96)
    * - 4
      - Pair (P8, B4) with B4's temporal source on P8's own field: the stripe waits for
        rows only it can write, or reads a stale field.
      - high
      - Validation fails a source that is one of the job's own record fields; the
        workload takes B4's temporal predictor from the previous GOP.
-     - Not yet covered
+     - ``top_own_field_8``, ``top_validation_7`` (each followed by a normal job scored against the model)
    * - 5
      - A merged P job followed directly by a paired B job: the B job claimed slots freed
        by the P ring before its last fill, and both jobs stopped.
      - high
      - Slots of a ring with fills left stay with it; a ring of another layout starts
        filling only after that ring has issued its last fill; ownership per slot.
-     - Not yet covered
+     - ``top_cplus_pairing_22`` (merged P job directly followed by a paired B job); swm slot-reuse check (bounded, 20 cycles); a change of window layout between the two jobs: not yet covered
    * - 6
      - Ring listing a group top layer first: the lowest unstarted job's producer was not
        yet fetched, its field was taken as complete and stale predictors came back
@@ -60,7 +60,7 @@ no test in the suite shows the case yet.
      - Producers named by ring offset (-15 to +3); a job starts when its producers have
        started; watermark wait for producers in flight; failure history gives a
        source-failed status.
-     - Not yet covered
+     - ``top_producer_later_10``, ``top_producer_inflight_11``, ``unit_sched_*`` (start order, watermark stalls)
    * - 7
      - Abort with a record's write address accepted and its data stalled: the data was
        never sent, so abort done hung or the next burst's data landed one record off;
@@ -69,14 +69,14 @@ no test in the suite shows the case yet.
      - Valids held until handshake; data sent for every accepted write address (zero
        strobes if dropped); abort done only when address, last-beat and response
        counts agree.
-     - Not yet covered
+     - ``top_abort_wstall_20``, ``unit_wdma_*`` (zero strobes, counts agree); rdma burst-tracking proof
    * - 8
      - Window centre far outside the picture (GOP-16 distances, fast pan): no tile of the
        window is fetched and replication has no source row or column.
      - high
      - The centre is clamped so every block column's range and the window rows overlap
        the picture.
-     - Not yet covered
+     - ``top_far_predictors_6``, ``unit_mvp_*`` (clamps at all four edges, ±128 pans, GOP-16 distances)
    * - 9
      - Read error or abort with searches waiting on slots, fme holding a slot and bip
        holding a list-0 prediction: the next job hangs or averages a stale prediction.
@@ -84,7 +84,7 @@ no test in the suite shows the case yet.
      - A failed job runs to its end with the data that arrived; abort flushes every unit
        (slots invalidated, bip cleared, tags freed); abort done only when all units
        are idle.
-     - Not yet covered
+     - ``top_read_error_12``, ``top_abort_inflight_19``, ``top_abort_wstall_20`` (each followed by a normal job); error and abort at every pipeline stage: not yet covered
    * - 10
      - DECERR on a completion entry write was turned into a job failure whose completion
        failed again, or was counted as a response that moved the index over an old
@@ -92,7 +92,7 @@ no test in the suite shows the case yet.
      - medium
      - Errors on descriptor reads and completion writes are faults: no retry, indices
        unchanged, fault register, interrupt, halt until the rings are reinitialized.
-     - Not yet covered
+     - ``top_desc_read_error_14``, ``top_cmpl_write_error_15``, ``unit_ctl_*``
    * - 11
      - Two 32-bit adds in a stage, lambda times the table sum, and a four-way compare with
        the running minimum in one stage do not fit 2.08 ns at the slow corner.
@@ -100,21 +100,21 @@ no test in the suite shows the case yet.
      - One carry-propagate add above about 16 bits per stage, carry-save SAD tree, lambda
        times table precomputed per job, pipelined reduction, multiplies in their own
        stage.
-     - Not yet covered
+     - Unit synthesis of sched, ctl, swm, cur, mvp and ime met 2080 ps at the slow corner (layout estimate); fme, bip, rdma, wdma and the full-size run (make synth): not yet covered
    * - 12
      - Ranges of ±33 to ±48 on one window: the region and the fme lag fill the ring, the
        new slot's fill is exposed and the array is about 29% busy.
      - medium
      - Jobs with at most two distinct references and a range above ±32 get chained
        windows.
-     - Not yet covered
+     - Occupancy on a ±48 single-reference job: not yet covered
    * - 13
      - The 85% target leaves under three cycles per top-rung search for stripe starts,
        bip handoff and level switches.
      - medium
      - Every fme cycle budgeted within 64 per search; stripe-start fills prefetched
        during the previous stripe's last columns.
-     - Not yet covered
+     - Per-search and per-stripe figures of the throughput run: not yet covered
    * - 14
      - Sixteen jobs fill the completion ring while the interrupt handler is late; job 17
        overwrites entry 0 and job 1's status is lost, because the plan had no read index
@@ -122,7 +122,7 @@ no test in the suite shows the case yet.
      - high
      - CMPL_CONS written by software; the block holds the next entry while the ring is
        full and shows COMPLETION_FULL.
-     - Not yet covered
+     - ``top_cmpl_ring_full_17``, ``unit_ctl_*``
    * - 15
      - Entry 0 (layer 1) names entry 1 as its spatial producer and entry 1 (layer 0) names
        entry 0 as its temporal producer; both offsets are in bounds, neither starts, and
@@ -130,4 +130,4 @@ no test in the suite shows the case yet.
      - high
      - Validation also fails a negative offset naming an entry of the same group whose
        layer is not lower (reason 12).
-     - Not yet covered
+     - ``top_mutual_producers_9``, ``unit_ctl_*``

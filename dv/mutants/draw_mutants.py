@@ -59,23 +59,41 @@ def candidate_lines():
                         break
 
 
-def draw(rows):
+def draw(rows, count=PER_KIND):
     source = subprocess.run(["bash", "-c", f"yes {SEED} | head -c 65536"],
                             capture_output=True, check=True).stdout
     pathlib.Path("build").mkdir(exist_ok=True)
     seed_file = pathlib.Path("build/mutant_seed.bin")
     seed_file.write_bytes(source)
     lines = ["\t".join(map(str, row)) for row in rows]
-    result = subprocess.run(["shuf", "-n", str(PER_KIND), "--random-source", str(seed_file)],
+    result = subprocess.run(["shuf", "-n", str(count), "--random-source", str(seed_file)],
                             input="\n".join(lines) + "\n", capture_output=True, text=True,
                             check=True)
     return [line.split("\t") for line in result.stdout.splitlines()]
 
 
+def add(table, kind):
+    """Appends the next line of the same draw for KIND that the table lacks."""
+    existing = [line.split("\t") for line in table.read_text().splitlines()[1:]]
+    taken = {(row[2], row[5]) for row in existing}
+    rows = [r for r in candidate_lines() if r[3] == kind]
+    for row in draw(rows, len(rows)):
+        if (row[1], row[4]) not in taken:
+            index = max(int(r[0][1:]) for r in existing) + 1
+            with table.open("a") as out:
+                out.write(f"m{index:02d}\t" + "\t".join(row) + f"\tunit_{row[0]}_s1\n")
+            print(f"added m{index:02d}")
+            return
+    sys.exit("no line left to draw")
+
+
 def main():
     table = pathlib.Path("dv/mutants/mutants.tsv")
+    if len(sys.argv) == 3 and sys.argv[1] == "--add":
+        add(table, sys.argv[2])
+        return
     if table.exists():
-        sys.exit("the table exists; later draws only add rows by hand-run extensions")
+        sys.exit("the table exists; later draws only add rows (--add control|data)")
     rows = list(candidate_lines())
     chosen = draw([r for r in rows if r[3] == "control"]) + draw([r for r in rows if r[3] == "data"])
     with table.open("w") as out:

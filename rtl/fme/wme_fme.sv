@@ -91,7 +91,7 @@ module wme_fme #(
 
   // Buffers
   buffer_state_e [1:0] buffer_state_q;
-  held_t held_q[2];
+  held_t [1:0] held_q;
   logic fetch_ptr_q;
   logic pass_ptr_q;
 

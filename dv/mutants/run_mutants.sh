@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to a copy of the RTL and runs its test.
+# Prints one line per mutant and the closing count; survivors not waived fail the run.
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=${1:-$root/build/mutants}
+jobs=${JOBS:-$(nproc)}
+limit=${MUTANT_TIMEOUT:-600}
+mkdir -p "$out"
+
+run_mutant() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local work=$out/$id
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -r "$root/rtl" "$work/rtl"
+  ln -s "$root/dv" "$work/dv"
+  ln -s "$root/tools" "$work/tools"
+  if ! python3 "$root/dv/mutants/apply_mutant.py" "$work/$file" "$line" "$old" "$new"; then
+    echo "GONE $id"
+    return
+  fi
+  local spec
+  spec=$(grep -E "^$test " "$root/dv/tests.list") || { echo "NOTEST $id $test"; return; }
+  read -r _ files top seed init plusargs <<<"$spec"
+  (cd "$work" && timeout "$limit" tools/sim.sh "$files" "$top" "$seed" "$init" $plusargs) \
+    >"$work/run.log" 2>&1
+  local rc=$?
+  if grep -qE '^[^ ]+:[0-9]+: error:' "$work/run.log"; then
+    echo "NOBUILD $id"
+  elif [ $rc -eq 124 ]; then
+    echo "SURVIVED $id (wall-clock limit)"
+  elif [ $rc -ne 0 ]; then
+    echo "KILLED $id"
+  else
+    echo "SURVIVED $id"
+  fi
+}
+export -f run_mutant
+export root out limit
+
+tail -n +2 "$root/dv/mutants/mutants.tsv" |
+  awk -F'\t' '{printf "%s\x1f%s\x1f%s\x1f%s\x1f%s\x1f%s\n", $1, $3, $4, $6, $7, $8}' |
+  xargs -P "$jobs" -d '\n' -I{} bash -c 'IFS=$'"'"'\x1f'"'"' read -r a b c d e f <<<"$1"; run_mutant "$a" "$b" "$c" "$d" "$e" "$f"' _ {} |
+  sort -k2 >"$out/results.txt"
+cat "$out/results.txt"
+
+waived=$(tail -n +2 "$root/dv/mutants/waivers.tsv" | cut -f1)
+killed=$(grep -c '^KILLED' "$out/results.txt")
+failed=0
+while read -r verdict id _; do
+  case $verdict in
+    KILLED | NOBUILD | GONE) ;;
+    *) grep -qx "$id" <<<"$waived" || failed=$((failed + 1)) ;;
+  esac
+done <"$out/results.txt"
+echo "mutants: $killed passed, $failed failed"
+[ "$failed" -eq 0 ]
