@@ -1042,6 +1042,257 @@ package wme_test_pkg;
       return frames;
     endfunction
 
+    // Performance measurement on GOP-8 pair jobs
+
+    // Record write addresses and cycles seen at the AXI port
+    longint unsigned perf_aw_cycle[$];
+    maddr_t perf_aw_addr[$];
+
+    task perf_watch_writes();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n === 1'b1 && vif.mem_req.aw_valid && vif.mem_rsp.aw_ready) begin
+          perf_aw_cycle.push_back(vif.cycle);
+          perf_aw_addr.push_back(maddr_t'(vif.mem_req.aw.addr));
+        end
+      end
+    endtask
+
+    // One GOP-8 pair job. Picture k of the GOP is the scene moved by k steps; kind 0 is
+    // (P8, B4), kinds 1 to 3 are (B2, B6), (B1, B3) and (B5, B7).
+    function wme_desc perf_job(int kind, wme_picture gop[9], bit low_rung, bit cplus, bit pairing,
+                               int step_x, int step_y);
+      int cur_index[2];
+      int ref_index[4];
+      int refs[2];
+      wme_desc d;
+      d = new();
+      case (kind)
+        0: begin
+          cur_index = '{8, 4};
+          ref_index = '{0, 0, 0, 8};
+          refs = '{1, 2};
+        end
+        1: begin
+          cur_index = '{2, 6};
+          ref_index = '{0, 4, 4, 8};
+          refs = '{2, 2};
+        end
+        2: begin
+          cur_index = '{1, 3};
+          ref_index = '{0, 2, 2, 4};
+          refs = '{2, 2};
+        end
+        default: begin
+          cur_index = '{5, 7};
+          ref_index = '{4, 6, 6, 8};
+          refs = '{2, 2};
+        end
+      endcase
+      d.width = gop[0].width;
+      d.height = gop[0].height;
+      d.stride = gop[0].stride;
+      d.pair = 1;
+      d.refs_a = refs[0];
+      d.refs_b = refs[1];
+      d.level_cplus = cplus;
+      d.pairing = pairing;
+      d.frac_enable = 1;
+      d.lambda = 20;
+      d.group = 0;
+      d.cur_a = gop[cur_index[0]].base;
+      d.cur_b = gop[cur_index[1]].base;
+      if (low_rung) begin
+        d.layer = 0;
+        d.range_x = 24;
+        d.range_y = 12;
+        d.refine_x = 24;
+        d.refine_y = 12;
+        d.pred_enable = 8'h80;
+      end else begin
+        d.layer = 1;
+        d.range_x = 16;
+        d.range_y = 16;
+        d.refine_x = 6;
+        d.refine_y = 6;
+        d.pred_enable = 8'hFF;
+        d.src_blocks_x = (d.blocks_x() + 1) / 2;
+        d.src_blocks_y = (d.blocks_y() + 1) / 2;
+        d.mv_scale_x = 512;
+        d.mv_scale_y = 512;
+      end
+      for (int s = 0; s < 4; s++) begin
+        int distance;
+        if (!d.present(s)) continue;
+        distance = cur_index[s/2] - ref_index[s];
+        d.ref_pic[s] = gop[ref_index[s]].base;
+        d.record[s] = env.new_field(d.blocks_x(), d.blocks_y());
+        d.temporal[s] = env.vector_field(d.blocks_x() * d.blocks_y(), 4 * step_x, 4 * step_y);
+        d.dist_cur[s] = distance;
+        d.dist_src[s] = 1;
+        if (!low_rung)
+          d.spatial[s] = env.vector_field(
+              d.src_blocks_x * d.src_blocks_y, 2 * step_x * distance, 2 * step_y * distance
+          );
+      end
+      d.cookie = 32'(kind);
+      return d;
+    endfunction
+
+    // Runs the GOP's pair jobs and reports cycles, occupancy and traffic from the
+    // record writes and the counters.
+    task t_perf(string name, int width, int height, bit low_rung, bit cplus, bit pairing,
+                int jobs_count, int write_ready_pct);
+      wme_picture gop[9];
+      wme_desc jobs[$];
+      wme_desc tail;
+      longint unsigned busy;
+      longint unsigned stripe_cycles;
+      longint unsigned ref_bytes;
+      longint unsigned start;
+      longint unsigned first_cycle[$];
+      longint unsigned last_cycle[$];
+      int count[$];
+      int stripe_job[$];
+      int stripe_of[int];
+      int expected_searches;
+      real per_search[$];
+      real steady;
+      real stripe_overhead;
+      real job_overhead;
+      int searches;
+      int stripe_boundaries;
+      int job_boundaries;
+      int step_x;
+      int step_y;
+      step_x = 2;
+      step_y = 1;
+      void'($value$plusargs("perf_width=%d", width));
+      void'($value$plusargs("perf_height=%d", height));
+      void'($value$plusargs("perf_jobs=%d", jobs_count));
+      env.bring_up(16, 64);
+      env.slave.read_latency = 300;
+      env.slave.read_spread  = 60;
+      env.slave.aw_ready_pct = write_ready_pct;
+      env.slave.w_ready_pct  = write_ready_pct;
+      for (int k = 0; k < 9; k++) begin
+        gop[k] = env.new_picture(width, height);
+        env.fill_scene(gop[k], scene, step_x * k, step_y * k);
+      end
+      for (int j = 0; j < jobs_count; j++)
+        jobs.push_back(perf_job(j % 4, gop, low_rung, cplus, pairing, step_x, step_y));
+      // A short job of the same shape closes the last boundary
+      tail = perf_job(1, gop, low_rung, cplus, pairing, step_x, step_y);
+      tail.height = cplus ? 64 : 32;
+      jobs.push_back(tail);
+      env.clear_counters();
+      perf_aw_cycle.delete();
+      perf_aw_addr.delete();
+      fork
+        perf_watch_writes();
+      join_none
+      start = vif.cycle;
+      run_jobs(jobs);
+      env.check_counters();
+      env.read_counter(RegBusyCyc, busy);
+      env.read_counter(RegStripeCyc, stripe_cycles);
+      env.read_counter(RegRdRef, ref_bytes);
+
+      // Walks of every job: stripes in order, each with its first and last record
+      searches = 0;
+      foreach (jobs[j]) begin
+        int walks;
+        int rows;
+        int stripes;
+        walks = (jobs[j].pairing || !jobs[j].pair) ? 1 : 2;
+        rows = jobs[j].level_cplus ? 2 : 1;
+        stripes = (jobs[j].blocks_y() + rows - 1) / rows;
+        for (int w = 0; w < walks; w++)
+        for (int t = 0; t < stripes; t++) begin
+          stripe_of[j*65536+w*4096+t] = first_cycle.size();
+          first_cycle.push_back(0);
+          last_cycle.push_back(0);
+          count.push_back(0);
+          stripe_job.push_back(j);
+        end
+      end
+      foreach (perf_aw_addr[i]) begin
+        foreach (jobs[j]) begin
+          for (int s = 0; s < 4; s++) begin
+            maddr_t base;
+            int block;
+            int index;
+            int walk;
+            int rows;
+            if (!jobs[j].present(s)) continue;
+            base = maddr_t'(jobs[j].record[s]) << 6;
+            if (perf_aw_addr[i] < base ||
+                perf_aw_addr[i] >= base + maddr_t'(64 * jobs[j].blocks_x() * jobs[j].blocks_y()))
+              continue;
+            block = int'((perf_aw_addr[i] - base) >> 6);
+            walk  = (jobs[j].pairing || !jobs[j].pair) ? 0 : s / 2;
+            rows  = jobs[j].level_cplus ? 2 : 1;
+            index = stripe_of[j*65536+walk*4096+block/jobs[j].blocks_x()/rows];
+            if (count[index] == 0 || perf_aw_cycle[i] < first_cycle[index])
+              first_cycle[index] = perf_aw_cycle[i];
+            if (count[index] == 0 || perf_aw_cycle[i] > last_cycle[index])
+              last_cycle[index] = perf_aw_cycle[i];
+            count[index]++;
+            searches++;
+          end
+        end
+      end
+
+      // Steady rate inside full stripes, then the excess at stripe and job boundaries
+      foreach (count[k])
+        if (count[k] > 1 && stripe_job[k] != jobs.size() - 1)
+          per_search.push_back(real'(last_cycle[k] - first_cycle[k]) / (count[k] - 1));
+      per_search.sort();
+      steady = per_search.size() == 0 ? 0.0 : per_search[per_search.size()/2];
+      stripe_overhead = 0.0;
+      job_overhead = 0.0;
+      stripe_boundaries = 0;
+      job_boundaries = 0;
+      for (int k = 0; k + 1 < count.size(); k++) begin
+        if (count[k] == 0 || count[k+1] == 0) continue;
+        if (stripe_job[k] == stripe_job[k+1]) begin
+          stripe_overhead += real'(first_cycle[k+1] - first_cycle[k]) - count[k] * steady;
+          stripe_boundaries++;
+        end else begin
+          job_overhead += real'(first_cycle[k+1] - last_cycle[k]) - steady;
+          job_boundaries++;
+        end
+      end
+      if (stripe_boundaries > 0) stripe_overhead /= stripe_boundaries;
+      if (job_boundaries > 0) job_overhead /= job_boundaries;
+      // The job boundary also holds one stripe boundary
+      job_overhead -= stripe_overhead;
+      expected_searches = 0;
+      foreach (jobs[j])
+        for (int s = 0; s < 4; s++)
+          if (jobs[j].present(s)) expected_searches += jobs[j].blocks_x() * jobs[j].blocks_y();
+      env.check(searches == expected_searches, $sformatf(
+                "%0d record writes seen for %0d searches", searches, expected_searches));
+      env.check(stripe_boundaries > 0 && job_boundaries > 0, "no stripe or job boundary measured");
+
+      $display("perf: test: %s", name);
+      $display("perf: shape: %s", low_rung ? "low" : "top");
+      $display("perf: level c+: %0d", cplus);
+      $display("perf: pairing: %0d", pairing);
+      $display("perf: width: %0d", width);
+      $display("perf: height: %0d", height);
+      $display("perf: jobs: %0d", jobs.size());
+      $display("perf: searches: %0d", searches);
+      $display("perf: cycles: %0d", vif.cycle - start);
+      $display("perf: cycles per search: %0.2f", steady);
+      $display("perf: stripe overhead cycles: %0.1f", stripe_overhead);
+      $display("perf: job overhead cycles: %0.1f", job_overhead);
+      $display("perf: busy cycles: %0d", busy);
+      $display("perf: stripe cycles: %0d", stripe_cycles);
+      $display("perf: busy ratio: %0.3f", stripe_cycles == 0 ? 0.0 : real'(busy) / stripe_cycles);
+      $display("perf: reference bytes: %0d", ref_bytes);
+    endtask
+
     task run(string name);
       int count;
       env.start();
@@ -1077,6 +1328,11 @@ package wme_test_pkg;
         "ladder": t_ladder(0);
         "throughput": t_ladder(1);
         "occupancy": t_occupancy();
+        "perf_top": t_perf(name, 320, 720, 0, 1, 1, 4, 100);
+        "perf_top_c": t_perf(name, 320, 720, 0, 0, 1, 4, 100);
+        "perf_top_nopair": t_perf(name, 320, 720, 0, 1, 0, 4, 100);
+        "perf_small": t_perf(name, 128, 540, 1, 1, 1, 4, 100);
+        "perf_occupancy": t_perf(name, 320, 720, 0, 1, 1, 4, 50);
         default: env.check(0, {"unknown test ", name});
       endcase
       env.wait_cycles(20);
