@@ -852,6 +852,38 @@ package wme_test_pkg;
       env.check_counters();
     endtask
 
+    // Window layouts that change from job to job: chained rings, then four rings
+    // on the same windows, then chained again
+    task t_layout_change();
+      wme_desc jobs[$];
+      wme_desc d;
+      env.bring_up();
+      d = p_job(96, 48, 24, 2, 1);
+      d.merged = 1;
+      d.range_x = 80;
+      d.refine_x = 6;
+      d.level_cplus = 1;
+      jobs.push_back(d);
+      d = p_job(96, 48, -5, 3, 2);
+      add_picture_b(d, 6, -2, 2);
+      d.pairing = 1;
+      d.range_x = 24;
+      d.level_cplus = 1;
+      d.frac_enable = 1;
+      jobs.push_back(d);
+      d = p_job(96, 48, 40, -4, 1);
+      d.range_x = 48;
+      d.refine_x = 8;
+      jobs.push_back(d);
+      d = p_job(96, 48, 3, 1, 2);
+      add_picture_b(d, -4, 2, 1);
+      d.ref_pic[2] = d.ref_pic[1];
+      d.pairing = 1;
+      jobs.push_back(d);
+      run_jobs(jobs);
+      env.check_counters();
+    endtask
+
     // Byte counters against the traffic rules
     task t_traffic();
       wme_desc jobs[$];
@@ -1324,6 +1356,7 @@ package wme_test_pkg;
         "abort_wstall": t_abort(1);
         "reset_midtraffic": t_reset_midtraffic();
         "cplus_pairing": t_cplus_pairing();
+        "layout_change": t_layout_change();
         "traffic": t_traffic();
         "ladder": t_ladder(0);
         "throughput": t_ladder(1);
