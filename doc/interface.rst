@@ -310,8 +310,9 @@ Code    Reason        Rule that fails
                       refs_b not 0
 4       range         range_y above 24, or range_x above 48 (96 with merged)
 5       refinement    refine_x above range_x or refine_y above range_y
-6       merged        merged and pairing, and more than two distinct reference addresses
-                      among the present searches
+6       merged        merged, pair and pairing, and more than two windows: one for each
+                      search of picture A and one for each search of picture B that
+                      shares no window under the rule of the Window centre section
 7       GOP           gop_log2 above 4 or gop_level above gop_log2
 8       layer         layer 0 with any of predictors 2 to 6 enabled
 9       scale         a spatial predictor enabled and src_blocks_x outside 1 to 256 or

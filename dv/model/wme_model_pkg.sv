@@ -510,7 +510,6 @@ package wme_model_pkg;
     // Validation reason, zero for a valid job
     function int validate(int index);
       wme_desc d;
-      bit [31:0] refs[$];
       bit seen;
       d = desc_at(index);
       if (d.width < 16 || d.width > 4096 || d.height < 16 || d.height > 2304) return 1;
@@ -520,14 +519,24 @@ package wme_model_pkg;
       if (!d.pair && d.refs_b != 0) return 3;
       if (d.range_y > 24 || d.range_x > (d.merged ? 96 : 48)) return 4;
       if (d.refine_x > d.range_x || d.refine_y > d.range_y) return 5;
-      if (d.merged && d.pairing) begin
-        for (int s = 0; s < 4; s++) begin
-          if (!d.present(s)) continue;
+      // Windows under the sharing rule: one per search of A, one per unshared search of B
+      if (d.merged && d.pairing && d.pair) begin
+        int windows;
+        bit taken[2];
+        windows = d.refs_a;
+        taken = '{0, 0};
+        for (int b = 2; b < 4; b++) begin
+          if (!d.present(b)) continue;
           seen = 0;
-          foreach (refs[i]) if (refs[i] == d.ref_pic[s]) seen = 1;
-          if (!seen) refs.push_back(d.ref_pic[s]);
+          for (int a = 0; a < 2; a++) begin
+            if (!seen && d.present(a) && !taken[a] && d.ref_pic[a] == d.ref_pic[b]) begin
+              taken[a] = 1;
+              seen = 1;
+            end
+          end
+          if (!seen) windows++;
         end
-        if (refs.size() > 2) return 6;
+        if (windows > 2) return 6;
       end
       if (d.gop_log2 > 4 || d.gop_level > d.gop_log2) return 7;
       if (d.layer == 0 && d.spatial_on()) return 8;

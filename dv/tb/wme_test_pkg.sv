@@ -453,6 +453,30 @@ package wme_test_pkg;
         d = p_job(32, 16, 0, 1, 1);
         run_one(d);
       end
+
+      // Merged pairs count windows, not addresses: the same reference on both lists
+      // of picture A takes two windows, so a third reference for B fails
+      d = p_job(32, 32, 1, 1, 2);
+      add_picture_b(d, 0, 0, 1);
+      d.ref_pic[1] = d.ref_pic[0];
+      d.merged = 1;
+      d.pairing = 1;
+      d.range_x = 64;
+      run_one(d);
+      env.check(env.model.results[env.model.ring(env.desc_prod-1)].reason == 6,
+                "model gives reason 6 for three windows on two addresses");
+
+      // Crossed references share both windows and run
+      d = p_job(32, 32, 2, 1, 2);
+      add_picture_b(d, -1, 1, 2);
+      d.ref_pic[2] = d.ref_pic[1];
+      d.ref_pic[3] = d.ref_pic[0];
+      d.merged = 1;
+      d.pairing = 1;
+      d.range_x = 64;
+      run_one(d);
+      env.check(env.model.results[env.model.ring(env.desc_prod-1)].reason == 0,
+                "model accepts a merged pair on two shared windows");
     endtask
 
     // A job whose source is its own record field

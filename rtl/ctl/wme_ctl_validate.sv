@@ -58,7 +58,8 @@ module wme_ctl_validate #(
   logic [NumProducers-1:0][3:0] distance;
   logic [            13:0]      width_tiles;
   logic [             6:0]      range_x_limit;
-  logic [             2:0]      distinct_refs;
+  logic [             2:0]      window_count;
+  logic [             1:0]      taken;
 
   // Residue of a value below 16 modulo a ring size of at least two. Sizes from 16 up
   // leave the value alone; smaller ones take three conditional subtractions.
@@ -92,14 +93,21 @@ module wme_ctl_validate #(
     width_tiles   = (14'(job_q.width) + 14'd15) >> 4;
     range_x_limit = job_q.merged ? 7'd96 : 7'd48;
 
-    distinct_refs = '0;
-    for (int search = 0; search < NumSearches; search++) begin
-      logic seen;
-      seen = 1'b0;
-      for (int other = 0; other < search; other++) begin
-        if (present[other] && job_q.ref_addr[other] == job_q.ref_addr[search]) seen = 1'b1;
+    // Windows under the sharing rule: one per search of picture A, one per search
+    // of picture B that finds no untaken search of A on the same reference
+    window_count = 3'(job_q.refs_a);
+    taken = '0;
+    for (int search = 2; search < NumSearches; search++) begin
+      logic shared;
+      shared = 1'b0;
+      for (int other = 0; other < 2; other++) begin
+        if (!shared && present[other] && !taken[other] &&
+            job_q.ref_addr[other] == job_q.ref_addr[search]) begin
+          taken[other] = 1'b1;
+          shared = 1'b1;
+        end
       end
-      if (present[search] && !seen) distinct_refs = distinct_refs + 3'd1;
+      if (present[search] && !shared) window_count = window_count + 3'd1;
     end
 
     rule_fail = '0;
@@ -110,7 +118,7 @@ module wme_ctl_validate #(
         (job_q.pair ? !(job_q.refs_b inside {2'd1, 2'd2}) : job_q.refs_b != 2'd0);
     rule_fail[ReasonRange] = job_q.range_y > 5'd24 || job_q.range_x > range_x_limit;
     rule_fail[ReasonRefine] = job_q.refine_x > job_q.range_x || job_q.refine_y > job_q.range_y;
-    rule_fail[ReasonMerged] = job_q.merged && job_q.pairing && distinct_refs > 3'd2;
+    rule_fail[ReasonMerged] = job_q.merged && job_q.pairing && job_q.pair && window_count > 3'd2;
     rule_fail[ReasonGop] = job_q.gop_log2 > 3'd4 || job_q.gop_level > 4'(job_q.gop_log2);
     rule_fail[ReasonLayer] = job_q.layer == 2'd0 && spatial_enabled;
     rule_fail[ReasonScale] = spatial_enabled &&
