@@ -22,14 +22,14 @@ no test in the suite shows the case yet.
      - high
      - Half-pel passes of all four levels (32 cycles), then all quarter-pel passes (32
        cycles); half-pel planes of every level held and double-buffered.
-     - ``unit_fme_*`` (64-cycle spacing back to back, asserted); fme cycles per search in the throughput run: not yet covered
+     - ``unit_fme_*`` (64-cycle spacing back to back, asserted); ``top_perf_top_41`` measures 64.0 cycles per search on the top-rung shape
    * - 2
      - 32 read bursts at 300 cycles deliver 6.7 bytes per cycle against about 9.4 needed
        by top-rung pair searches, so the ladder projects above 100% of 480 MHz.
      - high
      - 64 read bursts in flight by default as a configuration field, ID width to match;
        the interface specification states the departure and the figures at 32.
-     - ``unit_rdma_*`` (13.1 bytes per cycle at 64 bursts, 6.6 at 32, 300-cycle latency); throughput and occupancy at 32 bursts: not yet covered
+     - ``unit_rdma_s1`` and ``unit_rdma_32_s3`` (13.1 bytes per cycle at 64 bursts, 6.6 at 32, 300-cycle latency); ``top_perf_*`` at 64 bursts; throughput and occupancy at 32 bursts: not yet covered
    * - 3
      - IME issued the next search's predictor pass before the current refinement; at a
        stripe boundary the next region's slots were held by the current search, so
@@ -51,7 +51,7 @@ no test in the suite shows the case yet.
      - high
      - Slots of a ring with fills left stay with it; a ring of another layout starts
        filling only after that ring has issued its last fill; ownership per slot.
-     - ``top_cplus_pairing_22`` (merged P job directly followed by a paired B job); swm slot-reuse check (bounded, 20 cycles); a change of window layout between the two jobs: not yet covered
+     - ``top_cplus_pairing_22`` (merged P job directly followed by a paired B job), ``top_layout_change_25`` (chained rings, then four rings on the same windows, then chained again); swm slot-reuse check (bounded, 20 cycles)
    * - 6
      - Ring listing a group top layer first: the lowest unstarted job's producer was not
        yet fetched, its field was taken as complete and stale predictors came back
@@ -114,7 +114,7 @@ no test in the suite shows the case yet.
      - medium
      - Every fme cycle budgeted within 64 per search; stripe-start fills prefetched
        during the previous stripe's last columns.
-     - Per-search and per-stripe figures of the throughput run: not yet covered
+     - ``top_perf_top_41`` reports 64.0 cycles per search, 25.6 cycles per stripe and 3,432 per job separately; projected load 82.4% of 480 MHz
    * - 14
      - Sixteen jobs fill the completion ring while the interrupt handler is late; job 17
        overwrites entry 0 and job 1's status is lost, because the plan had no read index

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Proves a surviving mutant equal to the original module with eqy.
 # Usage: prove_equivalent.sh ID TOP RTL_FILE...   (files in dependency order, mutated file among them)
+# Modules named in BLACKBOX stay black boxes on both sides (the RAM wrappers, which no mutant touches).
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 id=$1
@@ -22,7 +23,9 @@ python3 "$root/dv/mutants/apply_mutant.py" "$work/gate/$(basename "$file")" "$li
 {
   for side in gold gate; do
     echo "[$side]"
-    echo "read_slang -DSYNTHESIS ${names[*]/#/$side/} --top $top"
+    boxes=""
+    for module in ${BLACKBOX:-}; do boxes+=" --blackboxed-module $module"; done
+    echo "read_slang -DSYNTHESIS ${names[*]/#/$side/} --top $top$boxes"
     echo "prep -top $top"
     echo "memory_map"
     echo

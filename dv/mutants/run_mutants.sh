@@ -20,6 +20,13 @@ run_mutant() {
     echo "GONE $id"
     return
   fi
+  # Proved equal to the original by prove_equivalent.sh; no test can kill it
+  case $test in
+    eqy:*)
+      echo "EQUIVALENT $id (${test#eqy:})"
+      return
+      ;;
+  esac
   local spec
   spec=$(grep -E "^$test " "$root/dv/tests.list") || { echo "NOTEST $id $test"; return; }
   read -r _ files top seed init plusargs <<<"$spec"
@@ -50,7 +57,7 @@ killed=$(grep -c '^KILLED' "$out/results.txt")
 failed=0
 while read -r verdict id _; do
   case $verdict in
-    KILLED | NOBUILD | GONE) ;;
+    KILLED | NOBUILD | GONE | EQUIVALENT) ;;
     *) grep -qx "$id" <<<"$waived" || failed=$((failed + 1)) ;;
   esac
 done <"$out/results.txt"

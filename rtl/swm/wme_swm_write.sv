@@ -330,6 +330,21 @@ module wme_swm_write (
       end
     end
 
+`ifndef SYNTHESIS
+    // An edge column counts as valid only once rows of its fill have been written
+    logic edge_written_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) edge_written_q <= 1'b0;
+      else if (flush_i || edge_start) edge_written_q <= 1'b0;
+      else if (edge_write) edge_written_q <= 1'b1;
+    end
+
+    edge_valid_after_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        edge_valid_q[edge_index] |-> edge_written_q);
+`endif
+
     // Pads of one side are consecutive fills, so the job only needs its first slot
     always_ff @(posedge clk_i) begin
       if (pad_start && pad_count_q[edge_index] == '0) begin
