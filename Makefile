@@ -5,6 +5,8 @@ TOP := wme_top
 FILES := rtl/wme.f
 BUILD := build
 TESTS := dv/tests.list
+PERF_LOGS := top_perf_top_41 top_perf_top_c_42 top_perf_top_nopair_43 top_perf_small_44 \
+	top_perf_occupancy_45
 VERILATOR ?= verilator
 SLANG ?= slang
 
@@ -17,9 +19,12 @@ lint:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(FILES)
 	$(SLANG) --top $(TOP) -f $(FILES) --error-limit=50
 
-# Unit and top-level tests in the simulator
+# Unit and top-level tests in the simulator, the targets projected from the
+# measurement tests, and the mutants of every unit
 test:
 	dv/run_tests.sh $(TESTS) $(BUILD)/test $(FILTER)
+	python3 dv/perf/project.py $(PERF_LOGS:%=$(BUILD)/test/%.log)
+	dv/mutants/run_mutants.sh $(BUILD)/mutants
 
 # Structural check: no latch, loop, undriven or multiply driven net
 elab:

@@ -1,21 +1,54 @@
 Known issues
 ============
 
-This list holds every test that fails, every target that is not met and every
-feature that is not built yet, each with its reason. The test runner reads the
-failing-tests section, so a listed test is reported but does not fail the run.
+This list holds every test that fails, every target that is not met, every check
+that does not run yet and every weakness found by review or reasoning, each with
+its reason. The test runner reads the failing-tests section, so a listed test is
+reported but does not fail the run.
 
 Failing tests
 -------------
 
 None.
 
-Targets not met
----------------
+Targets and checks not met
+--------------------------
 
-None measured yet.
+- Full-size synthesis (``make synth``) did not finish: the run was stopped for lack
+  of memory on a 24 GiB machine after about three minutes, while mapping the
+  fractional-search SAD stage (about half of all gates come from its indexed reads of
+  the half-pel planes). Unit synthesis of sched, ctl, swm, cur, mvp and ime met
+  2080 ps at the slow corner by the synthesis tool's layout estimate; fme, bip, rdma
+  and wdma have not been synthesized on their own.
+- Place and route (``make pnr``), the equivalence check of the routed netlist and the
+  gate-level test have not been run; the target has no script yet.
+- The window memory's slot-reuse check is bounded (20 cycles); its unbounded proof
+  did not finish within 18 minutes.
+- Throughput and occupancy at 32 read bursts are measured by
+  ``top_perf_top_32_46`` but not yet compared with a figure in the specification.
+- Occupancy on a ±48 single-reference job with chained windows has no measurement
+  test yet.
 
-Features not built
-------------------
+Deviations
+----------
 
-None listed yet.
+- Three arrays above 4,096 bits are flops, not RAM macros, because every bit is read
+  in parallel each cycle: the IME current-block registers (three blocks, 6,144 bits),
+  the FME half-pel planes (about 88 kbit in arrays of at most 2,592 bits) and the
+  window memory's edge columns (5,120 bits in arrays of 640 bits).
+
+Weaknesses
+----------
+
+- The FME filter computes 208 samples per read cycle, more than the 128 planned, and
+  is idle 22 of every 64 cycles; it could be time-shared to save area.
+- A job boundary costs about 3,400 cycles at 20 blocks wide, because the next job's
+  first-stripe predictor reads are not overlapped with the previous job's last
+  searches. Projected to the full ladder this is under 1% of the load.
+- Level C and independent scheduling run at 69 to 73 cycles per search on the top
+  rungs, because current-block reads wait behind window fills for read IDs. Neither
+  shape is a performance target.
+- Searches of one picture on the same reference never share a window, so a job whose
+  two lists name the same reference uses two windows.
+- wdma keeps at most 16 write bursts waiting for their responses, one record every
+  19 cycles at 300 cycles of response latency.

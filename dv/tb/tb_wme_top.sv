@@ -2,7 +2,17 @@
 module tb_wme_top;
   import wme_test_pkg::*;
 
-  localparam wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg;
+  parameter int unsigned ReadBursts = wme_pkg::WmeDefaultCfg.ReadBursts;
+
+  function automatic wme_pkg::wme_cfg_t make_cfg();
+    wme_pkg::wme_cfg_t cfg;
+    cfg = wme_pkg::WmeDefaultCfg;
+    cfg.ReadBursts = ReadBursts;
+    cfg.AxiIdWidth = $clog2(ReadBursts);
+    return cfg;
+  endfunction
+
+  localparam wme_pkg::wme_cfg_t Cfg = make_cfg();
 
   logic clk;
   logic rst_n;
