@@ -29,7 +29,7 @@ no test in the suite shows the case yet.
      - high
      - 64 read bursts in flight by default as a configuration field, ID width to match;
        the interface specification states the departure and the figures at 32.
-     - ``unit_rdma_s1`` and ``unit_rdma_32_s3`` (13.1 bytes per cycle at 64 bursts, 6.6 at 32, 300-cycle latency); ``top_perf_*`` at 64 bursts; throughput and occupancy at 32 bursts: not yet covered
+     - ``unit_rdma_s1`` and ``unit_rdma_32_s3`` (13.1 bytes per cycle at 64 bursts, 6.6 at 32, 300-cycle latency); ``top_perf_top_41`` at 64 bursts (64.0 cycles per search, 93% busy) against ``top_perf_top_32_46`` at 32 (100.8 cycles, 59% busy)
    * - 3
      - IME issued the next search's predictor pass before the current refinement; at a
        stripe boundary the next region's slots were held by the current search, so

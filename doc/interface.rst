@@ -47,7 +47,9 @@ bursts deliver at most 6.8 bytes per cycle, while the top rungs of the target
 workload need about 9.4 bytes per cycle for a 64-cycle search. The default is
 therefore 64 outstanding bursts (13.6 bytes per cycle) and a 6-bit ARID. With
 ``Cfg.ReadBursts`` set to 32 and a 5-bit ID the block works unchanged but the top
-rungs become port bound.
+rungs become port bound: on the top-rung pair workload a search then takes 100.8
+cycles instead of 64.0 and the SAD array is busy 59% of the stripe cycles instead of
+93% (``make test``, tests ``top_perf_top_32_46`` and ``top_perf_top_41``).
 
 Writes use AWID 0, so their responses return in order. A record is one 64-byte burst
 (AWLEN 3) and a completion entry one 32-byte burst (AWLEN 1), both with AWSIZE 4 and

@@ -24,8 +24,6 @@ Targets and checks not met
   gate-level test have not been run; the target has no script yet.
 - The window memory's slot-reuse check is bounded (20 cycles); its unbounded proof
   did not finish within 18 minutes.
-- Throughput and occupancy at 32 read bursts are measured by
-  ``top_perf_top_32_46`` but not yet compared with a figure in the specification.
 - Occupancy on a ±48 single-reference job with chained windows has no measurement
   test yet.
 
