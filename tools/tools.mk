@@ -5,6 +5,5 @@ TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 SIM_RUN := $(TOOLS_DIR)sim.sh
 ELAB_RUN := $(TOOLS_DIR)elab.sh
 SYNTH_RUN := $(TOOLS_DIR)synth.sh
-PNR_RUN := $(TOOLS_DIR)pnr.sh
 
 TOOL_VERSIONS := poppy gatesyn laypnr eqcheck
