@@ -10,7 +10,7 @@ PERF_LOGS := top_perf_top_41 top_perf_top_c_42 top_perf_top_nopair_43 top_perf_s
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: all lint test elab synth pnr clean
+.PHONY: all lint test elab synth clean
 
 all: lint test elab
 
@@ -33,10 +33,6 @@ elab:
 # Full-size synthesis and timing at the slow corner
 synth:
 	$(SYNTH_RUN) $(TOP) $(FILES) syn/wme_top.sdc $(BUILD)/synth
-
-# Place and route (outside the per-landing CI)
-pnr:
-	$(PNR_RUN) syn/config.mk $(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)

@@ -100,7 +100,7 @@ no test in the suite shows the case yet.
      - One carry-propagate add above about 16 bits per stage, carry-save SAD tree, lambda
        times table precomputed per job, pipelined reduction, multiplies in their own
        stage.
-     - Unit synthesis of sched, ctl, swm, cur, mvp and ime met 2080 ps at the slow corner (layout estimate); fme, bip, rdma, wdma and the full-size run (make synth): not yet covered
+     - ``make synth``: the full design meets 2080 ps at the slow corner with 14 ps to spare by the synthesis tool's layout estimate; static timing after layout: not yet covered
    * - 12
      - Ranges of ±33 to ±48 on one window: the region and the fme lag fill the ring, the
        new slot's fill is exposed and the array is about 29% busy.

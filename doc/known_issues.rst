@@ -14,14 +14,12 @@ None.
 Targets and checks not met
 --------------------------
 
-- Full-size synthesis (``make synth``) did not finish: the run was stopped for lack
-  of memory on a 24 GiB machine after about three minutes, while mapping the
-  fractional-search SAD stage (about half of all gates come from its indexed reads of
-  the half-pel planes). Unit synthesis of sched, ctl, swm, cur, mvp and ime met
-  2080 ps at the slow corner by the synthesis tool's layout estimate; fme, bip, rdma
-  and wdma have not been synthesized on their own.
+- Full-size synthesis (``make synth``) meets 2080 ps only by the synthesis tool's
+  layout estimate, with 14 ps to spare; no static timing with extracted wires has
+  been run. The first attempt ran out of memory while other jobs shared the machine;
+  the second took 3.5 minutes and 1.9 million cells.
 - Place and route (``make pnr``), the equivalence check of the routed netlist and the
-  gate-level test have not been run; the target has no script yet.
+  gate-level test are not built yet, so the block is not ready for release.
 - The window memory's slot-reuse check is bounded (20 cycles); its unbounded proof
   did not finish within 18 minutes.
 - Occupancy on a ±48 single-reference job with chained windows has no measurement

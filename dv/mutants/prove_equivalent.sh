@@ -2,6 +2,7 @@
 # Proves a surviving mutant equal to the original module with eqy.
 # Usage: prove_equivalent.sh ID TOP RTL_FILE...   (files in dependency order, mutated file among them)
 # Modules named in BLACKBOX stay black boxes on both sides (the RAM wrappers, which no mutant touches).
+# Nets named in NOMATCH are kept inside partitions, so a cone that the mutant changes is compared whole.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 id=$1
@@ -30,6 +31,14 @@ python3 "$root/dv/mutants/apply_mutant.py" "$work/gate/$(basename "$file")" "$li
     echo "memory_map"
     echo
   done
+  if [ -n "${NOMATCH:-}" ]; then
+    echo "[match $top]"
+    for net in $NOMATCH; do
+      echo "gold-nomatch $net"
+      echo "gate-nomatch $net"
+    done
+    echo
+  fi
   echo "[strategy sby]"
   echo "use sby"
   echo "depth 2"

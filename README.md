@@ -89,3 +89,8 @@ to the full ladder by `dv/perf/project.py`.
 
 The top-rung tests run 720 rows by 320 pixels and the 960x540 test 540 rows by 128
 pixels.
+
+`make synth` maps the full-size design to ASAP7 at the slow corner with the
+register-file macros: 1.88 million cells (236,000 registers), 305,000 um2, and the
+2080 ps clock met with 14 ps to spare by the synthesis tool's layout estimate. Place
+and route has not been run.
