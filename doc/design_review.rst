@@ -37,7 +37,7 @@ no test in the suite shows the case yet.
      - high
      - Issue early only when the next region is filled, otherwise refine first; IME
        holds two current blocks and two sets of minima.
-     - ``unit_ime_*`` (early pass only when filled, read order and cycle counts, progress assertion); ``top_cplus_pairing_22`` (merged P at ±96)
+     - ``unit_ime_*`` (early pass only when filled, read order and cycle counts, progress assertion); ``top_stripe_boundary_26`` (single-window P at ±24 by ±12, Level C and C+); ``top_cplus_pairing_22`` (merged P at ±96)
    * - 4
      - Pair (P8, B4) with B4's temporal source on P8's own field: the stripe waits for
        rows only it can write, or reads a stale field.

@@ -876,6 +876,27 @@ package wme_test_pkg;
       env.check_counters();
     endtask
 
+    // Single-window P jobs at +-24 by +-12 across stripe boundaries, where the next
+    // search's region is not filled while the current one holds its slots
+    task t_stripe_boundary();
+      wme_desc jobs[$];
+      wme_desc d;
+      env.bring_up();
+      for (int variant = 0; variant < 4; variant++) begin
+        d = p_job(112, 80, 5 - 3 * variant, 2 * variant - 3, 1);
+        d.range_x = 24;
+        d.range_y = 12;
+        d.refine_x = (variant % 2) ? 24 : 6;
+        d.refine_y = (variant % 2) ? 12 : 6;
+        d.level_cplus = variant >= 2;
+        d.frac_enable = variant == 1 || variant == 2;
+        add_temporal(d, 8 * variant - 12, 4 - 2 * variant);
+        jobs.push_back(d);
+      end
+      run_jobs(jobs);
+      env.check_counters();
+    endtask
+
     // Window layouts that change from job to job: chained rings, then four rings
     // on the same windows, then chained again
     task t_layout_change();
@@ -1381,6 +1402,7 @@ package wme_test_pkg;
         "reset_midtraffic": t_reset_midtraffic();
         "cplus_pairing": t_cplus_pairing();
         "layout_change": t_layout_change();
+        "stripe_boundary": t_stripe_boundary();
         "traffic": t_traffic();
         "ladder": t_ladder(0);
         "throughput": t_ladder(1);
