@@ -10,9 +10,9 @@ PERF_LOGS := top_perf_top_41 top_perf_top_c_42 top_perf_top_nopair_43 top_perf_s
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: all lint test elab synth clean
+.PHONY: all lint test elab coverage formal synth clean
 
-all: lint test elab
+all: lint test elab coverage formal
 
 # Verilator -Wall and slang on the shipped build
 lint:
@@ -25,6 +25,14 @@ test:
 	dv/run_tests.sh $(TESTS) $(BUILD)/test $(FILTER)
 	python3 dv/perf/project.py $(PERF_LOGS:%=$(BUILD)/test/%.log)
 	dv/mutants/run_mutants.sh $(BUILD)/mutants
+
+# Line and branch coverage of rtl/ in Verilator over every test
+coverage:
+	dv/coverage/run_coverage.sh
+
+# SymbiYosys jobs of dv/formal
+formal:
+	dv/formal/run_formal.sh
 
 # Structural check: no latch, loop, undriven or multiply driven net
 elab:

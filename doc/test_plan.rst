@@ -86,49 +86,88 @@ search, Level C+, references, pairs, predictors, cost table and memory timing.
 Features and tests
 ------------------
 
-======================================  =====================================================
-Feature or cover point                  Tests
-======================================  =====================================================
-Register reset values, masks, strobes,  reg_access
-read-only and W1C bits, unmapped space,
-read in the cycle of a write
-P job, one reference, temporal only     p_single
-Fractional search on and off            p_single, one_block, random
-B job with two references, bi cost      b_two_refs, random
-Sizes not a multiple of 16 or 4         odd_sizes, random, ladder (43x24)
-One-block picture                       one_block
-H.264, HEVC and bilinear filters        one_block, random
-Lambda and cost table                   random, flat_costs
-Identical costs, tie-break              flat_costs
-Predictors far outside the window,      far_predictors
-centre clamps at all four edges,
-GOP-16 distances, saturation
-Validation reasons 1 to 12              validation
-Source is the job's own field           own_field
-Descriptors naming each other           mutual_producers
-Producer later in the ring              producer_later
-Producer still writing (row waits)      producer_inflight
-Spatial chain across rungs              ladder, producer_later, producer_inflight
-Read error, source read error           read_error
-Write error                             write_error
-Descriptor read fault, INIT             desc_read_error
-Completion write fault, INIT            cmpl_write_error
-Full descriptor ring, wrap              desc_ring_full
-Full completion ring, COMPLETION_FULL   cmpl_ring_full
-Interrupt enables and clearing          irq
-Abort with reads in flight              abort_inflight
-Abort with write data stalled           abort_wstall
-Reset in traffic, first-cycle access    reset_midtraffic
-Level C+, pairing, merged windows       cplus_pairing, random
-Byte counters, CLEAR_COUNTERS           traffic, p_single, cplus_pairing, ladder
-Cycles per block, occupancy             throughput, occupancy (figures only)
-Reference bytes of C, C+ and pairing    occupancy (figures only)
-======================================  =====================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
 
-The throughput and occupancy tests print figures rather than judge them. The
-targets they are read against are a projected 85% of the 480 MHz clock for the
-ladder, 90% array occupancy within active stripes, and 30% fewer reference bytes
-for Level C+ than Level C with a further 20% from pairing.
+   * - Feature or cover point
+     - Tests
+   * - Register reset values, masks, strobes, read-only and W1C bits, unmapped space,
+       read in the cycle of a write
+     - reg_access
+   * - P job, one reference, temporal only
+     - p_single
+   * - Fractional search on and off
+     - p_single, one_block, random
+   * - B job with two references, bi cost
+     - b_two_refs, random
+   * - Sizes not a multiple of 16 or 4
+     - odd_sizes, random, ladder (43x24)
+   * - One-block picture
+     - one_block
+   * - H.264, HEVC and bilinear filters
+     - one_block, random
+   * - Lambda and cost table
+     - random, flat_costs
+   * - Identical costs, tie-break
+     - flat_costs
+   * - Predictors far outside the window, centre clamps at all four edges, GOP-16
+       distances, saturation
+     - far_predictors
+   * - Validation reasons 1 to 12, merged pairs counted by windows
+     - validation
+   * - Source is the job's own field
+     - own_field
+   * - Descriptors naming each other
+     - mutual_producers
+   * - Producer later in the ring
+     - producer_later
+   * - Producer still writing (row waits)
+     - producer_inflight
+   * - Spatial chain across rungs
+     - ladder, producer_later, producer_inflight
+   * - Read error, source read error
+     - read_error
+   * - Write error
+     - write_error
+   * - Descriptor read fault, INIT
+     - desc_read_error
+   * - Completion write fault, abort and INIT
+     - cmpl_write_error
+   * - Full descriptor ring, wrap
+     - desc_ring_full
+   * - Full completion ring, COMPLETION_FULL
+     - cmpl_ring_full
+   * - Interrupt enables and clearing
+     - irq
+   * - Abort with reads in flight
+     - abort_inflight
+   * - Abort with write data stalled
+     - abort_wstall
+   * - Reset in traffic, first-cycle access
+     - reset_midtraffic
+   * - Level C+, pairing, merged windows, merged P job followed by a paired B job
+     - cplus_pairing, random
+   * - Window layouts changing between back-to-back jobs
+     - layout_change
+   * - Single-window P jobs at ±24 by ±12 across stripe boundaries
+     - stripe_boundary
+   * - Byte counters, CLEAR_COUNTERS
+     - traffic, p_single, cplus_pairing, ladder
+   * - Throughput projected to the ladder, cycles per search, stripe and job overhead
+     - perf_top, perf_small
+   * - Occupancy with write backpressure
+     - perf_occupancy
+   * - Reference bytes of Level C+ against C, pairing against independent
+     - perf_top, perf_top_c, perf_top_nopair
+   * - Figures at 32 read bursts
+     - perf_top at ``-GReadBursts=32``
+
+The measurement tests check their records against the model like every other test
+and print their figures; ``dv/perf/project.py`` projects them to the full ladder and
+fails when a target is missed (85% of 480 MHz, 90% occupancy, 30% fewer reference
+bytes for Level C+ than Level C and 20% fewer for pairing). The throughput,
+occupancy and ladder tests on the small clips print figures only.
 
 Reading of the specification
 ----------------------------
@@ -137,13 +176,70 @@ Where the interface specification leaves a choice, the model takes the following
 reading, and the tests depend on it:
 
 * Pairing joins a search of picture A with the first search of picture B on the
-  same reference address; searches within one picture are never paired.
+  same reference address; searches within one picture are never paired. This gives
+  the same pairs as the rule the specification now states.
 * A producer whose completion carries any of status bits 1 to 4 makes its consumers
   report source failed, whether it comes earlier or later in the ring.
 * Every current block reads four tiles, with tile addresses clamped to the
   picture, so blocks of the last row reread the last tile row.
 * The predictor bytes lie between the distinct source records a search needs over
   the job and the sum over stripes of the records each stripe needs.
-* The merged flag changes only the range limit of validation; traffic is counted
-  per window as for an unmerged job.
+* The merged flag changes the range limit and the window count of validation;
+  traffic is counted per window as for an unmerged job.
 * Reserved descriptor bits have no reason code and are ignored.
+
+Coverage
+--------
+
+Line and branch coverage of the RTL is measured in Verilator with
+``dv/coverage/run_coverage.sh``. The script builds every testbench named in
+``dv/tests.list`` with line coverage, which also counts both arms of every ``if``, every
+``case`` item and both sides of every ``?:``. It then runs every test line once with its
+seed and plusargs, merges the results and writes ``build/coverage/summary.txt`` (figures
+per unit and per file, and the points never reached in the ten weakest files) and
+annotated sources in ``build/coverage/annotated``. A unit testbench that has no line in
+the list is run once with seed 1, and a ``-G`` override on a test line gets a build of
+its own. The script fails when a test does not build or pass, or when line or branch
+coverage of ``rtl/`` is below 90%.
+
+A point counts once per source location and is covered when any instance reached it in
+any test, so a FIFO branch hit in one FIFO instance is covered for all of them. Only
+files under ``rtl/`` count. Verilator's random generator is not the simulator's, so a
+seed gives different stimulus in the two. Verilator cannot start a single module from
+random state, so a test line that names a module starts the whole testbench from random
+values instead.
+
+Exclusions live in ``dv/coverage/exclusions.txt``, one per line: the file, a piece of
+the source line in quotes and the reason. Every point on a matching line is dropped.
+Matching on text rather than line numbers keeps the entries valid while the RTL
+changes, and an entry that no longer matches is listed in the summary. The entries
+today are the default arms of state machines, which only an encoding outside the enum
+can reach.
+
+Verilator 5.052 does not count the arm of an ``if`` or ``case`` whose body ends in a
+``return`` inside a function, so the clamp and saturation functions show arms as missed
+that the tests may well reach. These points are left in the figures, so line and branch
+coverage are reported low rather than high.
+
+Measured by ``make coverage`` over every test of the list that passed:
+
+=======  =================  =================
+Unit     Line               Branch
+=======  =================  =================
+bip      100.0% (29/29)     100.0% (26/26)
+common   100.0% (21/21)     100.0% (36/36)
+ctl      99.2% (129/130)    97.0% (159/164)
+cur      100.0% (41/41)     100.0% (48/48)
+fme      97.9% (188/192)    98.4% (122/124)
+ime      100.0% (144/144)   95.8% (92/96)
+mvp      100.0% (81/81)     98.9% (176/178)
+rdma     100.0% (14/14)     100.0% (40/40)
+sched    100.0% (113/113)   100.0% (126/126)
+swm      100.0% (87/87)     99.0% (101/102)
+wdma     100.0% (24/24)     100.0% (64/64)
+Total    99.4% (872/877)    98.6% (990/1004)
+=======  =================  =================
+
+A run takes about 13 minutes on 8 cores, 7.5 for the builds and 6 for the tests, which
+wait on the five performance tests of nearly 6 minutes each. It uses about 44 CPU
+minutes, so 2 cores need about 25 minutes.

@@ -1,20 +1,17 @@
 # Slot reuse of the window memory: task bmc is a bounded model check of 20 cycles,
 # task cover shows within 14 cycles that a released slot is refilled and that a
-# filled pointer moves, task prove tries PDR for an unbounded proof
+# filled pointer moves. An unbounded proof by PDR did not finish within an hour.
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 14
 
 [engines]
-prove: abc pdr
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 

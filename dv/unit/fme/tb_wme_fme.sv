@@ -757,11 +757,15 @@ module tb_wme_fme;
     job_table = '0;
     engine_cfg = '0;
     read_pipe = 'x;
-    // Reset falls after the first edge so that it is seen from any start state
+    // Reset falls after the first edge so that it is seen from any start state;
+    // the checks wait for it because the state before it is arbitrary
+    $assertoff;
     rst_n = 1'b1;
     @(posedge clk);
     rst_n <= 1'b0;
-    repeat (5) @(posedge clk);
+    @(posedge clk);
+    $asserton;
+    repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     armed = 1'b1;
     repeat (2) @(posedge clk);
