@@ -121,19 +121,22 @@ wme_ctl
 ctl decodes AXI4-Lite accesses into the register file, fetches descriptors two
 bursts at a time into a free job table entry, validates them, and writes completion
 entries in ring order once a job is done and the completion ring has room. It keeps
-the failure status of the last sixteen retired jobs by ring index, which sched uses
-for producers that have left the table, and the group and layer of the last fifteen
-fetched descriptors for the producer rule. Counters are 64-bit and count events
-from the units.
+the group, layer and failure status of the last 32 fetched descriptors in fetch
+order, which serve the producer rule of validation and the source-failed status of
+a completion. Counters are 64-bit, split into two 32-bit halves so that no stage
+carries more than 32 bits, and count events from the units.
 
 wme_sched
 ~~~~~~~~~
 
-sched picks the next job by the start rule, assigns windows (one per distinct
-reference, chained when a job has at most two references and a range above 32 or is
-merged), requests stripe centres from mvp one stripe ahead, sends window and block
-commands, and issues searches. It overlaps the next job's stripe request and first
-fills with the previous job's last columns.
+sched picks the next job by the start rule, assigns windows (one per search, except
+that a search of picture B shares the window of a search of picture A on the same
+reference when pairing is on; chained when a walk has at most two windows and a
+range above 32 or is merged), requests stripe centres from mvp up to two stripes
+ahead, sends window and block commands, and issues searches. A producer that has
+left the job table counts as started, because ctl retires an entry only after its
+completion. The next job's first stripe request waits for the previous job's last
+search, which costs about 3,400 cycles at 20 blocks wide.
 
 wme_rdma
 ~~~~~~~~
@@ -173,7 +176,8 @@ differences, a carry-save tree to the sixteen 4x4 sums and on to the nine partit
 SADs, and nine running minima keyed by the ordering key of ``wme_pkg``. A search is
 its predictor pass and then its refinement region. The next search's predictor pass
 is issued before the current refinement only when its region is already filled, so
-ime holds two current blocks and two sets of minima.
+ime holds two current blocks and two sets of minima. The current blocks are flops,
+not RAM, because the SAD stage reads all 2,048 bits of a block every cycle.
 
 wme_fme
 ~~~~~~~

@@ -39,6 +39,11 @@ python3 "$root/dv/mutants/apply_mutant.py" "$work/gate/$(basename "$file")" "$li
     done
     echo
   fi
+  # The solver built into Yosys settles most partitions quickly; sby takes the rest
+  echo "[strategy sat]"
+  echo "use sat"
+  echo "depth 2"
+  echo
   echo "[strategy sby]"
   echo "use sby"
   echo "depth 2"
