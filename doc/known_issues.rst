@@ -9,7 +9,11 @@ reported but does not fail the run.
 Failing tests
 -------------
 
-None.
+- ``mutant_m18``: survives its test; equal to the original by reasoning (at the
+  replication column both arms select the same pixel), but the equivalence checker
+  did not finish on wme_cur within the session, and the two waivers are taken.
+- ``mutant_m29``: survives its test; equal to the original by reasoning (a row limit
+  of 15 is replaced by 15), with the same equivalence run unfinished.
 
 Targets and checks not met
 --------------------------

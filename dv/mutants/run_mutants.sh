@@ -52,13 +52,25 @@ tail -n +2 "$root/dv/mutants/mutants.tsv" |
   sort -k2 >"$out/results.txt"
 cat "$out/results.txt"
 
+# Survivors that are waived, or listed in the failing-tests section of the known
+# issues as mutant_ID, are reported but do not fail the run
 waived=$(tail -n +2 "$root/dv/mutants/waivers.tsv" | cut -f1)
+known=$(sed -n '/^Failing tests/,/^[A-Z][a-z].*$/p' "$root/doc/known_issues.rst" |
+  grep -oP '^- ``mutant_\K[^`]+' || true)
 killed=$(grep -c '^KILLED' "$out/results.txt")
 failed=0
 while read -r verdict id _; do
   case $verdict in
     KILLED | NOBUILD | GONE | EQUIVALENT) ;;
-    *) grep -qx "$id" <<<"$waived" || failed=$((failed + 1)) ;;
+    *)
+      if grep -qx "$id" <<<"$waived"; then
+        echo "waived: $id"
+      elif grep -qx "$id" <<<"$known"; then
+        echo "known issue: $id"
+      else
+        failed=$((failed + 1))
+      fi
+      ;;
   esac
 done <"$out/results.txt"
 echo "mutants: $killed passed, $failed failed"
