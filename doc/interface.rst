@@ -116,47 +116,47 @@ list 0 and picture B list 1. Search s is present when ``s % 2 < refs_a`` (s < 2)
 ``pair`` is set and ``s % 2 < refs_b`` (s >= 2). Per-search fields of absent
 searches are ignored.
 
-=======  ========  ==================  ============================================
-Word     Bits      Field               Meaning
-=======  ========  ==================  ============================================
-0        1:0       ``layer``           Rung, 0 is the smallest
-0        2         ``pair``            Two current pictures A and B
-0        3         ``level_cplus``     Two-block-row stripes (Level C+)
-0        4         ``pairing``         Shared windows for equal references
-0        5         ``merged``          Merged windows, range x up to 96
-0        6         ``frac_enable``     Half- and quarter-pel refinement
-0        15:8      ``pred_enable``     Predictor enables, bit i is predictor i
-0        17:16     ``refs_a``          References of picture A, 1 or 2
-0        19:18     ``refs_b``          References of picture B, 1 or 2, 0 without pair
-0        22:20     ``gop_log2``        GOP size is 2^gop_log2, at most 16
-0        27:24     ``gop_level``       Level in the GOP, at most gop_log2
-1        12:0      ``width``           Width in pixels
-1        27:16     ``height``          Height in pixels
-2        6:0       ``range_x``         Window range x (Rx)
-2        12:8      ``range_y``         Window range y (Ry)
-2        22:16     ``refine_x``        Refinement range x (rx)
-2        28:24     ``refine_y``        Refinement range y (ry)
-3        11:0      ``lambda``          Lambda, unsigned with four fraction bits
-3        31:16     ``stride``          Tile-row stride of all pictures, 64-byte units
-4        11:0      ``mv_scale_x``      Spatial vector scale x, unsigned 4.8
-4        27:16     ``mv_scale_y``      Spatial vector scale y, unsigned 4.8
-5        15:0      ``pos_scale_x``     Spatial position scale x, unsigned 0.16
-5        31:16     ``pos_scale_y``     Spatial position scale y, unsigned 0.16
-6        8:0       ``src_blocks_x``    Blocks per row of the spatial source field
-6        23:16     ``src_blocks_y``    Block rows of the spatial source field
-6        31:24     ``group``           Picture group tag
-7        8s+7:8s   ``spatial_prod[s]`` Producer offset of the spatial source
-8        8s+7:8s   ``temporal_prod[s]`` Producer offset of the temporal source
-9        8s+5:8s   ``dist_cur[s]``     Distance current to reference, signed
-10       8s+5:8s   ``dist_src[s]``     Distance of the temporal source, signed
-11       31:0      ``cur_a``           Picture A
-12       31:0      ``cur_b``           Picture B
-13+s     31:0      ``ref[s]``          Reference of search s
-17+s     31:0      ``record[s]``       Record field of search s
-21+s     31:0      ``spatial[s]``      Spatial source field of search s
-25+s     31:0      ``temporal[s]``     Temporal source field of search s
-31       31:0      ``cookie``          Returned in the completion entry
-=======  ========  ==================  ============================================
+=======  ========  ======================  ============================================
+Word     Bits      Field                   Meaning
+=======  ========  ======================  ============================================
+0        1:0       ``layer``               Rung, 0 is the smallest
+0        2         ``pair``                Two current pictures A and B
+0        3         ``level_cplus``         Two-block-row stripes (Level C+)
+0        4         ``pairing``             Shared windows for equal references
+0        5         ``merged``              Merged windows, range x up to 96
+0        6         ``frac_enable``         Half- and quarter-pel refinement
+0        15:8      ``pred_enable``         Predictor enables, bit i is predictor i
+0        17:16     ``refs_a``              References of picture A, 1 or 2
+0        19:18     ``refs_b``              References of picture B, 1 or 2, 0 without pair
+0        22:20     ``gop_log2``            GOP size is 2^gop_log2, at most 16
+0        27:24     ``gop_level``           Level in the GOP, at most gop_log2
+1        12:0      ``width``               Width in pixels
+1        27:16     ``height``              Height in pixels
+2        6:0       ``range_x``             Window range x (Rx)
+2        12:8      ``range_y``             Window range y (Ry)
+2        22:16     ``refine_x``            Refinement range x (rx)
+2        28:24     ``refine_y``            Refinement range y (ry)
+3        11:0      ``lambda``              Lambda, unsigned with four fraction bits
+3        31:16     ``stride``              Tile-row stride of all pictures, 64-byte units
+4        11:0      ``mv_scale_x``          Spatial vector scale x, unsigned 4.8
+4        27:16     ``mv_scale_y``          Spatial vector scale y, unsigned 4.8
+5        15:0      ``pos_scale_x``         Spatial position scale x, unsigned 0.16
+5        31:16     ``pos_scale_y``         Spatial position scale y, unsigned 0.16
+6        8:0       ``src_blocks_x``        Blocks per row of the spatial source field
+6        23:16     ``src_blocks_y``        Block rows of the spatial source field
+6        31:24     ``group``               Picture group tag
+7        8s+7:8s   ``spatial_prod[s]``     Producer offset of the spatial source
+8        8s+7:8s   ``temporal_prod[s]``    Producer offset of the temporal source
+9        8s+5:8s   ``dist_cur[s]``         Distance current to reference, signed
+10       8s+5:8s   ``dist_src[s]``         Distance of the temporal source, signed
+11       31:0      ``cur_a``               Picture A
+12       31:0      ``cur_b``               Picture B
+13+s     31:0      ``ref[s]``              Reference of search s
+17+s     31:0      ``record[s]``           Record field of search s
+21+s     31:0      ``spatial[s]``          Spatial source field of search s
+25+s     31:0      ``temporal[s]``         Temporal source field of search s
+31       31:0      ``cookie``              Returned in the completion entry
+=======  ========  ======================  ============================================
 
 Unlisted bits and words 29 and 30 are reserved; software must write them as zero and
 the block ignores them. A producer offset
@@ -200,51 +200,50 @@ Registers
 
 All registers are 32 bits. Offsets are bytes from the slave base.
 
-======  ==================  ======  ===========  ============================================
-Offset  Name                Access  Reset        Fields
-======  ==================  ======  ===========  ============================================
-0x000   ``ID``              RO      0x574D0100   Block tag and version 1.0
-0x004   ``CTRL``            RW      0            0 ENABLE, 1 ABORT (W1S), 2 INIT (W1),
-                                                 3 CLEAR_COUNTERS (W1)
-0x008   ``STATUS``          RO      0            0 BUSY, 1 HALTED, 2 ABORTING,
-                                                 3 COMPLETION_FULL
-0x00C   ``IRQ_STATUS``      W1C     0            0 COMPLETION, 1 JOB_ERROR, 2 ABORT_DONE,
-                                                 3 FAULT
-0x010   ``IRQ_ENABLE``      RW      0            Enables of the IRQ_STATUS bits
-0x014   ``FAULT_STATUS``    RO      0            0 descriptor read, 1 completion write,
-                                                 3:2 response code
-0x018   ``FAULT_ADDR_LO``   RO      0            Address of the faulting burst, 31:0
-0x01C   ``FAULT_ADDR_HI``   RO      0            Address bits 39:32
-0x020   ``DESC_BASE_LO``    RW      0            Descriptor ring base 31:6
-0x024   ``DESC_BASE_HI``    RW      0            Base bits 39:32
-0x028   ``DESC_SIZE``       RW      0            Entries, 2 to 4096
-0x02C   ``DESC_PROD``       RW      0            Next entry software will write (doorbell)
-0x030   ``DESC_CONS``       RO      0            Oldest entry without a completion
-0x040   ``CMPL_BASE_LO``    RW      0            Completion ring base 31:5
-0x044   ``CMPL_BASE_HI``    RW      0            Base bits 39:32
-0x048   ``CMPL_SIZE``       RW      0            Entries, 2 to 4096
-0x04C   ``CMPL_PROD``       RO      0            Next entry the block will write
-0x050   ``CMPL_CONS``       RW      0            Next entry software will read
-0x060   ``FILTER_TAPS0``    RW      0x14FB0100   Taps 0 to 3, signed bytes
-0x064   ``FILTER_TAPS1``    RW      0x0001FB14   Taps 4 to 7, signed bytes
-0x068   ``FILTER_CTRL``     RW      0x65         3:0 shift s, 7:4 length N
-0x080   ``RD_REF_LO/HI``    RO      0            Reference bytes read (0x084 high word)
-0x088   ``RD_CUR_LO/HI``    RO      0            Current-picture bytes read
-0x090   ``RD_PRED_LO/HI``   RO      0            Predictor source bytes read
-0x098   ``RD_DESC_LO/HI``   RO      0            Descriptor bytes read
-0x0A0   ``WR_LO/HI``        RO      0            Bytes written with a non-zero strobe
-0x0A8   ``BUSY_CYC_LO/HI``  RO      0            Cycles the SAD array evaluated a candidate
-0x0B0   ``STRIPE_CYC_LO/HI`` RO     0            Cycles a stripe was active
-0x100   ``COST_TABLE[i]``   RW      0            7:0 entry i of the vector-cost table,
-                                                 at 0x100 + 4i, i = 0 to 63
-======  ==================  ======  ===========  ============================================
+======  =====================  ======  ===========  ============================================
+Offset  Name                   Access  Reset        Fields
+======  =====================  ======  ===========  ============================================
+0x000   ``ID``                 RO      0x574D0100   Block tag and version 1.0
+0x004   ``CTRL``               RW      0            0 ENABLE, 1 ABORT (W1S), 2 INIT (W1),
+                                                    3 CLEAR_COUNTERS (W1)
+0x008   ``STATUS``             RO      0            0 BUSY, 1 HALTED, 2 ABORTING,
+                                                    3 COMPLETION_FULL
+0x00C   ``IRQ_STATUS``         W1C     0            0 COMPLETION, 1 JOB_ERROR, 2 ABORT_DONE,
+                                                    3 FAULT
+0x010   ``IRQ_ENABLE``         RW      0            Enables of the IRQ_STATUS bits
+0x014   ``FAULT_STATUS``       RO      0            0 descriptor read, 1 completion write,
+                                                    3:2 response code
+0x018   ``FAULT_ADDR_LO``      RO      0            Address of the faulting burst, 31:0
+0x01C   ``FAULT_ADDR_HI``      RO      0            Address bits 39:32
+0x020   ``DESC_BASE_LO``       RW      0            Descriptor ring base 31:6
+0x024   ``DESC_BASE_HI``       RW      0            Base bits 39:32
+0x028   ``DESC_SIZE``          RW      0            Entries, 2 to 4096
+0x02C   ``DESC_PROD``          RW      0            Next entry software will write (doorbell)
+0x030   ``DESC_CONS``          RO      0            Oldest entry without a completion
+0x040   ``CMPL_BASE_LO``       RW      0            Completion ring base 31:5
+0x044   ``CMPL_BASE_HI``       RW      0            Base bits 39:32
+0x048   ``CMPL_SIZE``          RW      0            Entries, 2 to 4096
+0x04C   ``CMPL_PROD``          RO      0            Next entry the block will write
+0x050   ``CMPL_CONS``          RW      0            Next entry software will read
+0x060   ``FILTER_TAPS0``       RW      0x14FB0100   Taps 0 to 3, signed bytes
+0x064   ``FILTER_TAPS1``       RW      0x0001FB14   Taps 4 to 7, signed bytes
+0x068   ``FILTER_CTRL``        RW      0x65         3:0 shift s, 7:4 length N
+0x080   ``RD_REF_LO/HI``       RO      0            Reference bytes read (0x084 high word)
+0x088   ``RD_CUR_LO/HI``       RO      0            Current-picture bytes read
+0x090   ``RD_PRED_LO/HI``      RO      0            Predictor source bytes read
+0x098   ``RD_DESC_LO/HI``      RO      0            Descriptor bytes read
+0x0A0   ``WR_LO/HI``           RO      0            Bytes written with a non-zero strobe
+0x0A8   ``BUSY_CYC_LO/HI``     RO      0            Cycles the SAD array evaluated a candidate
+0x0B0   ``STRIPE_CYC_LO/HI``   RO      0            Cycles a stripe was active
+0x100   ``COST_TABLE[i]``      RW      0            7:0 entry i of the vector-cost table,
+                                                    at 0x100 + 4i, i = 0 to 63
+======  =====================  ======  ===========  ============================================
 
 Counters are 64 bits. Reading a low word captures the high word, and the next read
 of the high word returns the captured value. Read bytes are counted as read beats
 delivered to the units (16 bytes each, by the unit that asked for them), so beats
 discarded during an abort are not counted. Written bytes are counted as W beats
-accepted with a non-zero strobe.
-The array-busy counter counts cycles in which the IME evaluated at least one
+accepted with a non-zero strobe. The array-busy counter counts cycles in which the IME evaluated at least one
 candidate. The stripe counter counts cycles from the issue of the first window fill
 of a stripe to the end of the last IME search of that stripe, counting overlapping
 stripes once.
