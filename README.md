@@ -55,7 +55,7 @@ RTL, wired into `wme_top` and tested at the top level against the reference mode
 | `dv/` | unit testbenches, top-level testbench, reference model, test inputs |
 | `doc/` | specification, architecture, design review, test plan, known issues |
 | `sw/` | register header for software |
-| `syn/` | timing constraints and layout settings |
+| `syn/` | timing constraints |
 | `tools/` | wrappers of the flow's tools, their versions and which runs each step |
 
 ## Running
@@ -71,8 +71,8 @@ top-level test listed in `dv/tests.list` in the simulator, projects the measured
 targets and runs the mutants. `make elab` runs the structural check (no latch, loop,
 undriven or multiply driven net). `make coverage` measures line and branch coverage
 of `rtl/` in Verilator over the same tests, and `make formal` runs the SymbiYosys
-jobs of `dv/formal/`. The tools used
-for each step are listed in [tools/README.rst](tools/README.rst).
+jobs of `dv/formal/`. The tools used for each step are listed in
+[tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -92,6 +92,12 @@ to the full ladder by `dv/perf/project.py`.
 
 The top-rung tests run 720 rows by 320 pixels and the 960x540 test 540 rows by 128
 pixels.
+
+`make coverage` measures 99.4% of the RTL's lines and 98.6% of its branches.
+`make formal` proves the read engine's burst tracking by k-induction at depth 4
+and checks the window memory's slot reuse for 20 cycles. Of the 30 mutants of
+`dv/mutants`, 25 are killed by their tests, one is proved equivalent, two are waived
+and two are listed in the known issues.
 
 `make synth` maps the full-size design to ASAP7 at the slow corner with the
 register-file macros: 1.88 million cells (236,000 registers), 305,000 um2, and the
