@@ -36,7 +36,7 @@ export -f run_one
 export out root sim limit
 
 grep -vE '^\s*(#|$)' "$list" | grep -E "^\S*($filter)" |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ >"$out/results.txt"
+  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ >"$out/results.txt"
 
 passed=0
 failed=0

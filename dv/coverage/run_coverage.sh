@@ -71,15 +71,16 @@ while read -r name files top seed init args; do
   # shellcheck disable=SC2086
   echo "$(build_name "$files" "$top" $args) $files $top $(printf '%s\n' $args | grep '^-G' | tr '\n' ' ')"
 done <"$out/tests.txt" | sed 's/[[:space:]]*$//' | sort | uniq -c | sort -rn | cut -c9- |
-  xargs -P "$jobs" -L 1 bash -c 'build "$@"' _ >"$out/builds.txt"
+  xargs -r -P "$jobs" -L 1 bash -c 'build "$@"' _ >"$out/builds.txt"
 built=$(date +%s)
 
 # Run, the longest tests of the previous run first
 touch "$out/seconds.txt"
 rm -f "$out/seconds.new"
-awk 'NR == FNR {seconds[$1] = $2; next} {print (seconds[$1] + 0) " " $0}' \
+# The first file may be empty on a fresh checkout, so files are told apart by name
+awk 'FILENAME == ARGV[1] {seconds[$1] = $2; next} {print (seconds[$1] + 0) " " $0}' \
   "$out/seconds.txt" "$out/tests.txt" | sort -rn -k1,1 | cut -d' ' -f2- |
-  xargs -P "$jobs" -L 1 bash -c 'run "$@"' _ | sort -k2 >"$out/results.txt"
+  xargs -r -P "$jobs" -L 1 bash -c 'run "$@"' _ | sort -k2 >"$out/results.txt"
 cat "$out/seconds.txt" "$out/seconds.new" | awk '{seconds[$1] = $2} END {for (name in seconds) print name, seconds[name]}' \
   >"$out/seconds.tmp" && mv "$out/seconds.tmp" "$out/seconds.txt"
 ran=$(date +%s)
