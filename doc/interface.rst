@@ -541,8 +541,10 @@ Abort
 
 Writing CTRL.ABORT sets STATUS.ABORTING and clears ENABLE. The block stops fetching
 descriptors and issuing reads and searches, drops the work of every job that has no
-completion entry yet, and discards read data that returns. Write addresses already
-accepted get their data; records not yet sent are sent with WSTRB zero. A completion
+completion entry yet, and discards read data that returns. Queued records whose
+write address has not been issued are dropped. A record whose write address was
+accepted gets all its data beats, and beats sent after the abort began carry WSTRB
+zero. A completion
 entry whose address was accepted is completed normally and moves CMPL_PROD if its
 response is OKAY. When every read and write burst has its last beat and response,
 the abort ends: ABORTING clears, ABORT_DONE is set, the job table is empty, and
