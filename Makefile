@@ -10,20 +10,23 @@ PERF_LOGS := top_perf_top_41 top_perf_top_c_42 top_perf_top_nopair_43 top_perf_s
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: all lint test elab coverage formal synth clean
+.PHONY: all lint test elab coverage formal mutants synth clean
 
-all: lint test elab coverage formal
+all: lint test elab coverage formal mutants
 
 # Verilator -Wall and slang on the shipped build
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(FILES)
 	$(SLANG) --top $(TOP) -f $(FILES) --error-limit=50
 
-# Unit and top-level tests in the simulator, the targets projected from the
-# measurement tests, and the mutants of every unit
+# Unit and top-level tests in the simulator, and the targets projected from the
+# measurement tests
 test:
 	dv/run_tests.sh $(TESTS) $(BUILD)/test $(FILTER)
 	python3 dv/perf/project.py $(PERF_LOGS:%=$(BUILD)/test/%.log)
+
+# One-line RTL faults of the mutant table, each against its test
+mutants:
 	dv/mutants/run_mutants.sh $(BUILD)/mutants
 
 # Line and branch coverage of rtl/ in Verilator over every test

@@ -1,4 +1,5 @@
 -f rtl/wme.f
++incdir+dv/tb
 dv/model/wme_model_pkg.sv
 dv/tb/wme_tb_if.sv
 dv/tb/wme_tb_pkg.sv

@@ -1370,8 +1370,13 @@ package wme_test_pkg;
       $display("perf: reference bytes: %0d", ref_bytes);
     endtask
 
+    // Error and abort sweep, range and occupancy tests
+    `include "wme_tests_stages.svh"
+    `include "wme_tests_range.svh"
+
     task run(string name);
       int count;
+      bit found;
       env.start();
       case (name)
         "reg_access": t_reg_access();
@@ -1412,7 +1417,11 @@ package wme_test_pkg;
         "perf_top_nopair": t_perf(name, 320, 720, 0, 1, 0, 4, 100);
         "perf_small": t_perf(name, 128, 540, 1, 1, 1, 4, 100);
         "perf_occupancy": t_perf(name, 320, 720, 0, 1, 1, 4, 50);
-        default: env.check(0, {"unknown test ", name});
+        default: begin
+          run_stages(name, found);
+          if (!found) run_range(name, found);
+          env.check(found, {"unknown test ", name});
+        end
       endcase
       env.wait_cycles(20);
       env.check(env.sb.expected.size() == 0, $sformatf(

@@ -63,15 +63,16 @@ RTL, wired into `wme_top` and tested at the top level against the reference mode
 The test command is
 
 ```
-make lint test elab coverage formal
+make lint test elab coverage formal mutants
 ```
 
 `make lint` runs Verilator -Wall and slang. `make test` runs every unit and
-top-level test listed in `dv/tests.list` in the simulator, projects the measured
-targets and runs the mutants. `make elab` runs the structural check (no latch, loop,
+top-level test listed in `dv/tests.list` in the simulator and projects the measured
+targets. `make elab` runs the structural check (no latch, loop,
 undriven or multiply driven net). `make coverage` measures line and branch coverage
 of `rtl/` in Verilator over the same tests, and `make formal` runs the SymbiYosys
-jobs of `dv/formal/`. The tools used for each step are listed in
+jobs of `dv/formal/`. `make mutants` applies each one-line fault of
+`dv/mutants/mutants.tsv` to a copy of the RTL and runs its test. The tools used for each step are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
