@@ -330,7 +330,9 @@ Code    Reason        Rule that fails
 
 A source is enabled when any of predictors 2 to 6 is enabled (spatial) or predictor 7
 is enabled (temporal). Two entries are of the same group when their ``group`` fields
-are equal. A negative offset naming an entry that has not been fetched since reset or
+are equal and every entry between them in the ring carries the same ``group`` field,
+so a group is one unbroken run of entries. For example, with groups 1, 2, 1 at
+indices p, p+1 and p+2, entries p and p+2 are of different groups. A negative offset naming an entry that has not been fetched since reset or
 INIT counts as naming another group. The producer rule for a positive offset is checked when that entry has
 been fetched; the job waits for it. The own-field and producer rules are why a pair
 (P8, B4) takes its temporal predictor from the previous GOP.
@@ -345,12 +347,22 @@ for the job at index p. An invalid job counts as started and completed with an
 error. One job at a time is walked, so the next job starts when the previous one has
 issued its last search.
 
+A chain of positive offsets can name an entry that the four-job table cannot hold
+while the oldest job waits. For example, p (layer 2) names p+1 (+1) and p+1 (layer 1)
+names p+4 (+3): p+4 is fetched only after p completes, and p waits for p+1. When the
+table holds four jobs, none is being walked and none can start, the oldest job fails
+with reason 12 and completes like any invalid job. The table then moves on, and the
+consumers of the failed job report source failed.
+
 Before a stripe of a job reads a source field whose producer is in flight, the block
 waits until the producer's records covering the needed block rows have their write
 responses. Rows are needed from the top of the source field through the row below
 the stripe's last co-located row (clamped to the field). A producer that has
 completed is ready. When any producer of a job completed with an error status, the
-job still runs and its completion carries source failed.
+job still runs and its completion carries source failed. A producer named by a
+positive offset completes after its consumer in ring order, so the consumer's entry
+is written only when every such producer has finished its last record write and its
+status is known.
 
 Completion entries are written in ring order. A job's entry is written after every
 record write of the job has its response, and CMPL_PROD and the interrupt move after
@@ -543,9 +555,9 @@ Writing CTRL.ABORT sets STATUS.ABORTING and clears ENABLE. The block stops fetch
 descriptors and issuing reads and searches, drops the work of every job that has no
 completion entry yet, and discards read data that returns. Queued records whose
 write address has not been issued are dropped. A record whose write address was
-accepted gets all its data beats, and beats sent after the abort began carry WSTRB
-zero. A completion
-entry whose address was accepted is completed normally and moves CMPL_PROD if its
+accepted gets all its data beats. A beat first presented after the abort began
+carries WSTRB zero, and a beat already presented keeps its data and strobes until it
+is accepted, as AXI requires. A completion entry whose address was accepted is completed normally and moves CMPL_PROD if its
 response is OKAY. When every read and write burst has its last beat and response,
 the abort ends: ABORTING clears, ABORT_DONE is set, the job table is empty, and
 DESC_CONS names the first job without a completion entry. Setting ENABLE then resumes
@@ -561,8 +573,9 @@ Requests that meet
   the next cycle.
 * A source field read and the producer's record writes: ordered by the write
   responses as in Job order.
-* Two jobs writing the same record field: the records of the later job in ring
-  order are written last, because writes leave in issue order on one ID.
+* Two jobs writing the same record field: the records of the job that starts later
+  (see Job order) are written last, because writes leave in issue order on one ID.
+  With positive offsets this need not be the later job in ring order.
 * Software reading a completion entry: the entry is complete before CMPL_PROD moves.
 * A source field that overlaps a record field of a job in flight without naming it as
   a producer gives undefined predictors.
