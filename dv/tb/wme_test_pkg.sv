@@ -1370,9 +1370,10 @@ package wme_test_pkg;
       $display("perf: reference bytes: %0d", ref_bytes);
     endtask
 
-    // Error and abort sweep, range and occupancy tests
+    // Test groups kept in files of their own
     `include "wme_tests_stages.svh"
     `include "wme_tests_range.svh"
+    `include "wme_tests_order.svh"
 
     task run(string name);
       int count;
@@ -1420,6 +1421,7 @@ package wme_test_pkg;
         default: begin
           run_stages(name, found);
           if (!found) run_range(name, found);
+          if (!found) run_order(name, found);
           env.check(found, {"unknown test ", name});
         end
       endcase
