@@ -544,8 +544,13 @@ error; on a record write, write error. The job still runs to its end with the da
 that arrived, and later jobs are unaffected. An error on a descriptor read or a
 completion write is a fault: the block sets FAULT_STATUS, FAULT_ADDR, HALTED and the
 FAULT interrupt, leaves CMPL_PROD and DESC_CONS unchanged, and stops fetching and
-completing. Jobs already fetched keep running and their records are written, but
-they cannot complete, so BUSY stays set. To recover, software writes ABORT, waits for
+completing. No descriptor read is requested after the one that faults; a read
+already requested completes and its data is discarded, and a descriptor whose read
+returned an error never runs. Jobs that passed validation before the fault keep
+running and their records are written, but they cannot complete, so BUSY stays set.
+Descriptors fetched but not yet checked are dropped. A completion entry whose address
+was accepted before the fault still moves CMPL_PROD on an OKAY response. While HALTED
+is set, a further error leaves FAULT_STATUS and FAULT_ADDR unchanged. To recover, software writes ABORT, waits for
 ABORT_DONE and then writes INIT.
 
 Abort
@@ -558,7 +563,8 @@ write address has not been issued are dropped. A record whose write address was
 accepted gets all its data beats. A beat first presented after the abort began
 carries WSTRB zero, and a beat already presented keeps its data and strobes until it
 is accepted, as AXI requires. A completion entry whose address was accepted is completed normally and moves CMPL_PROD if its
-response is OKAY. When every read and write burst has its last beat and response,
+response is OKAY. An entry whose address was not accepted when the abort began is not
+written, and its job runs again from DESC_CONS. When every read and write burst has its last beat and response,
 the abort ends: ABORTING clears, ABORT_DONE is set, the job table is empty, and
 DESC_CONS names the first job without a completion entry. Setting ENABLE then resumes
 fetch from DESC_CONS. Records of aborted jobs are undefined.

@@ -1,4 +1,4 @@
-// Descriptor fetch, job table, checks and completions of Watzmann-ME. Slots are
+// Registers, job table, checks and completions of Watzmann-ME. Slots are
 // taken and freed strictly in ring order, so the entry k places later sits k slots
 // on and the oldest slot is always the next to complete. Descriptors are checked one
 // at a time in ring order, and a producer named by a positive offset is checked when
@@ -40,11 +40,11 @@ module wme_ctl #(
     input wme_pkg::job_done_t job_done_i,
 
     // Completion entry writes through wdma
-    output logic                       completion_valid_o,
-    input  logic                       completion_ready_i,
-    output wme_pkg::completion_write_t completion_o,
-    input  logic                       completion_done_valid_i,
-    input  logic [1:0]                 completion_done_resp_i,
+    output logic                             completion_valid_o,
+    input  logic                             completion_ready_i,
+    output wme_pkg::completion_write_t       completion_o,
+    input  logic                             completion_done_valid_i,
+    input  logic                       [1:0] completion_done_resp_i,
 
     // Counter events
     input logic [wme_pkg::NumClients-1:0] read_beat_i,
@@ -60,18 +60,7 @@ module wme_ctl #(
   import wme_pkg::*;
   import wme_ctl_pkg::*;
 
-  localparam int unsigned NumProducers = 2 * NumSearches;
-  localparam int unsigned IndexWidth = 12;
-  localparam int unsigned SizeWidth = 13;
-  // The check history reaches 15 entries back from the oldest job while up to three
-  // younger ones are already checked, so it is deeper than the failure history.
-  localparam int unsigned CheckHistoryDepth = 32;
-  localparam int unsigned HistoryWidth = $clog2(CheckHistoryDepth);
   localparam int unsigned CountWidth = $clog2(JobSlots + 1);
-
-  typedef logic [IndexWidth-1:0] index_t;
-  typedef logic [SizeWidth-1:0] size_t;
-  typedef logic [HistoryWidth-1:0] history_index_t;
 
   typedef enum logic [1:0] {
     SlotFree,
@@ -90,31 +79,30 @@ module wme_ctl #(
   logic abort_start;
   logic init;
   logic busy;
-  logic [3:0] irq_set;
-  logic [33:0] desc_base;
-  size_t desc_size;
-  index_t desc_prod;
-  logic [34:0] cmpl_base;
-  size_t cmpl_size;
-  index_t cmpl_cons;
+  logic [NumIrqs-1:0] irq_set;
+  desc_line_t desc_base;
+  ring_size_t desc_size;
+  ring_pos_t desc_prod;
+  cmpl_entry_t cmpl_base;
+  ring_size_t cmpl_size;
+  ring_pos_t cmpl_cons;
 
   // Block state
   logic abort_q;
   logic halted_q;
-  logic [3:0] fault_status_q;
+  logic [FaultStatusWidth-1:0] fault_status_q;
   addr_t fault_addr_q;
   logic fault_line_pending_q;
-  logic [IndexWidth:0] fault_line_offset_q;
-  index_t desc_cons_q;
-  index_t cmpl_prod_q;
+  logic [RingPosWidth:0] fault_line_offset_q;
+  ring_pos_t desc_cons_q;
+  ring_pos_t cmpl_prod_q;
 
   // Slots
   slot_state_e state_q[JobSlots];
   job_t job_q[JobSlots];
-  index_t ring_index_q[JobSlots];
+  ring_pos_t ring_index_q[JobSlots];
   history_index_t seq_q[JobSlots];
   logic [1:0] half_done_q[JobSlots];
-  logic [1:0] outstanding_q[JobSlots];
   logic runnable_q[JobSlots];
   logic started_q[JobSlots];
   logic done_q[JobSlots];
@@ -124,8 +112,8 @@ module wme_ctl #(
   logic [NumProducers-1:0] pending_q[JobSlots];
   logic [NumProducers-1:0] producer_used_q[JobSlots];
   logic [NumProducers-1:0] producer_earlier_q[JobSlots];
-  logic [NumProducers-1:0][3:0] producer_distance_q[JobSlots];
-  index_t [NumProducers-1:0] producer_index_q[JobSlots];
+  distance_t [NumProducers-1:0] producer_distance_q[JobSlots];
+  ring_pos_t [NumProducers-1:0] producer_index_q[JobSlots];
   logic [NumSearches-1:0][31:0] cost_sum_q[JobSlots];
   logic [1:0][31:0] bi_sum_q[JobSlots];
   logic slot_failed[JobSlots];
@@ -135,29 +123,20 @@ module wme_ctl #(
   slot_t retire_slot_q;
   slot_t check_slot_q;
   logic [CountWidth-1:0] count_q;
-  index_t fetch_index_q;
+  ring_pos_t fetch_index_q;
   history_index_t fetch_seq_q;
   history_index_t retire_seq_q;
 
-  // Group, layer and failure of recent descriptors by fetch order
-  logic history_valid_q[CheckHistoryDepth];
-  logic [7:0] history_group_q[CheckHistoryDepth];
-  logic [1:0] history_layer_q[CheckHistoryDepth];
-  logic history_failed_q[CheckHistoryDepth];
-
-  // Fetch requests
-  logic request_valid_q;
-  logic request_half_q;
-  slot_t request_slot_q;
-  logic [33:0] request_line_q;
+  // Descriptor reads
+  logic fetch_room;
   logic fetch_start;
-  index_t fetch_index_next;
-
-  // Descriptor beats
+  ring_pos_t fetch_index_next;
+  logic [JobSlots-1:0] slot_fetching;
+  logic fetch_busy;
   slot_t beat_slot;
   logic beat_half;
-  logic beat_accept;
   logic beat_store;
+  logic desc_error;
   logic desc_fault;
 
   // Checks
@@ -169,8 +148,9 @@ module wme_ctl #(
   logic [NumProducers-1:0] check_used;
   logic [NumProducers-1:0] check_bad;
   logic [NumProducers-1:0] check_earlier;
-  logic [NumProducers-1:0][3:0] check_distance;
-  index_t [NumProducers-1:0] check_index;
+  distance_t [NumProducers-1:0] check_distance;
+  ring_pos_t [NumProducers-1:0] check_index;
+  logic [NumProducers-1:0] check_earlier_used;
   logic [NumProducers-1:0] earlier_fail;
   logic [NumProducers-1:0] later_wait;
   logic [7:0] check_reason;
@@ -180,6 +160,9 @@ module wme_ctl #(
 
   // Completion
   logic oldest_ready;
+  logic [NumProducers-1:0] retire_earlier_used;
+  logic [NumProducers-1:0] retire_later_used;
+  logic earlier_source_failed;
   logic source_failed;
   logic retire;
   logic cmpl_fault;
@@ -194,8 +177,8 @@ module wme_ctl #(
   logic abort_end;
   logic clear_table;
 
-  function automatic index_t next_index(index_t index, size_t size);
-    return (SizeWidth'(index) + 1'b1 == size) ? '0 : index + 1'b1;
+  function automatic ring_pos_t next_index(ring_pos_t index, ring_size_t size);
+    return (RingSizeWidth'(index) + 1'b1 == size) ? '0 : index + 1'b1;
   endfunction
 
   function automatic logic [NumSearches-1:0] present_searches(logic pair, logic [1:0] refs_a,
@@ -240,10 +223,10 @@ module wme_ctl #(
 
   // Busy and abort
   always_comb begin
-    busy = request_valid_q || check_state_q != CheckIdle || cmpl_busy || !units_idle_i ||
+    busy = fetch_busy || check_state_q != CheckIdle || cmpl_busy || !units_idle_i ||
         fault_line_pending_q;
     for (int slot = 0; slot < JobSlots; slot++) begin
-      if (state_q[slot] != SlotFree || outstanding_q[slot] != 2'b00) busy = 1'b1;
+      if (state_q[slot] != SlotFree) busy = 1'b1;
     end
   end
 
@@ -253,49 +236,38 @@ module wme_ctl #(
   assign clear_table = abort_end || init;
   assign abort_o = abort_q;
 
-  // Fetch requests
-  assign fetch_start = enable && !halted_q && !abort_q && !request_valid_q &&
-      count_q < CountWidth'(JobSlots) && fetch_index_q != desc_prod;
+  // Descriptor reads
+  assign fetch_room = enable && count_q < CountWidth'(JobSlots) && fetch_index_q != desc_prod;
   assign fetch_index_next = next_index(fetch_index_q, desc_size);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_valid_q <= 1'b0;
-      request_half_q  <= 1'b0;
-      request_slot_q  <= '0;
-      request_line_q  <= '0;
-    end else if (clear_table || abort_q) begin
-      request_valid_q <= 1'b0;
-    end else if (fetch_start) begin
-      request_valid_q <= 1'b1;
-      request_half_q  <= 1'b0;
-      request_slot_q  <= alloc_slot_q;
-      request_line_q  <= desc_base + 34'({fetch_index_q, 1'b0});
-    end else if (request_valid_q && desc_req_ready_i) begin
-      if (request_half_q) begin
-        request_valid_q <= 1'b0;
-      end else begin
-        request_half_q <= 1'b1;
-        request_line_q <= request_line_q + 34'd1;
-      end
-    end
-  end
-
-  assign desc_req_valid_o = request_valid_q && !abort_q;
-
   always_comb begin
-    desc_req_o = '0;
-    desc_req_o.addr = {request_line_q, 6'd0};
-    desc_req_o.slot = request_slot_q;
-    desc_req_o.tag = ReadTagWidth'({request_slot_q, request_half_q});
+    for (int slot = 0; slot < JobSlots; slot++) slot_fetching[slot] = state_q[slot] == SlotFetch;
   end
 
-  // Descriptor beats, tagged with slot and half
-  assign beat_slot = desc_beat_i.tag[2:1];
-  assign beat_half = desc_beat_i.tag[0];
-  assign beat_accept = desc_beat_valid_i && !abort_q;
-  assign beat_store = beat_accept && state_q[beat_slot] == SlotFetch;
-  assign desc_fault = beat_store && desc_beat_i.error && !halted_q;
+  wme_ctl_fetch u_fetch (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .abort_i(abort_q),
+      .clear_i(clear_table),
+      .halted_i(halted_q),
+      .room_i(fetch_room),
+      .slot_i(alloc_slot_q),
+      .index_i(fetch_index_q),
+      .base_i(desc_base),
+      .start_o(fetch_start),
+      .fetching_i(slot_fetching),
+      .desc_req_valid_o(desc_req_valid_o),
+      .desc_req_ready_i(desc_req_ready_i),
+      .desc_req_o(desc_req_o),
+      .desc_beat_valid_i(desc_beat_valid_i),
+      .desc_beat_i(desc_beat_i),
+      .store_o(beat_store),
+      .store_slot_o(beat_slot),
+      .store_half_o(beat_half),
+      .error_o(desc_error),
+      .fault_o(desc_fault),
+      .busy_o(fetch_busy)
+  );
 
   // Checks
   assign check_start = check_state_q == CheckIdle && state_q[check_slot_q] == SlotReady &&
@@ -338,17 +310,10 @@ module wme_ctl #(
   );
 
   // Producer rules against the history and the later slots
+  assign check_earlier_used = check_used & ~check_bad & check_earlier;
+  assign later_wait = check_used & ~check_bad & ~check_earlier;
+
   always_comb begin
-    for (int producer = 0; producer < NumProducers; producer++) begin
-      history_index_t position;
-      position = seq_q[check_slot_q] - HistoryWidth'(check_distance[producer]);
-      earlier_fail[producer] = check_used[producer] && !check_bad[producer] &&
-          check_earlier[producer] && history_valid_q[position] &&
-          history_group_q[position] == check_job.group &&
-          history_layer_q[position] >= check_job.layer;
-      later_wait[producer] = check_used[producer] && !check_bad[producer] &&
-          !check_earlier[producer];
-    end
     if (field_reason != ReasonNone) check_reason = field_reason;
     else if (|check_bad || |earlier_fail) check_reason = ReasonProducer;
     else check_reason = ReasonNone;
@@ -358,7 +323,7 @@ module wme_ctl #(
       distance = check_slot_q - slot_t'(slot);
       for (int producer = 0; producer < NumProducers; producer++) begin
         named_match[slot][producer] = state_q[slot] == SlotValid && pending_q[slot][producer] &&
-            producer_distance_q[slot][producer] == 4'(distance);
+            producer_distance_q[slot][producer] == DistanceWidth'(distance);
       end
       named_ok[slot] = check_job.group == job_q[slot].group && check_job.layer < job_q[slot].layer;
     end
@@ -370,7 +335,6 @@ module wme_ctl #(
       for (int slot = 0; slot < JobSlots; slot++) begin
         state_q[slot] <= SlotFree;
         half_done_q[slot] <= '0;
-        outstanding_q[slot] <= '0;
         runnable_q[slot] <= 1'b0;
         started_q[slot] <= 1'b0;
         done_q[slot] <= 1'b0;
@@ -389,10 +353,7 @@ module wme_ctl #(
       fetch_seq_q <= '0;
       retire_seq_q <= '0;
     end else if (clear_table) begin
-      for (int slot = 0; slot < JobSlots; slot++) begin
-        state_q[slot] <= SlotFree;
-        outstanding_q[slot] <= '0;
-      end
+      for (int slot = 0; slot < JobSlots; slot++) state_q[slot] <= SlotFree;
       alloc_slot_q <= '0;
       retire_slot_q <= '0;
       check_slot_q <= '0;
@@ -409,8 +370,6 @@ module wme_ctl #(
       // Allocation
       if (fetch_start) begin
         state_q[alloc_slot_q] <= SlotFetch;
-        ring_index_q[alloc_slot_q] <= fetch_index_q;
-        seq_q[alloc_slot_q] <= fetch_seq_q;
         half_done_q[alloc_slot_q] <= '0;
         runnable_q[alloc_slot_q] <= 1'b0;
         started_q[alloc_slot_q] <= 1'b0;
@@ -424,21 +383,8 @@ module wme_ctl #(
       end
       count_q <= count_q + CountWidth'(fetch_start) - CountWidth'(retire);
 
-      // Requests in flight
-      if (desc_req_valid_o && desc_req_ready_i) begin
-        outstanding_q[request_slot_q][request_half_q] <= 1'b1;
-      end
-      if (beat_accept && desc_beat_i.beat == 2'd3) begin
-        outstanding_q[beat_slot][beat_half] <= 1'b0;
-      end
-
       // Beats
-      if (beat_store) begin
-        job_q[beat_slot] <= store_beat(
-            job_q[beat_slot], {beat_half, desc_beat_i.beat}, desc_beat_i.data
-        );
-        if (desc_beat_i.beat == 2'd3) half_done_q[beat_slot][beat_half] <= 1'b1;
-      end
+      if (beat_store && desc_beat_i.beat == LastBeat) half_done_q[beat_slot][beat_half] <= 1'b1;
       for (int slot = 0; slot < JobSlots; slot++) begin
         if (state_q[slot] == SlotFetch && half_done_q[slot] == 2'b11) state_q[slot] <= SlotReady;
       end
@@ -452,8 +398,6 @@ module wme_ctl #(
         pending_q[check_slot_q] <= (check_reason == ReasonNone) ? later_wait : '0;
         producer_used_q[check_slot_q] <= check_used;
         producer_earlier_q[check_slot_q] <= check_earlier;
-        producer_distance_q[check_slot_q] <= check_distance;
-        producer_index_q[check_slot_q] <= check_index;
         check_slot_q <= check_slot_q + 1'b1;
 
         // Earlier jobs that wait for this descriptor
@@ -481,8 +425,6 @@ module wme_ctl #(
       if (job_done_valid_i && state_q[job_done_i.slot] == SlotValid) begin
         done_q[job_done_i.slot] <= 1'b1;
         write_error_q[job_done_i.slot] <= job_done_i.write_error;
-        cost_sum_q[job_done_i.slot] <= job_done_i.cost_sum;
-        bi_sum_q[job_done_i.slot] <= job_done_i.bi_cost_sum;
       end
 
       // Retirement
@@ -492,40 +434,57 @@ module wme_ctl #(
         retire_seq_q <= retire_seq_q + 1'b1;
       end
 
-      // A fault drops every descriptor that has not been checked yet
-      if (desc_fault) begin
+      // A descriptor read error drops every descriptor that has not been checked yet,
+      // also when the block has already halted on an earlier fault
+      if (desc_error) begin
         for (int slot = 0; slot < JobSlots; slot++) begin
           if (state_q[slot] == SlotFetch || state_q[slot] == SlotReady) state_q[slot] <= SlotFree;
         end
-        if (fetch_start) state_q[alloc_slot_q] <= SlotFree;
+      end
+    end
+  end
+
+  // Descriptor fields, producers and sums of each slot, qualified by the slot state
+  always_ff @(posedge clk_i) begin
+    if (!clear_table) begin
+      if (fetch_start) begin
+        ring_index_q[alloc_slot_q] <= fetch_index_q;
+        seq_q[alloc_slot_q] <= fetch_seq_q;
+      end
+      if (beat_store) begin
+        job_q[beat_slot] <=
+            store_beat(job_q[beat_slot], {beat_half, desc_beat_i.beat}, desc_beat_i.data);
+      end
+      if (check_write) begin
+        producer_distance_q[check_slot_q] <= check_distance;
+        producer_index_q[check_slot_q] <= check_index;
+      end
+      if (job_done_valid_i && state_q[job_done_i.slot] == SlotValid) begin
+        cost_sum_q[job_done_i.slot] <= job_done_i.cost_sum;
+        bi_sum_q[job_done_i.slot]   <= job_done_i.bi_cost_sum;
       end
     end
   end
 
   // History of checked descriptors
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int entry = 0; entry < CheckHistoryDepth; entry++) begin
-        history_valid_q[entry]  <= 1'b0;
-        history_failed_q[entry] <= 1'b0;
-      end
-    end else if (init) begin
-      for (int entry = 0; entry < CheckHistoryDepth; entry++) history_valid_q[entry] <= 1'b0;
-    end else begin
-      if (check_write) begin
-        history_valid_q[seq_q[check_slot_q]]  <= 1'b1;
-        history_failed_q[seq_q[check_slot_q]] <= 1'b0;
-      end
-      if (retire) history_failed_q[seq_q[retire_slot_q]] <= retire_failed;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (check_write) begin
-      history_group_q[seq_q[check_slot_q]] <= check_job.group;
-      history_layer_q[seq_q[check_slot_q]] <= check_job.layer;
-    end
-  end
+  wme_ctl_history u_history (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .init_i(init),
+      .write_i(check_write),
+      .check_seq_i(seq_q[check_slot_q]),
+      .check_group_i(check_job.group),
+      .check_layer_i(check_job.layer),
+      .check_earlier_i(check_earlier_used),
+      .check_distance_i(check_distance),
+      .check_conflict_o(earlier_fail),
+      .retire_i(retire),
+      .retire_seq_i(seq_q[retire_slot_q]),
+      .retire_failed_i(retire_failed),
+      .retire_earlier_i(retire_earlier_used),
+      .retire_distance_i(producer_distance_q[retire_slot_q]),
+      .retire_source_failed_o(earlier_source_failed)
+  );
 
   // Source failure of the oldest job
   always_comb begin
@@ -533,19 +492,13 @@ module wme_ctl #(
       slot_failed[slot] = state_q[slot] == SlotValid &&
           (reason_q[slot] != ReasonNone || read_error_q[slot] || write_error_q[slot]);
     end
-    source_failed = 1'b0;
+    retire_earlier_used = producer_used_q[retire_slot_q] & producer_earlier_q[retire_slot_q];
+    retire_later_used = producer_used_q[retire_slot_q] & ~producer_earlier_q[retire_slot_q];
+    source_failed = earlier_source_failed;
     for (int producer = 0; producer < NumProducers; producer++) begin
-      history_index_t position;
       slot_t later_slot;
-      position = seq_q[retire_slot_q] - HistoryWidth'(producer_distance_q[retire_slot_q][producer]);
-      later_slot = retire_slot_q + producer_distance_q[retire_slot_q][producer][1:0];
-      if (producer_used_q[retire_slot_q][producer]) begin
-        if (producer_earlier_q[retire_slot_q][producer]) begin
-          if (history_valid_q[position] && history_failed_q[position]) source_failed = 1'b1;
-        end else if (slot_failed[later_slot]) begin
-          source_failed = 1'b1;
-        end
-      end
+      later_slot = retire_slot_q + slot_t'(producer_distance_q[retire_slot_q][producer]);
+      if (retire_later_used[producer] && slot_failed[later_slot]) source_failed = 1'b1;
     end
   end
 
@@ -615,7 +568,7 @@ module wme_ctl #(
       // The descriptor address is formed in the cycle after the fault
       fault_line_pending_q <= 1'b0;
       if (fault_line_pending_q) begin
-        fault_addr_q <= AddrWidth'(desc_base + 34'(fault_line_offset_q)) << 6;
+        fault_addr_q <= AddrWidth'(desc_base + DescLineWidth'(fault_line_offset_q)) << 6;
       end
       if (desc_fault) begin
         halted_q <= 1'b1;
@@ -641,12 +594,11 @@ module wme_ctl #(
   // Interrupt events
   always_comb begin
     irq_set = '0;
-    irq_set[0] = retire;
-    irq_set[1] = retire && retire_failed;
-    irq_set[2] = abort_end;
-    irq_set[3] = desc_fault || (cmpl_fault && !halted_q);
+    irq_set[IrqCompletion] = retire;
+    irq_set[IrqJobError] = retire && retire_failed;
+    irq_set[IrqAbortDone] = abort_end;
+    irq_set[IrqFault] = desc_fault || (cmpl_fault && !halted_q);
   end
-
 
   // Job table
   always_comb begin
@@ -669,17 +621,8 @@ module wme_ctl #(
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
-  request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_req_valid_o && !desc_req_ready_i |=> abort_q ||
-      (desc_req_valid_o && $stable(
-      desc_req_o
-  )));
   table_count_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(JobSlots));
-  beat_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beat_store |-> outstanding_q[beat_slot][beat_half]);
   start_runnable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_start_valid_i && !abort_q |->
@@ -697,12 +640,14 @@ module wme_ctl #(
       abort_o
   ) |-> job_table_o[0].valid == 1'b0 && job_table_o[1].valid == 1'b0 &&
       job_table_o[2].valid == 1'b0 && job_table_o[3].valid == 1'b0);
-  beat_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_beat_valid_i |-> !$isunknown(
-      desc_beat_i.tag
-  ) && !$isunknown(
-      desc_beat_i.beat
-  ));
+  ring_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_slot_q == retire_slot_q + slot_t'(count_q));
+  retire_at_cons :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire |-> ring_index_q[retire_slot_q] == desc_cons_q);
+  abort_starts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_start |=> abort_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -10,23 +10,23 @@ module wme_ctl_completion (
     input logic halted_i,
 
     // Oldest job
-    input logic                                  oldest_ready_i,
-    input logic [                    11:0]       ring_index_i,
-    input logic [                     7:0]       reason_i,
-    input logic [                    31:0]       cookie_i,
-    input logic                                  read_error_i,
-    input logic                                  write_error_i,
-    input logic                                  source_failed_i,
-    input logic [wme_pkg::NumSearches-1:0]       present_i,
-    input logic [                     1:0]       bi_present_i,
-    input logic [wme_pkg::NumSearches-1:0][31:0] cost_sum_i,
-    input logic [                     1:0][31:0] bi_sum_i,
+    input logic                                                    oldest_ready_i,
+    input wme_ctl_pkg::ring_pos_t                                  ring_index_i,
+    input logic                   [                     7:0]       reason_i,
+    input logic                   [                    31:0]       cookie_i,
+    input logic                                                    read_error_i,
+    input logic                                                    write_error_i,
+    input logic                                                    source_failed_i,
+    input logic                   [wme_pkg::NumSearches-1:0]       present_i,
+    input logic                   [                     1:0]       bi_present_i,
+    input logic                   [wme_pkg::NumSearches-1:0][31:0] cost_sum_i,
+    input logic                   [                     1:0][31:0] bi_sum_i,
 
     // Completion ring
-    input logic [34:0] cmpl_base_i,
-    input logic [12:0] cmpl_size_i,
-    input logic [11:0] cmpl_prod_i,
-    input logic [11:0] cmpl_cons_i,
+    input wme_ctl_pkg::cmpl_entry_t cmpl_base_i,
+    input wme_ctl_pkg::ring_size_t  cmpl_size_i,
+    input wme_ctl_pkg::ring_pos_t   cmpl_prod_i,
+    input wme_ctl_pkg::ring_pos_t   cmpl_cons_i,
 
     // Entry write through wdma
     output logic                       completion_valid_o,
@@ -45,6 +45,10 @@ module wme_ctl_completion (
 );
 
   import wme_pkg::*;
+  import wme_ctl_pkg::*;
+
+  localparam int unsigned StatusWidth = StatusSourceFailed + 1;
+  localparam int unsigned CompletionWords = CompletionBits / 32;
 
   typedef enum logic [1:0] {
     CmplIdle,
@@ -56,14 +60,15 @@ module wme_ctl_completion (
   cmpl_state_e state_q;
   completion_write_t entry_q;
   logic failed_q;
-  logic [12:0] next_prod;
+  ring_size_t next_prod;
   logic ring_full;
   logic start;
-  logic [4:0] status;
-  logic [7:0][31:0] words;
+  logic [StatusWidth-1:0] status;
+  logic [CompletionWords-1:0][31:0] words;
 
-  assign next_prod = (13'(cmpl_prod_i) + 13'd1 == cmpl_size_i) ? 13'd0 : 13'(cmpl_prod_i) + 13'd1;
-  assign ring_full = next_prod == 13'(cmpl_cons_i);
+  assign next_prod = (RingSizeWidth'(cmpl_prod_i) + 1'b1 == cmpl_size_i) ? '0 :
+      RingSizeWidth'(cmpl_prod_i) + 1'b1;
+  assign ring_full = next_prod == RingSizeWidth'(cmpl_cons_i);
   assign start = state_q == CmplIdle && oldest_ready_i && !halted_i && !abort_i && !ring_full;
 
   // Entry words
@@ -109,7 +114,7 @@ module wme_ctl_completion (
 
   always_ff @(posedge clk_i) begin
     if (state_q == CmplBuild) begin
-      entry_q.addr <= AddrWidth'(cmpl_base_i + 35'(cmpl_prod_i)) << 5;
+      entry_q.addr <= AddrWidth'(cmpl_base_i + CmplEntryWidth'(cmpl_prod_i)) << 5;
       entry_q.data <= words;
     end
   end
@@ -133,6 +138,8 @@ module wme_ctl_completion (
   done_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       completion_done_valid_i |-> state_q == CmplWait);
+  entry_of_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> oldest_ready_i);
   entry_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) completion_valid_o |-> !$isunknown(
       completion_o

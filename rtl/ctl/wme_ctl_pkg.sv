@@ -5,6 +5,45 @@ package wme_ctl_pkg;
 
   localparam int unsigned WordsPerBeat = DataWidth / 32;
 
+  // Ring positions and ring-relative addresses
+  localparam int unsigned RingPosWidth = 12;
+  localparam int unsigned RingSizeWidth = RingPosWidth + 1;
+  localparam int unsigned DescLineWidth = AddrWidth - 6;
+  localparam int unsigned CmplEntryWidth = AddrWidth - 5;
+  localparam int unsigned FaultStatusWidth = 4;
+  localparam int unsigned NumIrqs = 4;
+
+  // IRQ_STATUS bits
+  localparam int unsigned IrqCompletion = 0;
+  localparam int unsigned IrqJobError = 1;
+  localparam int unsigned IrqAbortDone = 2;
+  localparam int unsigned IrqFault = 3;
+
+  // Producers, each named by a fetch distance below 16
+  localparam int unsigned NumProducers = 2 * NumSearches;
+  localparam int unsigned DistanceWidth = 4;
+
+  typedef logic [RingPosWidth-1:0] ring_pos_t;
+  typedef logic [RingSizeWidth-1:0] ring_size_t;
+  typedef logic [DescLineWidth-1:0] desc_line_t;
+  typedef logic [CmplEntryWidth-1:0] cmpl_entry_t;
+  typedef logic [DistanceWidth-1:0] distance_t;
+
+  // Descriptor reads are two bursts of four beats, tagged with their slot and half
+  localparam logic [1:0] LastBeat = 2'd3;
+
+  typedef struct packed {
+    slot_t slot;
+    logic  half;
+  } desc_tag_t;
+
+  // The history reaches 15 entries back from the oldest job while up to three
+  // younger ones are already checked, so 32 entries never alias.
+  localparam int unsigned HistoryDepth = 32;
+  localparam int unsigned HistoryWidth = $clog2(HistoryDepth);
+
+  typedef logic [HistoryWidth-1:0] history_index_t;
+
   // Store one descriptor word into the decoded job
   function automatic job_t store_word(job_t job, logic [4:0] word_index, logic [31:0] word);
     job_t result;

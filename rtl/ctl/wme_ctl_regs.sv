@@ -22,23 +22,23 @@ module wme_ctl_regs #(
     output logic init_o,
 
     // Block state
-    input logic                 busy_i,
-    input logic                 halted_i,
-    input logic                 aborting_i,
-    input logic                 completion_full_i,
-    input logic           [3:0] irq_set_i,
-    input logic           [3:0] fault_status_i,
-    input wme_pkg::addr_t       fault_addr_i,
+    input logic                                               busy_i,
+    input logic                                               halted_i,
+    input logic                                               aborting_i,
+    input logic                                               completion_full_i,
+    input logic           [         wme_ctl_pkg::NumIrqs-1:0] irq_set_i,
+    input logic           [wme_ctl_pkg::FaultStatusWidth-1:0] fault_status_i,
+    input wme_pkg::addr_t                                     fault_addr_i,
 
     // Rings
-    output logic [33:0] desc_base_o,
-    output logic [12:0] desc_size_o,
-    output logic [11:0] desc_prod_o,
-    input  logic [11:0] desc_cons_i,
-    output logic [34:0] cmpl_base_o,
-    output logic [12:0] cmpl_size_o,
-    output logic [11:0] cmpl_cons_o,
-    input  logic [11:0] cmpl_prod_i,
+    output wme_ctl_pkg::desc_line_t  desc_base_o,
+    output wme_ctl_pkg::ring_size_t  desc_size_o,
+    output wme_ctl_pkg::ring_pos_t   desc_prod_o,
+    input  wme_ctl_pkg::ring_pos_t   desc_cons_i,
+    output wme_ctl_pkg::cmpl_entry_t cmpl_base_o,
+    output wme_ctl_pkg::ring_size_t  cmpl_size_o,
+    output wme_ctl_pkg::ring_pos_t   cmpl_cons_o,
+    input  wme_ctl_pkg::ring_pos_t   cmpl_prod_i,
 
     // Engine settings
     output wme_pkg::engine_cfg_t engine_cfg_o,
@@ -51,9 +51,11 @@ module wme_ctl_regs #(
 );
 
   import wme_pkg::*;
+  import wme_ctl_pkg::*;
 
   localparam int unsigned WordAddrWidth = LiteAddrWidth - 2;
   localparam int unsigned NumCounters = 7;
+  localparam int unsigned AddrHighWidth = AddrWidth - 32;
   localparam logic [31:0] IdValue = 32'h574D_0100;
   localparam logic [31:0] TapsResetLow = 32'h14FB_0100;
   localparam logic [31:0] TapsResetHigh = 32'h0001_FB14;
@@ -106,17 +108,17 @@ module wme_ctl_regs #(
 
   // Registers
   logic enable_q;
-  logic [3:0] irq_status_q;
-  logic [3:0] irq_enable_q;
+  logic [NumIrqs-1:0] irq_status_q;
+  logic [NumIrqs-1:0] irq_enable_q;
   logic irq_q;
   logic [31:6] desc_base_low_q;
-  logic [7:0] desc_base_high_q;
-  logic [12:0] desc_size_q;
-  logic [11:0] desc_prod_q;
+  logic [AddrHighWidth-1:0] desc_base_high_q;
+  ring_size_t desc_size_q;
+  ring_pos_t desc_prod_q;
   logic [31:5] cmpl_base_low_q;
-  logic [7:0] cmpl_base_high_q;
-  logic [12:0] cmpl_size_q;
-  logic [11:0] cmpl_cons_q;
+  logic [AddrHighWidth-1:0] cmpl_base_high_q;
+  ring_size_t cmpl_size_q;
+  ring_pos_t cmpl_cons_q;
   logic [31:0] taps_low_q;
   logic [31:0] taps_high_q;
   logic [7:0] filter_ctrl_q;
@@ -209,35 +211,40 @@ module wme_ctl_regs #(
             if (reg_req_i.w_strb[0]) enable_q <= write_data[CtrlEnable];
           end
           AddrIrqEnable: begin
-            irq_enable_q <= irq_enable_q & ~byte_mask[3:0] | write_data[3:0] & byte_mask[3:0];
+            irq_enable_q <= irq_enable_q & ~byte_mask[NumIrqs-1:0] |
+                write_data[NumIrqs-1:0] & byte_mask[NumIrqs-1:0];
           end
           AddrDescBaseLow: begin
             desc_base_low_q <= desc_base_low_q & ~byte_mask[31:6] |
                 write_data[31:6] & byte_mask[31:6];
           end
           AddrDescBaseHigh: begin
-            desc_base_high_q <= desc_base_high_q & ~byte_mask[7:0] |
-                write_data[7:0] & byte_mask[7:0];
+            desc_base_high_q <= desc_base_high_q & ~byte_mask[AddrHighWidth-1:0] |
+                write_data[AddrHighWidth-1:0] & byte_mask[AddrHighWidth-1:0];
           end
           AddrDescSize: begin
-            desc_size_q <= desc_size_q & ~byte_mask[12:0] | write_data[12:0] & byte_mask[12:0];
+            desc_size_q <= desc_size_q & ~byte_mask[RingSizeWidth-1:0] |
+                write_data[RingSizeWidth-1:0] & byte_mask[RingSizeWidth-1:0];
           end
           AddrDescProd: begin
-            desc_prod_q <= desc_prod_q & ~byte_mask[11:0] | write_data[11:0] & byte_mask[11:0];
+            desc_prod_q <= desc_prod_q & ~byte_mask[RingPosWidth-1:0] |
+                write_data[RingPosWidth-1:0] & byte_mask[RingPosWidth-1:0];
           end
           AddrCmplBaseLow: begin
             cmpl_base_low_q <= cmpl_base_low_q & ~byte_mask[31:5] |
                 write_data[31:5] & byte_mask[31:5];
           end
           AddrCmplBaseHigh: begin
-            cmpl_base_high_q <= cmpl_base_high_q & ~byte_mask[7:0] |
-                write_data[7:0] & byte_mask[7:0];
+            cmpl_base_high_q <= cmpl_base_high_q & ~byte_mask[AddrHighWidth-1:0] |
+                write_data[AddrHighWidth-1:0] & byte_mask[AddrHighWidth-1:0];
           end
           AddrCmplSize: begin
-            cmpl_size_q <= cmpl_size_q & ~byte_mask[12:0] | write_data[12:0] & byte_mask[12:0];
+            cmpl_size_q <= cmpl_size_q & ~byte_mask[RingSizeWidth-1:0] |
+                write_data[RingSizeWidth-1:0] & byte_mask[RingSizeWidth-1:0];
           end
           AddrCmplCons: begin
-            cmpl_cons_q <= cmpl_cons_q & ~byte_mask[11:0] | write_data[11:0] & byte_mask[11:0];
+            cmpl_cons_q <= cmpl_cons_q & ~byte_mask[RingPosWidth-1:0] |
+                write_data[RingPosWidth-1:0] & byte_mask[RingPosWidth-1:0];
           end
           AddrTapsLow:  taps_low_q <= taps_low_q & ~byte_mask | write_data & byte_mask;
           AddrTapsHigh: taps_high_q <= taps_high_q & ~byte_mask | write_data & byte_mask;
@@ -256,7 +263,8 @@ module wme_ctl_regs #(
 
       // Hardware sets win over a clear in the same cycle
       if (write_accept && write_addr == AddrIrqStatus) begin
-        irq_status_q <= irq_status_q & ~(write_data[3:0] & byte_mask[3:0]) | irq_set_i;
+        irq_status_q <= irq_status_q & ~(write_data[NumIrqs-1:0] & byte_mask[NumIrqs-1:0]) |
+            irq_set_i;
       end else begin
         irq_status_q <= irq_status_q | irq_set_i;
       end
@@ -318,21 +326,21 @@ module wme_ctl_regs #(
       AddrId: read_value = IdValue;
       AddrCtrl: read_value = {30'd0, aborting_i, enable_q};
       AddrStatus: read_value = {28'd0, completion_full_i, aborting_i, halted_i, busy_i};
-      AddrIrqStatus: read_value = {28'd0, irq_status_q};
-      AddrIrqEnable: read_value = {28'd0, irq_enable_q};
-      AddrFaultStatus: read_value = {28'd0, fault_status_i};
+      AddrIrqStatus: read_value = 32'(irq_status_q);
+      AddrIrqEnable: read_value = 32'(irq_enable_q);
+      AddrFaultStatus: read_value = 32'(fault_status_i);
       AddrFaultAddrLow: read_value = fault_addr_i[31:0];
-      AddrFaultAddrHigh: read_value = {24'd0, fault_addr_i[AddrWidth-1:32]};
+      AddrFaultAddrHigh: read_value = 32'(fault_addr_i[AddrWidth-1:32]);
       AddrDescBaseLow: read_value = {desc_base_low_q, 6'd0};
-      AddrDescBaseHigh: read_value = {24'd0, desc_base_high_q};
-      AddrDescSize: read_value = {19'd0, desc_size_q};
-      AddrDescProd: read_value = {20'd0, desc_prod_q};
-      AddrDescCons: read_value = {20'd0, desc_cons_i};
+      AddrDescBaseHigh: read_value = 32'(desc_base_high_q);
+      AddrDescSize: read_value = 32'(desc_size_q);
+      AddrDescProd: read_value = 32'(desc_prod_q);
+      AddrDescCons: read_value = 32'(desc_cons_i);
       AddrCmplBaseLow: read_value = {cmpl_base_low_q, 5'd0};
-      AddrCmplBaseHigh: read_value = {24'd0, cmpl_base_high_q};
-      AddrCmplSize: read_value = {19'd0, cmpl_size_q};
-      AddrCmplProd: read_value = {20'd0, cmpl_prod_i};
-      AddrCmplCons: read_value = {20'd0, cmpl_cons_q};
+      AddrCmplBaseHigh: read_value = 32'(cmpl_base_high_q);
+      AddrCmplSize: read_value = 32'(cmpl_size_q);
+      AddrCmplProd: read_value = 32'(cmpl_prod_i);
+      AddrCmplCons: read_value = 32'(cmpl_cons_q);
       AddrTapsLow: read_value = taps_low_q;
       AddrTapsHigh: read_value = taps_high_q;
       AddrFilterCtrl: read_value = {24'd0, filter_ctrl_q};

@@ -12,23 +12,23 @@ module wme_ctl_validate #(
     input logic rst_ni,
     input logic flush_i,
 
-    input logic                 start_i,
-    input wme_pkg::job_t        job_i,
-    input logic          [11:0] ring_index_i,
-    input logic          [12:0] desc_size_i,
+    input logic                    start_i,
+    input wme_pkg::job_t           job_i,
+    input wme_ctl_pkg::ring_pos_t  ring_index_i,
+    input wme_ctl_pkg::ring_size_t desc_size_i,
 
     output logic done_o,
     output logic [7:0] field_reason_o,
-    output logic [2*wme_pkg::NumSearches-1:0] producer_used_o,
-    output logic [2*wme_pkg::NumSearches-1:0] producer_bad_o,
-    output logic [2*wme_pkg::NumSearches-1:0] producer_earlier_o,
-    output logic [2*wme_pkg::NumSearches-1:0][3:0] producer_distance_o,
-    output logic [2*wme_pkg::NumSearches-1:0][11:0] producer_index_o
+    output logic [wme_ctl_pkg::NumProducers-1:0] producer_used_o,
+    output logic [wme_ctl_pkg::NumProducers-1:0] producer_bad_o,
+    output logic [wme_ctl_pkg::NumProducers-1:0] producer_earlier_o,
+    output wme_ctl_pkg::distance_t [wme_ctl_pkg::NumProducers-1:0] producer_distance_o,
+    output wme_ctl_pkg::ring_pos_t [wme_ctl_pkg::NumProducers-1:0] producer_index_o
 );
 
   import wme_pkg::*;
+  import wme_ctl_pkg::*;
 
-  localparam int unsigned NumProducers = 2 * NumSearches;
   localparam int unsigned NumFieldRules = 11;
 
   // Stage one inputs
@@ -36,43 +36,44 @@ module wme_ctl_validate #(
   /* verilator lint_off UNUSEDSIGNAL */  // the checks read only some of the fields
   job_t                         job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [            11:0]      ring_index_q;
+  ring_pos_t                    ring_index_q;
 
   // Stage two inputs
   logic                         stage2_valid_q;
-  logic [ NumFieldRules:1]      rule_fail_q;
-  logic [NumProducers-1:0]      used_q;
-  logic [NumProducers-1:0]      bad_q;
-  logic [NumProducers-1:0]      earlier_q;
-  logic [NumProducers-1:0][3:0] distance_q;
-  logic [            11:0]      stage2_ring_index_q;
+  logic      [ NumFieldRules:1] rule_fail_q;
+  logic      [NumProducers-1:0] used_q;
+  logic      [NumProducers-1:0] bad_q;
+  logic      [NumProducers-1:0] earlier_q;
+  distance_t [NumProducers-1:0] distance_q;
+  ring_pos_t                    stage2_ring_index_q;
 
   // Stage one results
-  logic [ NumSearches-1:0]      present;
+  logic      [ NumSearches-1:0] present;
   logic                         spatial_enabled;
   logic                         temporal_enabled;
-  logic [ NumFieldRules:1]      rule_fail;
-  logic [NumProducers-1:0]      used;
-  logic [NumProducers-1:0]      bad;
-  logic [NumProducers-1:0]      earlier;
-  logic [NumProducers-1:0][3:0] distance;
-  logic [            13:0]      width_tiles;
-  logic [             6:0]      range_x_limit;
-  logic [             2:0]      window_count;
-  logic [             1:0]      taken;
+  logic      [ NumFieldRules:1] rule_fail;
+  logic      [NumProducers-1:0] used;
+  logic      [NumProducers-1:0] bad;
+  logic      [NumProducers-1:0] earlier;
+  distance_t [NumProducers-1:0] distance;
+  logic      [            13:0] width_tiles;
+  logic      [             6:0] range_x_limit;
+  logic      [             2:0] window_count;
+  logic      [             1:0] taken;
 
   // Residue of a value below 16 modulo a ring size of at least two. Sizes from 16 up
   // leave the value alone; smaller ones take three conditional subtractions.
-  function automatic logic [3:0] residue(logic [3:0] value, logic [12:0] size);
-    logic [5:0] rest;
-    logic [3:0] small_size;
-    if (size >= 13'd16) return value;
-    small_size = size[3:0];
-    rest = 6'(value);
-    if (rest >= 6'(small_size) << 2) rest = rest - (6'(small_size) << 2);
-    if (rest >= 6'(small_size) << 1) rest = rest - (6'(small_size) << 1);
-    if (rest >= 6'(small_size)) rest = rest - 6'(small_size);
-    return rest[3:0];
+  function automatic distance_t residue(distance_t value, ring_size_t size);
+    localparam int unsigned RestWidth = DistanceWidth + 2;
+    logic [RestWidth-1:0] rest;
+    logic [RestWidth-1:0] small_size;
+    if (size >= RingSizeWidth'(16)) return value;
+    small_size = RestWidth'(size[DistanceWidth-1:0]);
+    rest = RestWidth'(value);
+    if (rest >= small_size << 2) rest = rest - (small_size << 2);
+    if (rest >= small_size << 1) rest = rest - (small_size << 1);
+    if (rest >= small_size) rest = rest - small_size;
+    return rest[DistanceWidth-1:0];
   endfunction
 
   function automatic logic distance_bad(logic signed [5:0] value);
@@ -90,7 +91,7 @@ module wme_ctl_validate #(
 
   // Field rules
   always_comb begin
-    width_tiles   = (14'(job_q.width) + 14'd15) >> 4;
+    width_tiles = (14'(job_q.width) + 14'd15) >> 4;
     range_x_limit = job_q.merged ? 7'd96 : 7'd48;
 
     // Windows under the sharing rule: one per search of picture A, one per search
@@ -157,9 +158,10 @@ module wme_ctl_validate #(
       used[producer] = present[search] && enabled && offset != ProducerNone;
       earlier[producer] = offset[7];
       in_range = (offset >= 8'hF1) || (offset >= 8'h01 && offset <= 8'h03);
-      distance[producer] = residue(offset[7] ? 4'(-offset) : offset[3:0], desc_size_i);
+      distance[producer] =
+          residue(offset[7] ? DistanceWidth'(-offset) : offset[DistanceWidth-1:0], desc_size_i);
       // An offset that wraps onto the entry itself can never be satisfied
-      bad[producer] = used[producer] && (!in_range || distance[producer] == 4'd0);
+      bad[producer] = used[producer] && (!in_range || distance[producer] == '0);
     end
   end
 
@@ -204,16 +206,22 @@ module wme_ctl_validate #(
   // are formed in parallel, and the sign of one of them picks the result.
   always_comb begin
     for (int producer = 0; producer < NumProducers; producer++) begin
-      logic signed [12:0] plain;
-      logic signed [12:0] corrected;
+      ring_size_t plain;
+      ring_size_t corrected;
+      ring_size_t index;
+      ring_size_t distance_wide;
+      index = RingSizeWidth'(stage2_ring_index_q);
+      distance_wide = RingSizeWidth'(distance_q[producer]);
       if (earlier_q[producer]) begin
-        plain = 13'(stage2_ring_index_q) - 13'(distance_q[producer]);
-        corrected = 13'(stage2_ring_index_q) - 13'(distance_q[producer]) + 13'(desc_size_i);
-        producer_index_o[producer] = plain[12] ? corrected[11:0] : plain[11:0];
+        plain = index - distance_wide;
+        corrected = index - distance_wide + desc_size_i;
+        producer_index_o[producer] = plain[RingPosWidth] ? corrected[RingPosWidth-1:0] :
+            plain[RingPosWidth-1:0];
       end else begin
-        plain = 13'(stage2_ring_index_q) + 13'(distance_q[producer]);
-        corrected = 13'(stage2_ring_index_q) + 13'(distance_q[producer]) - 13'(desc_size_i);
-        producer_index_o[producer] = corrected[12] ? plain[11:0] : corrected[11:0];
+        plain = index + distance_wide;
+        corrected = index + distance_wide - desc_size_i;
+        producer_index_o[producer] = corrected[RingPosWidth] ? plain[RingPosWidth-1:0] :
+            corrected[RingPosWidth-1:0];
       end
     end
   end
@@ -230,7 +238,7 @@ module wme_ctl_validate #(
       start_i |-> !stage1_valid_q && !stage2_valid_q);
   ring_size_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start_i |-> desc_size_i >= 13'd2 && desc_size_i <= 13'd4096);
+      start_i |-> desc_size_i >= RingSizeWidth'(2) && desc_size_i <= RingSizeWidth'(4096));
 `endif
 
 endmodule

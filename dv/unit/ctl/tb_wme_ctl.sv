@@ -519,6 +519,10 @@ module tb_wme_ctl;
   int unsigned desc_beats_delivered = 0;
   int unsigned desc_bursts_accepted = 0;
 
+  // While held, only bursts of released lines return
+  bit rdma_hold = 0;
+  bit release_line[logic [33:0]];
+
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       bursts.delete();
@@ -539,7 +543,7 @@ module tb_wme_ctl;
       desc_req_ready <= $urandom_range(0, 3) != 0;
       for (int i = 0; i < bursts.size(); i++) begin
         if (bursts[i].delay > 0) bursts[i].delay--;
-        else candidates.push_back(i);
+        else if (!rdma_hold || release_line.exists(bursts[i].addr[39:6])) candidates.push_back(i);
       end
       desc_beat_valid <= 1'b0;
       if (candidates.size() > 0) begin
@@ -585,6 +589,7 @@ module tb_wme_ctl;
   int wdma_delay = 0;
   logic [39:0] wdma_addr;
   bit wdma_hold = 0;
+  bit wdma_refuse = 0;
   bit manual_done = 0;
   logic manual_done_valid = 1'b0;
   logic manual_done_error = 1'b0;
@@ -620,7 +625,7 @@ module tb_wme_ctl;
           wdma_pending = 0;
         end
       end
-      completion_ready <= $urandom_range(0, 2) != 0;
+      completion_ready <= !wdma_refuse && $urandom_range(0, 2) != 0;
     end
   end
 
@@ -647,6 +652,10 @@ module tb_wme_ctl;
   bit units_pause = 0;
   int min_run = 2;
   int max_run = 40;
+
+  // While held, a job whose time is up finishes only when the test asks
+  bit finish_hold = 0;
+  bit finish_now = 0;
 
   // Expected sums and errors by ring index, set when the job finishes
   logic [3:0][31:0] sum_cost[MaxRing];
@@ -715,9 +724,11 @@ module tb_wme_ctl;
               read_error_slot  <= slot_t'(slot);
               read_error_sent[slot] = 1;
             end
-          end else if (!finished && !(read_error_valid && read_error_slot == slot_t'(slot))) begin
+          end else if (!finished && !(read_error_valid && read_error_slot == slot_t'(slot)) &&
+                       (!finish_hold || finish_now)) begin
             job_done_t done;
             automatic int index = running_index[slot];
+            finish_now = 0;
             done.slot = slot_t'(slot);
             done.write_error = inject_write_error[index];
             for (int s = 0; s < 4; s++) done.cost_sum[s] = $urandom;
@@ -879,6 +890,14 @@ module tb_wme_ctl;
         expect_prod = (expect_prod + 1) % cmpl_size;
       end
     end
+  end
+
+  // Entries taken by the write side while an abort runs. The fake write side does
+  // not refuse them, so any entry offered during an abort is counted here.
+  int unsigned entries_in_abort = 0;
+
+  always @(posedge clk) begin
+    if (rst_ni && abort && completion_valid && completion_ready) entries_in_abort++;
   end
 
   // ---------------------------------------------------------------------------
@@ -1050,6 +1069,10 @@ module tb_wme_ctl;
     lite_write(RegTaps0, 32'hA1B2_C3D4, 4'b0101);
     expect_reg(RegTaps0, 32'h14B2_01D4, "FILTER_TAPS0 with strobes 0101");
     lite_write(RegTaps0, 32'h14FB_0100);
+    lite_write(RegTaps1, 32'hA1B2_C3D4, 4'b1010);
+    expect_reg(RegTaps1, 32'hA101_C314, "FILTER_TAPS1 with strobes 1010");
+    check(engine_cfg.taps[7:4] == 32'hA101_C314, "engine taps 4 to 7");
+    lite_write(RegTaps1, 32'h0001_FB14);
     lite_write(RegDescBaseLow, 32'hFFFF_FFFF, 4'b0001);
     expect_reg(RegDescBaseLow, 32'h0000_00C0, "DESC_BASE_LO keeps bits 31:6");
     lite_write(RegDescBaseLow, 32'h1234_5678, 4'b1110);
@@ -1128,6 +1151,50 @@ module tb_wme_ctl;
     value = 0;
   endtask
 
+  // A response the master does not take stays valid and stable, and no second
+  // access of the same kind is accepted until it is taken
+  task automatic test_response_hold();
+    logic [31:0] value;
+    bit accepted;
+    lite_write(RegCmplCons, 32'h5);
+    @(negedge clk);
+    reg_req.b_ready  = 1'b0;
+    reg_req.r_ready  = 1'b0;
+    reg_req.aw_valid = 1'b1;
+    reg_req.aw_addr  = RegCmplCons;
+    reg_req.w_valid  = 1'b1;
+    reg_req.w_data   = 32'h6;
+    reg_req.w_strb   = 4'hF;
+    reg_req.ar_valid = 1'b1;
+    reg_req.ar_addr  = RegCmplCons;
+    @(posedge clk);
+    check(reg_rsp.aw_ready && reg_rsp.w_ready && reg_rsp.ar_ready, "first accesses accepted");
+    @(negedge clk);
+    reg_req.w_data  = 32'h7;
+    reg_req.ar_addr = RegId;
+    accepted = 0;
+    repeat (10) begin
+      @(posedge clk);
+      if (reg_rsp.aw_ready || reg_rsp.w_ready || reg_rsp.ar_ready) accepted = 1;
+      check(reg_rsp.b_valid && reg_rsp.r_valid && reg_rsp.r_data == 32'h5,
+            "responses held with their data");
+    end
+    check(!accepted, "no second access while the responses wait");
+    @(negedge clk);
+    reg_req.b_ready = 1'b1;
+    reg_req.r_ready = 1'b1;
+    do @(posedge clk); while (!(reg_rsp.aw_ready && reg_rsp.ar_ready));
+    @(negedge clk);
+    reg_req.aw_valid = 1'b0;
+    reg_req.w_valid  = 1'b0;
+    reg_req.ar_valid = 1'b0;
+    check(reg_rsp.r_valid && reg_rsp.r_data == 32'h574D_0100, "second read after the first");
+    wait_cycles(2);
+    expect_reg(RegCmplCons, 32'h7, "second write after the first");
+    lite_write(RegCmplCons, 0);
+    value = 0;
+  endtask
+
   // Counters: byte and cycle counts, low-word capture, carry and clear
   task automatic test_counters();
     logic [31:0] low;
@@ -1166,6 +1233,23 @@ module tb_wme_ctl;
     read_reg(RegCounters + 12'd44, high);
     check(high == 32'h8 && low < 32'h40, $sformatf("carry into the high word: %08h_%08h", high, low
           ));
+    // The same carry on a byte counter, which steps by 16: exactly 40 beats
+    @(negedge clk);
+    force u_dut.u_regs.gen_counter[4].u_counter.low_q = 32'hFFFF_FF80;
+    force u_dut.u_regs.gen_counter[4].u_counter.high_q = 32'h0000_0003;
+    @(negedge clk);
+    release u_dut.u_regs.gen_counter[4].u_counter.low_q;
+    release u_dut.u_regs.gen_counter[4].u_counter.high_q;
+    force write_beat = 1'b1;
+    wait_cycles(40);
+    @(negedge clk);
+    release write_beat;
+    write_beat = 1'b0;
+    wait_cycles(4);
+    read_reg(RegCounters + 12'd32, low);
+    read_reg(RegCounters + 12'd36, high);
+    check({high, low} == 64'h3_FFFF_FF80 + 64'd16 * 40, $sformatf(
+          "byte counter carry: %08h_%08h", high, low));
     // An event in the cycle of CLEAR_COUNTERS is lost
     @(negedge clk);
     force array_busy = 1'b1;
@@ -1476,6 +1560,322 @@ module tb_wme_ctl;
     clear_irq();
   endtask
 
+  // CTRL bits all sit in byte 0, so a CTRL write without that strobe changes nothing
+  task automatic test_ctrl_strobes();
+    logic [31:0] cons;
+    logic [31:0] prod;
+    logic [31:0] low;
+    logic [31:0] value;
+    int unsigned requests;
+    clear_irq();
+    read_reg(RegDescCons, cons);
+    if (cons == 0) begin
+      submit(valid_desc(95, 0));
+      ring_doorbell();
+      drain();
+      read_reg(RegDescCons, cons);
+    end
+    read_reg(RegCmplProd, prod);
+    read_reg(RegCounters + 12'd24, low);
+    check(low != 0, "descriptor byte counter is not zero before the strobe test");
+    lite_write(RegCtrl, CtrlAbort | CtrlInit | CtrlClear, 4'b1110);
+    wait_cycles(4);
+    expect_reg(RegCtrl, 32'(CtrlEnable), "CTRL without byte 0 keeps ENABLE, no ABORT");
+    expect_reg(RegStatus, 0, "no abort after a CTRL write without byte 0");
+    expect_reg(RegDescCons, cons, "no INIT after a CTRL write without byte 0");
+    expect_reg(RegCmplProd, prod, "CMPL_PROD kept by a CTRL write without byte 0");
+    expect_reg(RegCounters + 12'd24, low, "no CLEAR_COUNTERS after a CTRL write without byte 0");
+    read_reg(RegIrqStatus, value);
+    check(value[2] == 1'b0, "no ABORT_DONE after a CTRL write without byte 0");
+    lite_write(RegCtrl, 32'h0, 4'b1110);
+    expect_reg(RegCtrl, 32'(CtrlEnable), "ENABLE kept by a clear without byte 0");
+    lite_write(RegCtrl, 32'h0);
+    lite_write(RegCtrl, CtrlEnable, 4'b1110);
+    expect_reg(RegCtrl, 0, "ENABLE not set by a write without byte 0");
+    requests = desc_bursts_accepted;
+    submit(valid_desc(95, 0));
+    ring_doorbell();
+    wait_cycles(100);
+    check(desc_bursts_accepted == requests, "no fetch while ENABLE stays clear");
+    expect_reg(RegDescCons, cons, "DESC_CONS waits while ENABLE stays clear");
+    lite_write(RegCtrl, CtrlEnable, 4'b0001);
+    drain();
+    clear_irq();
+  endtask
+
+  // Search of the table for the entry of a ring index
+  function automatic int slot_of(int index);
+    for (int slot = 0; slot < JobSlots; slot++) begin
+      if (job_table[slot].valid && int'(job_table[slot].ring_index) == index) return slot;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit waits_for_producer(int index);
+    int slot = slot_of(index);
+    return slot >= 0 && !job_table[slot].runnable && !job_table[slot].done;
+  endfunction
+
+  // A job naming two later producers waits until the second one is checked too
+  task automatic test_producer_wait();
+    int index;
+    int slot;
+    clear_irq();
+    // Spatial producer one entry on (layer 1), temporal producer two on (layer 0)
+    index = desc_prod_shadow;
+    submit(source_desc(15, 2, 1, 2));
+    submit(valid_desc(15, 1));
+    ring_doorbell();
+    wait_cycles(200);
+    slot = slot_of((index + 1) % desc_size);
+    check(slot >= 0 && job_table[slot].runnable, "first later producer is checked");
+    check(waits_for_producer(index), "job still waits for its second later producer");
+    submit(valid_desc(15, 0));
+    ring_doorbell();
+    drain();
+    // The second producer has the job's own layer: the waiting job fails
+    index = desc_prod_shadow;
+    submit(source_desc(16, 1, 1, 2));
+    submit(valid_desc(16, 0));
+    ring_doorbell();
+    wait_cycles(200);
+    check(waits_for_producer(index), "job waits with one producer checked");
+    submit(valid_desc(16, 1));
+    ring_doorbell();
+    drain();
+    check(expected_reason(log_index.size() - 3) == 12, "second producer breaks the layer rule");
+    clear_irq();
+  endtask
+
+  // Abort after the oldest job is done: in the cycle its completion entry is formed
+  // (offered = 0), or while the entry is offered and not taken (offered = 1). The
+  // entry has no accepted address, so the job is dropped and runs again after ENABLE.
+  task automatic test_abort_before_entry(input bit offered);
+    logic [31:0] value;
+    logic [31:0] prod;
+    int index;
+    int slot;
+    int guard;
+    int unsigned entries;
+    int unsigned in_abort;
+    clear_irq();
+    finish_hold = 1;
+    wdma_refuse = offered;
+    read_reg(RegCmplProd, prod);
+    index = desc_prod_shadow;
+    submit(valid_desc(100, 0));
+    ring_doorbell();
+    guard = 0;
+    do begin
+      @(negedge clk);
+      slot = slot_of(index);
+      guard++;
+    end while (!(slot >= 0 && job_table[slot].started) && guard < 2000);
+    check(guard < 2000, "held job starts");
+    wait_cycles(max_run + 8);
+    check(!completion_valid, "no entry before the job is done");
+    entries = completions_checked;
+    in_abort = entries_in_abort;
+    @(negedge clk);
+    finish_now = 1;
+    if (!offered) begin
+      // Done leaves the units at the next edge and is taken one edge later. The
+      // abort write is accepted at the edge after that, while the entry is formed.
+      @(posedge clk);
+      @(negedge clk);
+      check(job_done_valid, "done pulse of the held job");
+      @(negedge clk);
+      check(!completion_valid, "entry not offered yet");
+      reg_req.aw_valid = 1'b1;
+      reg_req.aw_addr  = RegCtrl;
+      reg_req.w_valid  = 1'b1;
+      reg_req.w_data   = CtrlAbort;
+      reg_req.w_strb   = 4'hF;
+      #1;
+      check(reg_rsp.aw_ready, "abort write accepted at the next edge");
+      @(posedge clk);
+      @(negedge clk);
+      reg_req.aw_valid = 1'b0;
+      reg_req.w_valid  = 1'b0;
+      while (!reg_rsp.b_valid) @(negedge clk);
+    end else begin
+      guard = 0;
+      while (!completion_valid && guard < 200) begin
+        @(negedge clk);
+        guard++;
+      end
+      check(completion_valid, "entry offered to a write side that refuses it");
+      wait_cycles(5);
+      lite_write(RegCtrl, CtrlAbort);
+    end
+    guard = 0;
+    while (abort && guard < 2000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(!abort, "abort ends");
+    wait_cycles(2);
+    check(completions_checked == entries && entries_in_abort == in_abort,
+          "no entry written for the dropped job");
+    read_reg(RegIrqStatus, value);
+    check(value[2] && !value[0], "ABORT_DONE without COMPLETION");
+    expect_reg(RegCmplProd, prod, "CMPL_PROD unchanged by the dropped entry");
+    expect_reg(RegDescCons, index, "DESC_CONS names the dropped job");
+    expect_reg(RegStatus, 0, "idle after the abort");
+    check(slot_of(index) < 0, "table empty after the abort");
+    finish_hold = 0;
+    finish_now = 0;
+    wdma_refuse = 0;
+    lite_write(RegCtrl, CtrlEnable);
+    drain();
+    clear_irq();
+  endtask
+
+  // Descriptor fault in the cycle a fetch would start: the doorbell of a new entry
+  // and the first faulting beat of the previous entry arrive together
+  task automatic test_fault_at_fetch();
+    logic [31:0] value;
+    logic [39:0] line_addr;
+    int index;
+    int guard;
+    int unsigned requests;
+    clear_irq();
+    rdma_hold = 1;
+    index = desc_prod_shadow;
+    line_addr = desc_base_addr + 40'(128 * index);
+    desc_error_line[line_addr[39:6]] = 1;
+    requests = desc_bursts_accepted;
+    submit(valid_desc(110, 0));
+    ring_doorbell();
+    guard = 0;
+    while (desc_bursts_accepted < requests + 2 && guard < 1000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(desc_bursts_accepted == requests + 2, "both halves requested");
+    wait_cycles(30);
+    submit(valid_desc(110, 0));
+    @(negedge clk);
+    reg_req.aw_valid = 1'b1;
+    reg_req.aw_addr  = RegDescProd;
+    reg_req.w_valid  = 1'b1;
+    reg_req.w_data   = 32'(desc_prod_shadow);
+    reg_req.w_strb   = 4'hF;
+    release_line[line_addr[39:6]] = 1;
+    #1;
+    check(reg_rsp.aw_ready, "doorbell accepted at the next edge");
+    @(posedge clk);
+    @(negedge clk);
+    reg_req.aw_valid = 1'b0;
+    reg_req.w_valid  = 1'b0;
+    check(desc_beat_valid && desc_beat.error, "faulting beat in the cycle after the doorbell");
+    @(posedge clk);
+    requests = desc_bursts_accepted;
+    wait_cycles(8);
+    rdma_hold = 0;
+    release_line.delete();
+    wait_cycles(200);
+    check(desc_bursts_accepted == requests, $sformatf(
+          "no descriptor read after the fault, %0d seen", desc_bursts_accepted - requests));
+    expect_reg(RegStatus, 32'h2, "HALTED and idle after the fault");
+    expect_reg(RegFaultStatus, 32'h9, "FAULT_STATUS descriptor read, SLVERR");
+    expect_reg(RegFaultAddrLow, line_addr[31:0], "FAULT_ADDR_LO of the first half");
+    expect_reg(RegFaultAddrHigh, 32'(line_addr[39:32]), "FAULT_ADDR_HI of the first half");
+    expect_reg(RegIrqStatus, 32'(IrqFault), "FAULT interrupt alone");
+    expect_reg(RegDescCons, index, "DESC_CONS unchanged by the fault");
+    desc_error_line.delete();
+    // Recovery by ABORT, ABORT_DONE and INIT
+    lite_write(RegCtrl, CtrlAbort);
+    guard = 0;
+    do begin
+      read_reg(RegIrqStatus, value);
+      guard++;
+    end while (!value[2] && guard < 200);
+    check(value == 32'(IrqFault | IrqAbortDone), "ABORT_DONE after the fault");
+    lite_write(RegCtrl, CtrlInit);
+    init_scoreboard();
+    expect_reg(RegStatus, 0, "INIT clears HALTED");
+    lite_write(RegCtrl, CtrlEnable);
+    submit(valid_desc(111, 0));
+    submit(valid_desc(111, 1));
+    ring_doorbell();
+    drain();
+    clear_irq();
+  endtask
+
+  // A descriptor read error after the block halted on a completion fault: the first
+  // fault stays recorded and the failed descriptor never enters the table
+  task automatic test_desc_error_when_halted();
+    logic [31:0] value;
+    logic [39:0] entry_addr;
+    logic [39:0] first_line;
+    logic [39:0] error_line;
+    int index;
+    int later;
+    int guard;
+    int unsigned requests;
+    bit entered;
+    clear_irq();
+    rdma_hold = 1;
+    index = desc_prod_shadow;
+    later = (index + 1) % desc_size;
+    first_line = desc_base_addr + 40'(128 * index);
+    error_line = desc_base_addr + 40'(128 * later);
+    desc_error_line[error_line[39:6]] = 1;
+    entry_addr = cmpl_base_addr + 40'(32 * expect_prod);
+    cmpl_error_addr[entry_addr] = 1;
+    requests = desc_bursts_accepted;
+    submit(valid_desc(120, 0));
+    submit(valid_desc(120, 0));
+    ring_doorbell();
+    guard = 0;
+    while (desc_bursts_accepted < requests + 4 && guard < 1000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(desc_bursts_accepted == requests + 4, "both descriptors requested");
+    release_line[first_line[39:6]] = 1;
+    release_line[first_line[39:6]+1] = 1;
+    guard = 0;
+    do begin
+      read_reg(RegStatus, value);
+      guard++;
+    end while (!value[1] && guard < 200);
+    check(value[1], "HALTED after the completion write error");
+    expect_reg(RegFaultStatus, 32'hA, "FAULT_STATUS completion write, SLVERR");
+    rdma_hold = 0;
+    release_line.delete();
+    entered = 0;
+    repeat (300) begin
+      @(negedge clk);
+      if (slot_of(later) >= 0) entered = 1;
+    end
+    check(bursts.size() == 0, "failed descriptor returned");
+    check(!entered, "descriptor with a read error stays out of the table");
+    expect_reg(RegFaultStatus, 32'hA, "first fault kept in FAULT_STATUS");
+    expect_reg(RegFaultAddrLow, entry_addr[31:0], "first fault kept in FAULT_ADDR_LO");
+    expect_reg(RegIrqStatus, 32'(IrqFault), "FAULT interrupt alone");
+    expect_reg(RegDescCons, index, "DESC_CONS unchanged");
+    expect_reg(RegCmplProd, expect_prod, "CMPL_PROD unchanged");
+    cmpl_error_addr.delete();
+    desc_error_line.delete();
+    lite_write(RegCtrl, CtrlAbort);
+    guard = 0;
+    do begin
+      read_reg(RegIrqStatus, value);
+      guard++;
+    end while (!value[2] && guard < 200);
+    check(value == 32'(IrqFault | IrqAbortDone), "ABORT_DONE after the halt");
+    lite_write(RegCtrl, CtrlInit);
+    init_scoreboard();
+    expect_reg(RegStatus, 0, "INIT clears HALTED");
+    lite_write(RegCtrl, CtrlEnable);
+    submit(valid_desc(121, 0));
+    ring_doorbell();
+    drain();
+    clear_irq();
+  endtask
+
   // Random descriptors with random delays and errors
   task automatic test_random(input int count);
     for (int i = 0; i < count; i++) begin
@@ -1597,6 +1997,7 @@ module tb_wme_ctl;
     test_reset_values();
     test_access();
     test_read_during_write();
+    test_response_hold();
     test_counters();
 
     configure_rings(16, 8);
@@ -1608,6 +2009,12 @@ module tb_wme_ctl;
     test_desc_fault();
     test_cmpl_fault();
     test_abort();
+    test_ctrl_strobes();
+    test_producer_wait();
+    test_abort_before_entry(0);
+    test_abort_before_entry(1);
+    test_fault_at_fetch();
+    test_desc_error_when_halted();
 
     // A small ring exercises the wrap of producer indices
     lite_write(RegCtrl, 0);

@@ -1,0 +1,101 @@
+// Group, layer and failure of recent descriptors of wme_ctl, by fetch sequence
+// number modulo the depth. A descriptor is recorded when it is checked and its
+// failure when it retires. Both lookups count back from their own sequence number
+// by a producer's fetch distance, so an entry not recorded since INIT names no group.
+module wme_ctl_history (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_i,
+
+    // Descriptor being checked
+    input  logic                                                        write_i,
+    input  wme_ctl_pkg::history_index_t                                 check_seq_i,
+    input  logic                        [                          7:0] check_group_i,
+    input  logic                        [                          1:0] check_layer_i,
+    input  logic                        [wme_ctl_pkg::NumProducers-1:0] check_earlier_i,
+    input  wme_ctl_pkg::distance_t      [wme_ctl_pkg::NumProducers-1:0] check_distance_i,
+    output logic                        [wme_ctl_pkg::NumProducers-1:0] check_conflict_o,
+
+    // Oldest job
+    input  logic                                                        retire_i,
+    input  wme_ctl_pkg::history_index_t                                 retire_seq_i,
+    input  logic                                                        retire_failed_i,
+    input  logic                        [wme_ctl_pkg::NumProducers-1:0] retire_earlier_i,
+    input  wme_ctl_pkg::distance_t      [wme_ctl_pkg::NumProducers-1:0] retire_distance_i,
+    output logic                                                        retire_source_failed_o
+);
+
+  import wme_ctl_pkg::*;
+
+  logic valid_q[HistoryDepth];
+  logic [7:0] group_q[HistoryDepth];
+  logic [1:0] layer_q[HistoryDepth];
+  logic failed_q[HistoryDepth];
+
+  // Validity and failure
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < HistoryDepth; entry++) begin
+        valid_q[entry]  <= 1'b0;
+        failed_q[entry] <= 1'b0;
+      end
+    end else if (init_i) begin
+      for (int entry = 0; entry < HistoryDepth; entry++) valid_q[entry] <= 1'b0;
+    end else begin
+      if (write_i) begin
+        valid_q[check_seq_i]  <= 1'b1;
+        failed_q[check_seq_i] <= 1'b0;
+      end
+      if (retire_i) failed_q[retire_seq_i] <= retire_failed_i;
+    end
+  end
+
+  // Group and layer, qualified by the valid bits
+  always_ff @(posedge clk_i) begin
+    if (write_i) begin
+      group_q[check_seq_i] <= check_group_i;
+      layer_q[check_seq_i] <= check_layer_i;
+    end
+  end
+
+  // Earlier producer of the same group whose layer is not lower
+  always_comb begin
+    for (int producer = 0; producer < NumProducers; producer++) begin
+      history_index_t position;
+      position = check_seq_i - HistoryWidth'(check_distance_i[producer]);
+      check_conflict_o[producer] = check_earlier_i[producer] && valid_q[position] &&
+          group_q[position] == check_group_i && layer_q[position] >= check_layer_i;
+    end
+  end
+
+  // Earlier producer of the oldest job that completed with an error
+  always_comb begin
+    retire_source_failed_o = 1'b0;
+    for (int producer = 0; producer < NumProducers; producer++) begin
+      history_index_t position;
+      position = retire_seq_i - HistoryWidth'(retire_distance_i[producer]);
+      if (retire_earlier_i[producer] && valid_q[position] && failed_q[position]) begin
+        retire_source_failed_o = 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic self_named;
+  always_comb begin
+    self_named = 1'b0;
+    for (int producer = 0; producer < NumProducers; producer++) begin
+      self_named |= check_earlier_i[producer] && check_distance_i[producer] == '0;
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
+  write_retire_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_i && retire_i |-> check_seq_i != retire_seq_i);
+  earlier_not_self :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> !self_named);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
