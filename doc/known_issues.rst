@@ -12,6 +12,18 @@ Failing tests
 - ``mutant_m18``: survives its test; equal to the original by reasoning (at the
   replication column both arms select the same pixel), but the equivalence checker
   did not finish on wme_cur within the session, and the two waivers are taken.
+- ``top_range_p48_61``, ``top_range_p40_63``, ``top_range_p33_64``: a single-reference
+  job at ±33 to ±48 by ±24 keeps the array busy 69.6 to 69.8% of stripe cycles against
+  the 90% target. The array works 60 cycles per search, but the job reads 995 bytes per
+  search (627 of them reference, because the 80-row window is read again for every
+  32-row stripe) and the read port delivers about 13.1 bytes per cycle at 300 cycles of
+  latency with 64 bursts, which caps this shape near 79%.
+- ``top_range_b48_62``: the two-reference job at ±48 by ±24 reaches 80.0% busy; it
+  needs about 13 bytes per cycle, at the read port's limit, and loses the rest inside
+  the stripe.
+- ``top_range_merged96_65``: the merged window at ±96 by ±24 reaches 51.8% busy. Each
+  stripe start costs about 1,680 cycles more than the steady rate while the read port
+  is partly idle, so this loss is in the design's stripe start, not the port.
 - ``mutant_m29``: survives its test; equal to the original by reasoning (a row limit
   of 15 is replaced by 15), with the same equivalence run unfinished.
 
@@ -26,8 +38,9 @@ Targets and checks not met
   gate-level test are not built yet, so the block is not ready for release.
 - The window memory's slot-reuse check is bounded (20 cycles); its unbounded proof
   did not finish within 18 minutes.
-- Occupancy on a ±48 single-reference job with chained windows has no measurement
-  test yet.
+- The 90% occupancy target is met on the ladder workload (``top_perf_occupancy_45``)
+  but not on wide single-window ranges, as the failing ``top_range_*`` tests above
+  show.
 
 Deviations
 ----------
