@@ -12,12 +12,14 @@ Failing tests
 - ``mutant_m18``: survives its test; equal to the original by reasoning (at the
   replication column both arms select the same pixel), but the equivalence checker
   did not finish on wme_cur within the session, and the two waivers are taken.
-- ``top_range_p48_61``, ``top_range_p40_63``, ``top_range_p33_64``: a single-reference
-  job at ±33 to ±48 by ±24 keeps the array busy 69.6 to 69.8% of stripe cycles against
-  the 90% target. The array works 60 cycles per search, but the job reads 995 bytes per
+- ``top_range_p48_61``: a single-reference job at ±48 by ±24 keeps the array busy 69.6%
+  of stripe cycles against the 90% target. The array works 60 cycles per search, but the job reads 995 bytes per
   search (627 of them reference, because the 80-row window is read again for every
   32-row stripe) and the read port delivers about 13.1 bytes per cycle at 300 cycles of
   latency with 64 bursts, which caps this shape near 79%.
+- ``top_range_p40_63``: the same job at ±40 reads the same tile columns and measures
+  69.8%.
+- ``top_range_p33_64``: the same job at ±33 measures 69.7%.
 - ``top_range_b48_62``: the two-reference job at ±48 by ±24 reaches 80.0% busy; it
   needs about 13 bytes per cycle, at the read port's limit, and loses the rest inside
   the stripe.
