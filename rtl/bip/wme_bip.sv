@@ -1,8 +1,9 @@
-// Bi-prediction and record packing. The list-0 result of a picture with two
-// references is held until its list-1 search; a list-1 result with bi_pair set is averaged with the held prediction,
-// scored against the current block with both vector costs, and every result is
-// packed into a 64-byte record for wdma. The pipeline has three stages that move
-// together whenever the record register is free, so one result a cycle can pass.
+// Bi-prediction and record packing. The list-0 result of a picture with two references
+// is held until its list-1 search; a list-1 result with bi_pair set is averaged with
+// the held prediction, scored against the current block with both vector costs, and
+// every result is packed into a 64-byte record for wdma. The pipeline has three stages
+// that move together whenever the record register is free, so one result a cycle can
+// pass.
 module wme_bip #(
     /* verilator lint_off UNUSEDPARAM */  // common parameter of the search units
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg

@@ -43,11 +43,8 @@ module wme_fme #(
   import wme_pkg::*;
   import wme_fme_pkg::*;
 
-  localparam int unsigned RowWidth = 10;
   localparam int unsigned LastRow = Cfg.WindowRows - FetchRows;
-  localparam int unsigned SlotCols = 16;
-
-  typedef logic signed [RowWidth-1:0] win_row_t;
+  localparam int unsigned SlotCols = TileCols;
 
   typedef enum logic [1:0] {
     BufferFree,
@@ -72,22 +69,12 @@ module wme_fme #(
     logic frac_enable;
   } held_t;
 
-  // Fetch origins, window-area checks and cost-predictor offsets of each
-  // partition, derived from a held search one cycle after it arrives
-  typedef struct packed {
-    area_ok_t [NumPartitions-1:0]  area_ok;
-    logic [NumPartitions-1:0][7:0] col;
-    win_row_t [NumPartitions-1:0]  row;
-    mv_diff_t [NumPartitions-1:0]  pred_diff;
-  } geometry_t;
-
   // Input side
   logic accept;
   held_t incoming;
-  logic geometry_valid_q;
-  logic geometry_buffer_q;
-  geometry_t geometry;
-  geometry_t geometry_q[2];
+  logic geometry_valid;
+  logic geometry_buffer;
+  geometry_t [1:0] geometry;
 
   // Buffers
   buffer_state_e [1:0] buffer_state_q;
@@ -148,6 +135,7 @@ module wme_fme #(
   logic select_table_busy;
   logic select_busy;
   mv_t [1:0][NumPartitions-1:0] held_best;
+  mv_t [1:0] held_cost_pred;
   cost_t [1:0][NumPartitions-1:0] held_cost;
   area_ok_t [1:0][NumPartitions-1:0] held_area_ok;
   mv_diff_t [1:0][NumPartitions-1:0] held_pred_diff;
@@ -191,85 +179,28 @@ module wme_fme #(
   end
 
   // Geometry of the search accepted in the previous cycle
-  always_comb begin
-    slot_t slot;
-    mv_t center;
-    mv_t cost_pred;
-    mv_t [NumPartitions-1:0] best;
-    int block_x;
-    int block_y;
-    int win_x0;
-    int win_y0;
-    int half;
-    int ring_base;
-    int ring_mask;
-    int area_left;
-    int area_right;
-    int area_top;
-    int area_bottom;
-    slot = held_q[geometry_buffer_q].search.slot;
-    center = held_q[geometry_buffer_q].search.center;
-    cost_pred = held_q[geometry_buffer_q].cost_pred;
-    best = held_q[geometry_buffer_q].best;
-    block_x = BlockSize * int'(held_q[geometry_buffer_q].search.bx);
-    block_y = BlockSize * int'(held_q[geometry_buffer_q].search.by);
-    win_x0 = int'(held_q[geometry_buffer_q].search.win_x0);
-    win_y0 = int'(held_q[geometry_buffer_q].search.win_y0);
-    half = int'(engine_cfg_i.filter_length[3:1]);
-    if (half > 4) half = 4;
-    if (half < 1) half = 1;
-    ring_mask = held_q[geometry_buffer_q].search.chained ? 2 * Cfg.WindowSlots - 1 :
-        Cfg.WindowSlots - 1;
-    ring_base = int'(held_q[geometry_buffer_q].search.seq_left) & ring_mask;
-    area_left = int'(center.x) - int'(job_table_i[slot].job.range_x);
-    area_right = int'(center.x) + int'(job_table_i[slot].job.range_x) + BlockSize - 1;
-    area_top = int'(center.y) - int'(job_table_i[slot].job.range_y);
-    area_bottom = int'(center.y) + int'(job_table_i[slot].job.range_y) + BlockSize - 1;
-    for (int part = 0; part < NumPartitions; part++) begin
-      int left;
-      int top;
-      int width;
-      int height;
-      left = int'(part_x0(part)) + (int'(best[part].x) >>> 2);
-      top = int'(part_y0(part)) + (int'(best[part].y) >>> 2);
-      width = int'(part_width(part));
-      height = int'(part_height(part));
-      geometry.area_ok[part].x_minus = (left - half >= area_left) &&
-          (left + width - 2 + half <= area_right);
-      geometry.area_ok[part].x_plus = (left + 1 - half >= area_left) &&
-          (left + width - 1 + half <= area_right);
-      geometry.area_ok[part].y_minus = (top - half >= area_top) &&
-          (top + height - 2 + half <= area_bottom);
-      geometry.area_ok[part].y_plus = (top + 1 - half >= area_top) &&
-          (top + height - 1 + half <= area_bottom);
-      geometry.col[part] = 8'((ring_base * SlotCols + block_x + left - int'(FilterMargin) -
-                               win_x0) & (SlotCols * (ring_mask + 1) - 1));
-      geometry.row[part] = win_row_t'(block_y + top - int'(FilterMargin) - win_y0);
-      geometry.pred_diff[part].x = diff_t'(best[part].x) - diff_t'(cost_pred.x);
-      geometry.pred_diff[part].y = diff_t'(best[part].y) - diff_t'(cost_pred.y);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      geometry_valid_q  <= 1'b0;
-      geometry_buffer_q <= 1'b0;
-    end else if (abort_i) begin
-      geometry_valid_q <= 1'b0;
-    end else begin
-      geometry_valid_q <= accept;
-      if (accept) geometry_buffer_q <= fetch_ptr_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (geometry_valid_q) geometry_q[geometry_buffer_q] <= geometry;
-  end
+  wme_fme_geometry #(
+      .Cfg(Cfg)
+  ) u_geometry (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .abort_i        (abort_i),
+      .job_table_i    (job_table_i),
+      .filter_length_i(engine_cfg_i.filter_length),
+      .accept_i       (accept),
+      .accept_buffer_i(fetch_ptr_q),
+      .search_i       (ime_result_i.search),
+      .best_i         (held_best),
+      .cost_pred_i    (held_cost_pred),
+      .valid_o        (geometry_valid),
+      .buffer_o       (geometry_buffer),
+      .geometry_o     (geometry)
+  );
 
   // Fetch sequencer: one window read a cycle over the 42 steps of a search
   assign fetch_last = fetch_step_q == StepWidth'(NumReads - 1);
   assign ime_result_ready_o = !abort_i && (buffer_state_q[fetch_ptr_q] == BufferFree) &&
-      !geometry_valid_q && (!fetch_active_q || fetch_last);
+      !geometry_valid && (!fetch_active_q || fetch_last);
   assign accept = ime_result_valid_i && ime_result_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -281,10 +212,10 @@ module wme_fme #(
       fetch_active_q <= 1'b0;
       fetch_step_q   <= '0;
       fetch_buffer_q <= 1'b0;
-    end else if (geometry_valid_q) begin
+    end else if (geometry_valid) begin
       fetch_active_q <= 1'b1;
       fetch_step_q   <= '0;
-      fetch_buffer_q <= geometry_buffer_q;
+      fetch_buffer_q <= geometry_buffer;
     end else if (fetch_active_q) begin
       fetch_step_q <= fetch_step_q + 1'b1;
       if (fetch_last) fetch_active_q <= 1'b0;
@@ -319,11 +250,11 @@ module wme_fme #(
           read = int'(fetch_step_q) - int'(part_first_step(index));
         end
       end
-      row = int'(geometry_q[fetch_buffer_q].row[part]) + FetchRows * int'(read);
+      row = int'(geometry[fetch_buffer_q].row[part]) + FetchRows * int'(read);
       clamped = (row < 0) ? 0 : (row > int'(LastRow)) ? int'(LastRow) : row;
       read_q.window <= held_q[fetch_buffer_q].search.window;
       read_q.chained <= held_q[fetch_buffer_q].search.chained;
-      read_q.col <= geometry_q[fetch_buffer_q].col[part];
+      read_q.col <= geometry[fetch_buffer_q].col[part];
       read_q.row <= 7'(clamped);
       read_tag_q.buffer <= fetch_buffer_q;
       read_tag_q.part <= part_t'(part);
@@ -477,9 +408,10 @@ module wme_fme #(
   always_comb begin
     for (int buffer = 0; buffer < 2; buffer++) begin
       held_best[buffer] = held_q[buffer].best;
+      held_cost_pred[buffer] = held_q[buffer].cost_pred;
       held_cost[buffer] = held_q[buffer].cost;
-      held_area_ok[buffer] = geometry_q[buffer].area_ok;
-      held_pred_diff[buffer] = geometry_q[buffer].pred_diff;
+      held_area_ok[buffer] = geometry[buffer].area_ok;
+      held_pred_diff[buffer] = geometry[buffer].pred_diff;
       held_frac[buffer] = held_q[buffer].frac_enable;
       held_cur[buffer] = held_q[buffer].cur;
     end
@@ -609,7 +541,7 @@ module wme_fme #(
   assign result_valid_o = result_valid_q;
   assign result_o = result_q;
 
-  assign idle_o = (buffer_state_q == {BufferFree, BufferFree}) && !geometry_valid_q &&
+  assign idle_o = (buffer_state_q == {BufferFree, BufferFree}) && !geometry_valid &&
       !fetch_active_q &&
       !read_valid_q && !tag1_valid_q && !tag2_valid_q && !filter_busy && !select_busy &&
       !collect_valid_q && !result_valid_q && (table_state_q == TableIdle) && !pred_request_q;

@@ -2,7 +2,10 @@
 // four rows of 24 pixels; we filter them horizontally at once and vertically
 // against the seven rows before them, so every read completes four rows of the
 // integer, horizontal, vertical and diagonal planes of its partition. The
-// diagonal plane filters the unrounded horizontal sums two stages later.
+// diagonal plane filters the unrounded horizontal sums two stages later. Every
+// filter sum is a carry-save tree over the partial products of its eight taps, so
+// only the sum and carry are registered and the one carry-propagate add of each
+// sum sits in the next stage.
 module wme_fme_filter
   import wme_pkg::*;
   import wme_fme_pkg::*;
@@ -48,16 +51,46 @@ module wme_fme_filter
 );
 
   localparam int unsigned WindowRows = HistoryRows + FetchRows;
-  localparam int unsigned ProductWidth = 2 * TapWidth;
-  localparam int unsigned DiaProductWidth = HrawWidth + TapWidth;
+  localparam int unsigned PixelWidth = $bits(pixel_t);
+  // One partial product per tap and multiplier bit, reduced by 4:2 compressors
+  localparam int unsigned Operands = NumTaps * TapWidth;
+  localparam int unsigned CompressLevels = $clog2(Operands) - 1;
+  // Eight products of a horizontal sum and a tap
+  localparam int unsigned DiaSumWidth = HrawWidth + TapWidth + $clog2(NumTaps);
 
-  typedef logic signed [ProductWidth-1:0] product_t;
-  typedef logic signed [DiaProductWidth-1:0] dia_product_t;
   typedef logic signed [HrawWidth-1:0] hraw_t;
+  typedef logic signed [DiaSumWidth-1:0] dia_sum_t;
   typedef logic signed [DrawWidth-1:0] draw_t;
+  typedef logic [TapWidth-1:0] tap_t;
+  typedef draw_t [Operands-1:0] operands_t;
+  typedef logic [$clog2(NumTaps+1)-1:0] negated_count_t;
+
+  // Every pixel partial product is 2^7 and every sample partial product 2^18 too
+  // large, times its shift; these constants take the excess off, modulo the sum width
+  localparam int unsigned PixelExcessSum = NumTaps * (2 ** PixelWidth - 1) * 2 ** (TapWidth - 1);
+  localparam int unsigned SampleExcessSum = NumTaps * (2 ** TapWidth - 1) * 2 ** (HrawWidth - 1);
+  localparam draw_t PixelExcess = draw_t'(-PixelExcessSum) & draw_t'(2 ** HrawWidth - 1);
+  localparam draw_t SampleExcess = draw_t'(-SampleExcessSum) & draw_t'(2 ** DiaSumWidth - 1);
+
+  typedef struct packed {
+    draw_t carry;
+    draw_t sum;
+  } draw_pair_t;
+
+  typedef struct packed {
+    hraw_t carry;
+    hraw_t sum;
+  } hraw_pair_t;
+
+  typedef struct packed {
+    dia_sum_t carry;
+    dia_sum_t sum;
+  } dia_pair_t;
 
   logic [NumTaps-1:0] tap_used;
   logic [3:0] half_length;
+  tap_t [NumTaps-1:0] active_taps;
+  negated_count_t negated_taps;
 
   logic stage1_valid_q;
   fetch_tag_t stage1_tag_q;
@@ -67,8 +100,8 @@ module wme_fme_filter
 
   logic stage2_valid_q;
   fetch_tag_t stage2_tag_q;
-  product_t [FetchRows-1:0][HalfDim-1:0][NumTaps-1:0] stage2_hor_q;
-  product_t [FetchRows-1:0][IntDim-1:0][NumTaps-1:0] stage2_ver_q;
+  hraw_pair_t [FetchRows-1:0][HalfDim-1:0] stage2_hor_q;
+  hraw_pair_t [FetchRows-1:0][IntDim-1:0] stage2_ver_q;
   pixel_t [FetchRows-1:0][IntDim-1:0] stage2_int_q;
 
   logic stage3_valid_q;
@@ -81,7 +114,7 @@ module wme_fme_filter
 
   logic stage4_valid_q;
   fetch_tag_t stage4_tag_q;
-  dia_product_t [FetchRows-1:0][HalfDim-1:0][NumTaps-1:0] stage4_dia_q;
+  dia_pair_t [FetchRows-1:0][HalfDim-1:0] stage4_dia_q;
 
   logic stage5_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the row shift is spent in stage 1
@@ -89,15 +122,93 @@ module wme_fme_filter
   /* verilator lint_on UNUSEDSIGNAL */
   draw_t [FetchRows-1:0][HalfDim-1:0] stage5_draw_q;
 
-  // Taps outside the filter length count as zero
-  assign half_length = ((length_i >> 1) > 4'd4) ? 4'd4 : ((length_i >> 1) == 4'd0) ? 4'd1 :
-      length_i >> 1;
+  // Taps outside the filter length count as zero, all of them below length 2
+  assign half_length = length_i >> 1;
 
   always_comb begin
+    negated_taps = '0;
     for (int tap = 0; tap < NumTaps; tap++) begin
       tap_used[tap] = (tap >= 4 - int'(half_length)) && (tap <= 3 + int'(half_length));
+      active_taps[tap] = tap_used[tap] ? taps_i[tap] : '0;
+      negated_taps += negated_count_t'(active_taps[tap][TapWidth-1]);
     end
   end
+
+  // 4:2 compressor levels, from the operands to one sum and carry pair
+  function automatic draw_pair_t compress(operands_t operands);
+    operands_t values;
+    values = operands;
+    for (int level = 0; level < CompressLevels; level++) begin
+      for (int group = 0; group < (Operands >> (level + 2)); group++) begin
+        draw_t first;
+        draw_t second;
+        draw_t third;
+        draw_t fourth;
+        draw_t sum_first;
+        draw_t carry_first;
+        first = values[4*group];
+        second = values[4*group+1];
+        third = values[4*group+2];
+        fourth = values[4*group+3];
+        sum_first = first ^ second ^ third;
+        carry_first = ((first & second) | (first & third) | (second & third)) << 1;
+        values[2*group] = sum_first ^ carry_first ^ fourth;
+        values[2*group+1] = ((sum_first & carry_first) | (sum_first & fourth) |
+                             (carry_first & fourth)) << 1;
+      end
+    end
+    return '{carry: values[1], sum: values[0]};
+  endfunction
+
+  // Partial products of unsigned pixels and signed taps, one per pixel bit. Each
+  // product keeps only its tap width: the sign bit enters inverted, and a zero
+  // pixel bit gives 2^7 instead of zero, so every product is 2^7 too large and one
+  // constant takes the excess of all of them off. The constant rides in free high
+  // bits of the first product.
+  function automatic hraw_pair_t pixel_sum(pixel_t [NumTaps-1:0] pixels,
+                                           tap_t [NumTaps-1:0] weights);
+    operands_t operands;
+    draw_pair_t pair;
+    for (int tap = 0; tap < NumTaps; tap++) begin
+      for (int bit_index = 0; bit_index < PixelWidth; bit_index++) begin
+        tap_t product;
+        product = pixels[tap][bit_index] ? weights[tap] : '0;
+        product[TapWidth-1] = !product[TapWidth-1];
+        operands[tap*TapWidth+bit_index] = draw_t'(product) << bit_index;
+      end
+    end
+    operands[0] = operands[0] | PixelExcess;
+    pair = compress(operands);
+    return '{carry: hraw_t'(pair.carry), sum: hraw_t'(pair.sum)};
+  endfunction
+
+  // Partial products of signed horizontal sums and signed taps, one per tap bit,
+  // in the same form. The top tap bit weighs minus 2^7, so its product takes the
+  // inverted sum with ones in the seven free bits below it, and the missing ones,
+  // one per negative tap, ride in the free low bits of the tap 0 bit 6 product.
+  function automatic dia_pair_t sample_sum(hraw_t [NumTaps-1:0] samples,
+                                           tap_t [NumTaps-1:0] weights, negated_count_t negated);
+    operands_t operands;
+    draw_pair_t pair;
+    for (int tap = 0; tap < NumTaps; tap++) begin
+      for (int bit_index = 0; bit_index < TapWidth; bit_index++) begin
+        hraw_t product;
+        draw_t low_ones;
+        product = '0;
+        low_ones = '0;
+        if (weights[tap][bit_index]) begin
+          product = (bit_index == TapWidth - 1) ? ~samples[tap] : samples[tap];
+          if (bit_index == TapWidth - 1) low_ones = draw_t'(2 ** (TapWidth - 1) - 1);
+        end
+        product[HrawWidth-1] = !product[HrawWidth-1];
+        operands[tap*TapWidth+bit_index] = (draw_t'(unsigned'(product)) << bit_index) | low_ones;
+      end
+    end
+    operands[0] = operands[0] | SampleExcess;
+    operands[TapWidth-2] = operands[TapWidth-2] | draw_t'(negated);
+    pair = compress(operands);
+    return '{carry: dia_sum_t'(pair.carry), sum: dia_sum_t'(pair.sum)};
+  endfunction
 
   function automatic pixel_t round_clip(draw_t value, logic [4:0] shift);
     draw_t rounded;
@@ -140,7 +251,7 @@ module wme_fme_filter
     end
   end
 
-  // Stage 2: tap products
+  // Stage 2: carry-save tap sums
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage2_valid_q <= 1'b0;
     else if (flush_i) stage2_valid_q <= 1'b0;
@@ -152,27 +263,17 @@ module wme_fme_filter
       stage2_tag_q <= stage1_tag_q;
       for (int row = 0; row < FetchRows; row++) begin
         for (int col = 0; col < HalfDim; col++) begin
-          for (int tap = 0; tap < NumTaps; tap++) begin
-            pixel_t pixel;
-            pixel = tap_used[tap] ? stage1_rows_q[row][col+tap] : '0;
-            stage2_hor_q[row][col][tap] <= product_t'($signed(
-                {1'b0, pixel}
-            )) * product_t'($signed(
-                taps_i[tap]
-            ));
-          end
+          pixel_t [NumTaps-1:0] pixels;
+          for (int tap = 0; tap < NumTaps; tap++) pixels[tap] = stage1_rows_q[row][col+tap];
+          stage2_hor_q[row][col] <= pixel_sum(pixels, active_taps);
         end
         for (int col = 0; col < IntDim; col++) begin
-          stage2_int_q[row][col] <= stage1_rows_q[row][col+FilterMargin-1];
+          pixel_t [NumTaps-1:0] pixels;
           for (int tap = 0; tap < NumTaps; tap++) begin
-            pixel_t pixel;
-            pixel = tap_used[tap] ? pixel_window[row+tap][col+FilterMargin-1] : '0;
-            stage2_ver_q[row][col][tap] <= product_t'($signed(
-                {1'b0, pixel}
-            )) * product_t'($signed(
-                taps_i[tap]
-            ));
+            pixels[tap] = pixel_window[row+tap][col+FilterMargin-1];
           end
+          stage2_int_q[row][col] <= stage1_rows_q[row][col+FilterMargin-1];
+          stage2_ver_q[row][col] <= pixel_sum(pixels, active_taps);
         end
       end
     end
@@ -191,16 +292,10 @@ module wme_fme_filter
       stage3_int_q <= stage2_int_q;
       for (int row = 0; row < FetchRows; row++) begin
         for (int col = 0; col < HalfDim; col++) begin
-          hraw_t sum;
-          sum = '0;
-          for (int tap = 0; tap < NumTaps; tap++) sum += hraw_t'(stage2_hor_q[row][col][tap]);
-          stage3_hraw_q[row][col] <= sum;
+          stage3_hraw_q[row][col] <= stage2_hor_q[row][col].sum + stage2_hor_q[row][col].carry;
         end
         for (int col = 0; col < IntDim; col++) begin
-          hraw_t sum;
-          sum = '0;
-          for (int tap = 0; tap < NumTaps; tap++) sum += hraw_t'(stage2_ver_q[row][col][tap]);
-          stage3_vraw_q[row][col] <= sum;
+          stage3_vraw_q[row][col] <= stage2_ver_q[row][col].sum + stage2_ver_q[row][col].carry;
         end
       end
     end
@@ -244,7 +339,7 @@ module wme_fme_filter
     end
   end
 
-  // Stage 4: diagonal products of the unrounded horizontal sums
+  // Stage 4: carry-save diagonal sums of the unrounded horizontal sums
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage4_valid_q <= 1'b0;
     else if (flush_i) stage4_valid_q <= 1'b0;
@@ -256,13 +351,9 @@ module wme_fme_filter
       stage4_tag_q <= stage3_tag_q;
       for (int row = 0; row < FetchRows; row++) begin
         for (int col = 0; col < HalfDim; col++) begin
-          for (int tap = 0; tap < NumTaps; tap++) begin
-            hraw_t value;
-            value = tap_used[tap] ? hraw_window[row+tap][col] : '0;
-            stage4_dia_q[row][col][tap] <= dia_product_t'(value) * dia_product_t'($signed(
-                taps_i[tap]
-            ));
-          end
+          hraw_t [NumTaps-1:0] samples;
+          for (int tap = 0; tap < NumTaps; tap++) samples[tap] = hraw_window[row+tap][col];
+          stage4_dia_q[row][col] <= sample_sum(samples, active_taps, negated_taps);
         end
       end
     end
@@ -280,10 +371,9 @@ module wme_fme_filter
       stage5_tag_q <= stage4_tag_q;
       for (int row = 0; row < FetchRows; row++) begin
         for (int col = 0; col < HalfDim; col++) begin
-          draw_t sum;
-          sum = '0;
-          for (int tap = 0; tap < NumTaps; tap++) sum += draw_t'(stage4_dia_q[row][col][tap]);
-          stage5_draw_q[row][col] <= sum;
+          dia_sum_t sum;
+          sum = stage4_dia_q[row][col].sum + stage4_dia_q[row][col].carry;
+          stage5_draw_q[row][col] <= draw_t'(sum);
         end
       end
     end
@@ -311,6 +401,12 @@ module wme_fme_filter
       stage5_valid_q;
 
 `ifndef SYNTHESIS
+  if (PixelWidth > TapWidth || $clog2(NumTaps + 1) > TapWidth - 2 ||
+      (PixelExcess & draw_t'(2 ** TapWidth - 1)) != 0 ||
+      (SampleExcess & draw_t'(2 ** HrawWidth - 1)) != 0) begin : gen_operand_check
+    $error("partial products do not fit the operand layout");
+  end
+
   shift_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_valid_i |-> read_tag_i.shift >= -4 && read_tag_i.shift <= 4);

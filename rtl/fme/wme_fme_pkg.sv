@@ -28,8 +28,13 @@ package wme_fme_pkg;
   typedef pixel_t [HalfDim-1:0][IntDim-1:0] ver_plane_t;
   typedef pixel_t [HalfDim-1:0][HalfDim-1:0] dia_plane_t;
 
+  localparam int unsigned FetchColWidth = 8;
+  localparam int unsigned WinRowWidth = 10;
+
   typedef logic [PartWidth-1:0] part_t;
   typedef logic signed [5:0] row_index_t;
+  typedef logic [FetchColWidth-1:0] fetch_col_t;
+  typedef logic signed [WinRowWidth-1:0] win_row_t;
 
   // Read tag that travels with the window data
   typedef struct packed {
@@ -63,6 +68,15 @@ package wme_fme_pkg;
     logic y_minus;
     logic y_plus;
   } area_ok_t;
+
+  // Fetch origins, window-area checks and cost-predictor offsets of each
+  // partition of a held search
+  typedef struct packed {
+    area_ok_t [NumPartitions-1:0]   area_ok;
+    fetch_col_t [NumPartitions-1:0] col;
+    win_row_t [NumPartitions-1:0]   row;
+    mv_diff_t [NumPartitions-1:0]   pred_diff;
+  } geometry_t;
 
   function automatic int unsigned part_x0(int unsigned part);
     case (part)

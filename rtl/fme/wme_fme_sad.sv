@@ -276,4 +276,72 @@ module wme_fme_sad
 
   assign pred_o = pred_q;
 
+`ifndef SYNTHESIS
+  localparam int unsigned MaxDiff = 255;
+  localparam int unsigned QuadPixels = 16;
+
+  // SAD register stage, followed for the checks
+  logic stage5_valid_q;
+  logic [1:0] stage5_level_q;
+  logic pred_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage5_valid_q <= 1'b0;
+      pred_valid_q   <= 1'b0;
+    end else begin
+      stage5_valid_q <= stage4_valid_q && !flush_i;
+      pred_valid_q   <= pred_valid_i && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage4_valid_q) stage5_level_q <= stage4_level_q;
+  end
+
+  function automatic int unsigned slot_pixels(logic [1:0] level);
+    unique case (level)
+      2'd0: return BlockSize * BlockSize;
+      2'd1, 2'd2: return BlockSize * BlockSize / 2;
+      default: return BlockSize * BlockSize / 4;
+    endcase
+  endfunction
+
+  for (genvar quad_y = 0; quad_y < Quads; quad_y++) begin : gen_quad_row
+    for (genvar quad_x = 0; quad_x < Quads; quad_x++) begin : gen_quad
+      quad_in_range :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stage4_valid_q && !$isunknown(stage4_quad_q[quad_y][quad_x]) |->
+          32'(stage4_quad_q[quad_y][quad_x]) <= MaxDiff * QuadPixels);
+    end
+  end
+
+  // Slots without a partition at the level stay zero, the others within range
+  for (genvar slot = 0; slot < LevelSlots; slot++) begin : gen_slot
+    slot_sad_level :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage5_valid_q && !slot_exists(stage5_level_q, slot) |-> slot_sad_q[slot] == '0);
+
+    slot_sad_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage5_valid_q && !$isunknown(slot_sad_q[slot]) |->
+        32'(slot_sad_q[slot]) <= MaxDiff * slot_pixels(stage5_level_q));
+  end
+
+  level_sum_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage5_valid_q && !$isunknown(slot_sad_q) |->
+      32'(slot_sad_q[0]) + 32'(slot_sad_q[1]) + 32'(slot_sad_q[2]) + 32'(slot_sad_q[3]) <=
+        MaxDiff * BlockSize * BlockSize);
+
+  // The reported 16x16 vector lies inside the window area, so its prediction is known
+  prediction_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pred_valid_q |-> !$isunknown(pred_q));
+
+  lane_level_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_valid_i |-> !$isunknown({lane_level_i, lane_buffer_i}));
+`endif
+
 endmodule

@@ -244,18 +244,16 @@ module wme_ime #(
   logic [$clog2(InfoDepth+1)-1:0] info_count;
   logic filled;
   logic outstanding_room;
-  logic unused_info_ready;
 
   // The FIFO has a spare entry; starts are limited by the count, because two sets of
-  // minima and the result register can serve three outstanding searches only.
-  assign unused_info_ready = info_ready;
-
+  // minima and the result register can serve three outstanding searches only. The
+  // push ready is still part of the start, so a full FIFO can never drop a search.
   assign outstanding_room = info_count < ($clog2(InfoDepth + 1))'(OutstandingSearches);
   assign filled = region_filled(
       filled_seq_i[prep_q.cmd.search.window], prep_q.cmd.search.seq_right
   );
-  assign start = prep_valid_q && !abort_i && context_free && outstanding_room && filled &&
-      (!prep_q.cmd.search.cur_new || block_valid_i) &&
+  assign start = prep_valid_q && !abort_i && context_free && outstanding_room && info_ready &&
+      filled && (!prep_q.cmd.search.cur_new || block_valid_i) &&
       (!prep_q.cmd.search.first || table_loaded_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -294,7 +292,9 @@ module wme_ime #(
   logic pass_done_context;
   mv_t pass_best;
 
-  wme_ime_issue u_issue (
+  wme_ime_issue #(
+      .Cfg(Cfg)
+  ) u_issue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(abort_i),
@@ -347,6 +347,7 @@ module wme_ime #(
 
   wme_ime_sad_tree u_sad_tree (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .capture_i(tag_q[DataStage].valid),
       .region_i(window_read_data_i),
       .block_i(block_at(block_buffer_q, tag_q[DataStage].block)),
@@ -356,6 +357,8 @@ module wme_ime #(
 
   wme_ime_cost u_cost (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(tag_q[0].valid),
       .candidate_i(candidate),
       .table_i(lambda_table),
       .sad_i(sad),
@@ -481,6 +484,9 @@ module wme_ime #(
 
   read_filled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !abort_i && start |-> filled);
+
+  info_room_with_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_room |-> info_ready);
 
   block_available :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,8 +4,11 @@
 // stage of their own and meet the SADs at the key stage.
 module wme_ime_cost (
     input logic clk_i,
+    // Only the assertions use the reset and the valid
+    input logic rst_ni,
 
     // Candidate in the cycle of its window read
+    input logic                    valid_i,
     input wme_ime_pkg::candidate_t candidate_i,
 
     input wme_pkg::lambda_table_t table_i,
@@ -143,5 +146,82 @@ module wme_ime_cost (
       ));
     end
   end
+
+`ifndef SYNTHESIS
+  localparam int unsigned MaxVectorCost = (2 * (2 ** LambdaCostWidth - 1) + 8) / 16;
+
+  // Vector and magnitude back from the key bits below the cost
+  function automatic mv_t tail_vector(key_tail_t tail);
+    mv_t vector;
+    vector.x = {~tail[MvWidth-1], tail[MvWidth-2:0]};
+    vector.y = {~tail[2*MvWidth-1], tail[2*MvWidth-2:MvWidth]};
+    return vector;
+  endfunction
+
+
+  localparam int unsigned OutputStage = SadStage + 1;
+
+  logic [OutputStage:1] stage_valid_q;
+  mv_t [OutputStage:1] stage_vector_q;
+  logic [Lanes-1:0][NumPartitions-1:0][CostWidth-1:0] sad_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stage_valid_q <= '0;
+    else stage_valid_q <= {stage_valid_q[OutputStage-1:1], valid_i};
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_vector_q <= {stage_vector_q[OutputStage-1:1], candidate_i.y, candidate_i.x};
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int part = 0; part < NumPartitions; part++) begin
+        sad_past_q[lane][part] <= CostWidth'(sad_i[lane][part]);
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane_checks
+    mv_t vector;
+    mv_t lane0_vector;
+    cost_t added;
+    assign vector = tail_vector(key_tail_o[lane]);
+    assign lane0_vector = tail_vector(key_tail_o[0]);
+    assign added = cost_o[lane][Part16x16] - sad_past_q[lane][Part16x16];
+
+    // Lanes are integer vectors one pel apart, and the magnitude matches the vector
+    lane_vectors :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q[OutputStage] |->
+        vector.x[1:0] == 2'b00 && vector.y[1:0] == 2'b00 &&
+        vector.x == lane0_vector.x + mv_comp_t'(4 * lane) && vector.y == lane0_vector.y);
+
+    lane_magnitude :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q[OutputStage] |->
+        32'(key_tail_o[lane][2*MvWidth+:MagWidth]) ==
+          32'(vector.x < 0 ? -32'(vector.x) : 32'(vector.x)) +
+          32'(vector.y < 0 ? -32'(vector.y) : 32'(vector.y)));
+
+    // The key of each lane belongs to the candidate read OutputStage cycles before
+    lane_candidate :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q[OutputStage] |->
+        vector.x == (stage_vector_q[OutputStage].x + mv_comp_t'(lane)) <<< 2 &&
+        vector.y == stage_vector_q[OutputStage].y <<< 2);
+
+    // One vector cost, within its range, is added to every partition of a lane
+    vector_cost_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q[OutputStage] |->
+        cost_o[lane][Part16x16] >= sad_past_q[lane][Part16x16] &&
+        32'(added) <= MaxVectorCost);
+
+    for (genvar part = 1; part < NumPartitions; part++) begin : gen_part_checks
+      same_vector_cost :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stage_valid_q[OutputStage] |->
+          cost_o[lane][part] - sad_past_q[lane][part] == added);
+    end
+  end
+`endif
 
 endmodule

@@ -3,7 +3,9 @@
 // lane 0 only) or its refinement region (rows of four-lane groups). A younger
 // search's predictor pass goes ahead of the older search's region, so the region
 // placement, which needs the evaluated predictors, never waits in steady state.
-module wme_ime_issue (
+module wme_ime_issue #(
+    parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
@@ -36,6 +38,14 @@ module wme_ime_issue (
 
   import wme_pkg::*;
   import wme_ime_pkg::*;
+
+  // Ring columns of one window and of a chained pair
+  localparam int unsigned SlotCols = TileCols;
+  localparam int unsigned RingCols = SlotCols * Cfg.WindowSlots;
+  localparam int unsigned ChainedCols = 2 * RingCols;
+  localparam int unsigned ColWidth = $clog2(ChainedCols);
+
+  typedef logic [ColWidth-1:0] ring_col_t;
 
   typedef enum logic [1:0] {
     PassIdle,
@@ -303,8 +313,8 @@ module wme_ime_issue (
   end
 
   // Read, tag and done registers
-  logic [7:0] col_mask;
-  assign col_mask = engine_chained_q ? 8'hff : 8'h7f;
+  ring_col_t col_mask;
+  assign col_mask = engine_chained_q ? ring_col_t'(ChainedCols - 1) : ring_col_t'(RingCols - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,7 +342,7 @@ module wme_ime_issue (
   always_ff @(posedge clk_i) begin
     read_o.window <= engine_window_q;
     read_o.chained <= engine_chained_q;
-    read_o.col <= (engine_col_base_q + item_x[7:0]) & col_mask;
+    read_o.col <= (engine_col_base_q + item_x[ColWidth-1:0]) & col_mask;
     read_o.row <= engine_row_base_q + item_y[6:0];
     candidate_o.x <= item_x;
     candidate_o.y <= item_y;

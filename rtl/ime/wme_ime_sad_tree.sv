@@ -4,6 +4,8 @@
 // to the nine partition SADs over four more stages.
 module wme_ime_sad_tree (
     input logic clk_i,
+    // Only the assertions use the reset
+    input logic rst_ni,
 
     input logic                    capture_i,
     input wme_pkg::ime_region_t    region_i,
@@ -148,5 +150,82 @@ module wme_ime_sad_tree (
       end
     end
   end
+
+`ifndef SYNTHESIS
+  localparam int unsigned TreeStages = 5;
+  localparam int unsigned SumStage = 3;
+  localparam int unsigned MaxDiff = 255;
+
+  // Captures followed through the stages, with their lane masks
+  logic [TreeStages:1] stage_valid_q;
+  lane_mask_t [TreeStages:1] stage_lanes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[TreeStages-1:1], capture_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_lanes_q <= {stage_lanes_q[TreeStages-1:1], lanes_i};
+  end
+
+  function automatic int unsigned part_pixels(int unsigned part);
+    if (part == int'(Part16x16)) return BlockSize * BlockSize;
+    if (part <= int'(Part8x16Right)) return BlockSize * BlockSize / 2;
+    return BlockSize * BlockSize / 4;
+  endfunction
+
+  // Masked lanes see zero columns, so every captured lane has a known result
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane_checks
+    logic at_output;
+    logic [SadWidth:0] top;
+    logic [SadWidth:0] bottom;
+    logic [SadWidth:0] left;
+    logic [SadWidth:0] right;
+    assign at_output = stage_valid_q[TreeStages] && stage_lanes_q[TreeStages][lane];
+    assign top = (SadWidth + 1)'(sad_o[lane][Part8x8TopLeft]) +
+        (SadWidth + 1)'(sad_o[lane][Part8x8TopRight]);
+    assign bottom = (SadWidth + 1)'(sad_o[lane][Part8x8BottomLeft]) +
+        (SadWidth + 1)'(sad_o[lane][Part8x8BottomRight]);
+    assign left = (SadWidth + 1)'(sad_o[lane][Part8x8TopLeft]) +
+        (SadWidth + 1)'(sad_o[lane][Part8x8BottomLeft]);
+    assign right = (SadWidth + 1)'(sad_o[lane][Part8x8TopRight]) +
+        (SadWidth + 1)'(sad_o[lane][Part8x8BottomRight]);
+
+    sad_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) at_output |-> !$isunknown(sad_o[lane]));
+
+    // The carry-save 16x16 path against plain sums of the 8x8 quadrants
+    halves_from_quadrants :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      at_output |->
+        top == (SadWidth + 1)'(sad_o[lane][Part16x8Top]) &&
+        bottom == (SadWidth + 1)'(sad_o[lane][Part16x8Bottom]) &&
+        left == (SadWidth + 1)'(sad_o[lane][Part8x16Left]) &&
+        right == (SadWidth + 1)'(sad_o[lane][Part8x16Right]));
+
+    whole_from_halves :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      at_output |->
+        (SadWidth + 1)'(sad_o[lane][Part16x16]) == top + bottom &&
+        (SadWidth + 1)'(sad_o[lane][Part16x16]) == left + right);
+
+    for (genvar part = 0; part < NumPartitions; part++) begin : gen_part_bound
+      sad_in_range :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        at_output |-> 32'(sad_o[lane][part]) <= MaxDiff * part_pixels(part));
+    end
+
+    for (genvar sub = 0; sub < SubBlocks; sub++) begin : gen_sub_bound
+      sub_sum_in_range :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stage_valid_q[SumStage] && stage_lanes_q[SumStage][lane] |->
+          32'(sub_sum_q[lane][sub]) <= MaxDiff * 16);
+    end
+  end
+`endif
 
 endmodule

@@ -108,6 +108,7 @@ module wme_swm_fill (
   logic [NumRings-1:0] left_edge;
   logic [NumRings-1:0] right_edge;
   logic [NumRings-1:0] tiles_ready;
+  logic [NumRings-1:0] slot_free_q;
   logic [NumRings-1:0] can_start;
   logic [NumRings-1:0] grant;
   logic [1:0] grant_index;
@@ -151,7 +152,9 @@ module wme_swm_fill (
       (cmd_windows & busy_windows) == '0;
   assign load_ring = setup_state_q == SetupColumn;
   assign width_last = 12'(cmd_q.width - 1'b1);
-  assign last_window_tile_row = tile_row_t'((cmd_q.row0 + pel_coord_t'(cmd_q.num_rows) - pel_coord_t'(1)) >>> 2);
+  assign last_window_tile_row = tile_row_t'(
+      (cmd_q.row0 + pel_coord_t'(cmd_q.num_rows) - pel_coord_t'(1)) >>> 2
+  );
 
   // Command decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -214,6 +217,26 @@ module wme_swm_fill (
     load_geometry.last_pixel = last_pixel_q;
   end
 
+  // Free flag of each ring's next slot, registered so that the slot-state mux of the
+  // slot table stays out of the cycle that arbitrates and starts a fill. The flag
+  // can only lag: it is dropped for a cycle after a start into its slot or a load of
+  // its ring, because the ring's next slot then moves, and a released slot shows a
+  // cycle late. A fill lasts far longer than that cycle, so it does not limit the
+  // fill rate.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_q <= '0;
+    end else if (flush_i) begin
+      slot_free_q <= '0;
+    end else begin
+      for (int index = 0; index < NumRings; index++) begin
+        slot_free_q[index] <= ring_slot_free_i[index] &&
+            !(start_valid_o && start_o.slot == ring_slot_i[index]) &&
+            !(load_ring && cmd_q.window == window_id_t'(index));
+      end
+    end
+  end
+
   // Fill choice, round robin over the rings that can start one now
   for (genvar index = 0; index < NumRings; index++) begin : gen_ring
     logic [1:0] repeats;
@@ -226,7 +249,7 @@ module wme_swm_fill (
     assign tiles_ready[index] = job_push_ready && repeat_credits_i >= credit_t'(repeats) &&
         (!left_edge[index] || edge_ready_i[index][SideLeft]) &&
         (!right_edge[index] || edge_ready_i[index][SideRight]);
-    assign can_start[index] = ring_active_q[index] && ring_slot_free_i[index] &&
+    assign can_start[index] = ring_active_q[index] && slot_free_q[index] &&
         (left_pad[index] ? pad_ready_i[index] : (right_pad[index] || tiles_ready[index]));
     assign ring_chained_o[index] = ring_active_q[index] && ring_cmd_q[index].chained;
   end
@@ -394,6 +417,10 @@ module wme_swm_fill (
       cmd_valid_i && cmd_ready_o |-> cmd_i.tile_col0 <= pel_coord_t'((cmd_i.width - 1'b1) >> 4));
   start_granted_ring_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_o |-> ring_active_q[ring]);
+  // The registered flag never claims a slot the slot table holds
+  slot_free_not_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      slot_free_q != '0 |-> (slot_free_q & ~ring_slot_free_i) == '0);
 `endif
 
 endmodule

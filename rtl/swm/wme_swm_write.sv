@@ -20,7 +20,7 @@ module wme_swm_write (
 
     // Tile beats
     input logic                beat_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // error flag is reported by rdma, the beat is written as is
+    /* verilator lint_off UNUSEDSIGNAL */  // rdma reports the error flag, the beat is written as is
     input wme_pkg::read_beat_t beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
 

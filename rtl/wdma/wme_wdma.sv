@@ -206,9 +206,10 @@ module wme_wdma #(
 
   // Commit of the next burst. A completion goes ahead of queued records. A burst is
   // committed only while fewer than MaxWrites are between commit and response, so
-  // the response FIFO always has room at the address handshake. We wait for the
-  // address stage to be empty rather than emptying to keep WREADY away from the
-  // ready outputs; the data stage still sees no gap between bursts.
+  // the response FIFO always has room at the address handshake. The next burst is
+  // committed only once the address stage is empty, not in the cycle it empties,
+  // because that cycle depends on WREADY and we keep WREADY off completion_ready_o
+  // and the queue read. The data stage still sees no gap between bursts.
   assign writes_committed = (WriteCountWidth + 2)'(response_count) +
       (WriteCountWidth + 2)'(aw_stage_valid_q && !aw_sent_q) +
       (WriteCountWidth + 2)'(queue_read_pending_q);
@@ -251,8 +252,9 @@ module wme_wdma #(
     end
   end
 
-  // Data stage. A record whose beats leave during an abort is sent with a zero
-  // strobe; completion entries always keep their strobes.
+  // Data stage. A record beat first presented during an abort carries a zero
+  // strobe, and a beat already on the bus keeps its strobe until it is accepted.
+  // Completion entries always keep their strobes.
   assign w_handshake = w_stage_valid_q && mem_rsp_i.w_ready;
   assign w_last = (w_beat_q == w_last_beat_q);
 
@@ -439,7 +441,7 @@ module wme_wdma #(
   assign aw_waiting = mem_req_o.aw_valid && !mem_rsp_i.aw_ready;
   assign w_waiting = mem_req_o.w_valid && !mem_rsp_i.w_ready;
   assign record_waiting = record_valid_i && !record_ready_o && !abort_i;
-  assign completion_waiting = completion_valid_i && !completion_ready_o;
+  assign completion_waiting = completion_valid_i && !completion_ready_o && !abort_i;
 
   aw_valid_held :
   assert property (aw_waiting |=> mem_req_o.aw_valid && $stable(mem_req_o.aw));
@@ -448,7 +450,8 @@ module wme_wdma #(
   record_valid_held :
   assert property (record_waiting |=> abort_i || (record_valid_i && $stable(record_i)));
   completion_valid_held :
-  assert property (completion_waiting |=> completion_valid_i && $stable(completion_i));
+  assert property (completion_waiting |=>
+      abort_i || (completion_valid_i && $stable(completion_i)));
   w_after_aw :
   assert property (mem_req_o.w_valid |-> w_owed_q != '0);
   w_last_within_aw :

@@ -771,6 +771,21 @@ module tb_wme_fme;
     repeat (2) @(posedge clk);
     @(negedge clk);
 
+    // Lengths 0 and 1 use no tap, so every half sample is zero
+    if ($test$plusargs("short_filter")) begin
+      set_filter(-1, 4, -11, 40, 40, -11, 4, -1, 3, 1);
+      new_job(1'b1, $urandom_range(30), 8, 8);
+      run("length one", ContentSmooth, VectorsNear, 8, 0, 100);
+      set_filter(-1, 4, -11, 40, 40, -11, 4, -1, 0, 0);
+      new_job(1'b1, $urandom_range(30), 6, 4);
+      run("length zero near", ContentRandom, VectorsNear, 8, 0, 100);
+      new_job(1'b1, $urandom_range(30), 6, 4);
+      run("length zero edge", ContentRandom, VectorsEdge, 8, 0, 100);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "tb_wme_fme failed");
+      $finish;
+    end
+
     // H.264 six-tap
     set_filter(0, 1, -5, 20, 20, -5, 1, 0, 5, 6);
     new_job(1'b1, $urandom_range(30), 16, 12);
@@ -787,6 +802,14 @@ module tb_wme_fme;
     set_filter(77, -50, 33, 32, 32, 90, -128, 127, 6, 2);
     new_job(1'b1, $urandom_range(30), 8, 8);
     run("bilinear", ContentSmooth, VectorsNear, 8, 10, 80);
+
+    // Lengths above 8 keep every tap but widen the window-area margins
+    set_filter(-1, 4, -11, 40, 40, -11, 4, -1, 6, 12);
+    new_job(1'b1, $urandom_range(30), 12, 8);
+    run("length twelve", ContentSmooth, VectorsEdge, 8, 0, 100);
+    set_filter(0, 1, -5, 20, 20, -5, 1, 0, 5, 15);
+    new_job(1'b1, $urandom_range(30), 8, 6);
+    run("length fifteen", ContentSmooth, VectorsNear, 6, 0, 100);
 
     // Negative taps and clipping at both ends
     set_filter(-9, 21, -52, 104, 104, -52, 21, -9, 7, 8);

@@ -854,9 +854,9 @@ module tb_wme_ime;
     end
     measured_cycles = read_cycle_log[read_log.size()-1] - read_cycle_log[first_region] + 1;
     check(measured_cycles == expected_cycles, "back-to-back cycle count");
-    $display(
-        "  %s: %0d searches, region %0d reads each, %0d cycles from the first region read (expected %0d), %0d gaps",
-        phase.name, search_count, searches[1].region_reads, measured_cycles, expected_cycles, gaps);
+    $display("  %s: %0d searches, region %0d reads each, %0d cycles from the first region read",
+             phase.name, search_count, searches[1].region_reads, measured_cycles);
+    $display("    (expected %0d), %0d gaps", expected_cycles, gaps);
   endtask
 
   task automatic run_phase();
@@ -1157,9 +1157,9 @@ module tb_wme_ime;
     start_phase(setup);
 
     // Coverage of the key levels and corner cases
-    $display(
-        "coverage: %0d cost ties, %0d magnitude ties, %0d vertical ties, %0d edge bests, %0d saturated indices, %0d wrapped reads",
-        cost_ties, magnitude_ties, vertical_ties, edge_bests, saturated_indices, wrapped_reads);
+    $display("coverage: %0d cost ties, %0d magnitude ties, %0d vertical ties, %0d edge bests,",
+             cost_ties, magnitude_ties, vertical_ties, edge_bests);
+    $display("  %0d saturated indices, %0d wrapped reads", saturated_indices, wrapped_reads);
     check(cost_ties > 0, "cost ties covered");
     check(magnitude_ties > 0, "magnitude ties covered");
     check(vertical_ties > 0, "vertical ties covered");

@@ -323,7 +323,8 @@ module tb_wme_swm;
     if (tile_reads == 0) first_read_cycle = cycle;
     last_read_cycle = cycle;
     tile_reads++;
-    if (picture < 0 || picture >= NumPictures || addr < picture_base[picture] || addr[5:0] != 0) begin
+    if (picture < 0 || picture >= NumPictures || addr < picture_base[picture] ||
+        addr[5:0] != 0) begin
       check(0, $sformatf("read of %h outside every picture", addr));
       return;
     end

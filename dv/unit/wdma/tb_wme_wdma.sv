@@ -56,6 +56,7 @@ module tb_wme_wdma;
   logic record_ready;
   record_t record;
   logic completion_valid;
+  logic completion_offer;
   logic completion_ready;
   completion_write_t completion;
   logic completion_done_valid;
@@ -74,6 +75,9 @@ module tb_wme_wdma;
   logic abort;
   logic idle;
 
+  // ctl withdraws a waiting entry in the first cycle of an abort
+  assign completion_offer = completion_valid && !abort;
+
   wme_wdma #(
       .Cfg(Cfg),
       .axi_req_t(axi_req_t),
@@ -84,7 +88,7 @@ module tb_wme_wdma;
       .record_valid_i(record_valid),
       .record_ready_o(record_ready),
       .record_i(record),
-      .completion_valid_i(completion_valid),
+      .completion_valid_i(completion_offer),
       .completion_ready_o(completion_ready),
       .completion_i(completion),
       .completion_done_valid_o(completion_done_valid),
@@ -171,6 +175,7 @@ module tb_wme_wdma;
   int unsigned busy_cycles;
   int unsigned beat_cycles;
   bit w_open_q;
+  logic [$bits(mem_req.w)-1:0] w_held_q;
 
   // Expected pulses of the next cycle
   bit expect_job_done;
@@ -301,14 +306,16 @@ module tb_wme_wdma;
       end
 
       // Completion entries
-      if (completion_valid && completion_ready) begin
+      if (completion_offer && completion_ready) begin
         completion_order.push_back('{completion: 1'b1, addr: completion.addr,
                                    data: RecordBits'(completion.data), slot: '0, row_end: 0,
                                    rows_done: '0, last: 0});
         completion_index++;
       end
-      if (!completion_valid || completion_ready) begin
-        if (completions_on && !abort && $urandom_range(0, 999) < completion_rate) begin
+      if (abort) begin
+        completion_valid <= 1'b0;
+      end else if (!completion_valid || completion_ready) begin
+        if (completions_on && $urandom_range(0, 999) < completion_rate) begin
           completion_valid <= 1'b1;
           completion.addr  <= CompletionBase + addr_t'(completion_index) * 32;
           completion.data  <= CompletionBits'(random_bits());
@@ -356,7 +363,12 @@ module tb_wme_wdma;
         if (!data_queue[0].burst.completion)
           check(mem_req.w.strb == (abort_q ? '0 : '1), "record strobe against abort");
       end
+      // A beat on the bus stays unchanged until it is accepted, during an abort too
+      if (w_open_q) begin
+        check(mem_req.w_valid && mem_req.w == w_held_q, "write beat changed before WREADY");
+      end
       w_open_q <= mem_req.w_valid && !mem_rsp.w_ready;
+      w_held_q <= mem_req.w;
       if (mem_req.w_valid && mem_rsp.w_ready && data_queue.size() > 0) begin
         data_burst_t current;
         int unsigned last_beat;
@@ -517,6 +529,7 @@ module tb_wme_wdma;
 
   initial begin
     int unsigned jobs_before;
+    int unsigned held_completions;
 
     passed = 0;
     failed = 0;
@@ -631,6 +644,49 @@ module tb_wme_wdma;
     check(zero_strobe_beats > 0, "records sent with zero strobes");
     check(strobed_after_abort <= 1, "strobed record beats during abort");
     check(completions_done == completion_index, "completions done through the abort");
+    abort <= 1'b0;
+    @(posedge clk);
+    record_order.delete();
+    records_addressed = records_accepted;
+    for (int slot = 0; slot < JobSlots; slot++) slot_state[slot] = SlotFree;
+
+    // Abort while a record beat waits on the bus and a completion entry waits
+    // behind it. The beat keeps its strobe until accepted, every later record beat
+    // has a zero strobe, and the entry is withdrawn without a handshake.
+    records_on = 1'b1;
+    jobs_on = 1'b1;
+    repeat (100) @(posedge clk);
+    w_stall = 1'b1;
+    while (!(mem_req.w_valid && !mem_rsp.w_ready && data_queue.size() > 0 &&
+             !data_queue[0].burst.completion))
+    @(posedge clk);
+    completion_rate = 1000;
+    completions_on = 1'b1;
+    @(posedge clk);
+    completions_on  = 1'b0;
+    completion_rate = 5;
+    repeat (10) @(posedge clk);
+    check(mem_req.w_valid && mem_req.w.strb == '1 && !data_queue[0].burst.completion,
+          "record beat held at abort");
+    check(completion_valid && !completion_ready, "completion entry waiting at abort");
+    held_completions = completion_index;
+    strobed_after_abort = 0;
+    zero_strobe_beats = 0;
+    abort <= 1'b1;
+    records_on = 1'b0;
+    jobs_on = 1'b0;
+    repeat (20) @(posedge clk);
+    w_stall = 1'b0;
+    while (!idle || response_queue.size() > 0 || mem_rsp.b_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check(idle && aw_count == w_last_count && w_last_count == b_count,
+          "counts agree after the second abort");
+    check(strobed_after_abort == 1, $sformatf(
+          "%0d strobed record beats after the abort, expected the held one",
+          strobed_after_abort));
+    check(zero_strobe_beats > 0, "zero-strobe beats after the second abort");
+    check(completion_index == held_completions && completions_done == completion_index,
+          "waiting completion entry withdrawn");
     abort <= 1'b0;
     @(posedge clk);
     record_order.delete();
