@@ -511,7 +511,9 @@ when both are odd.
 A fractional candidate is used only if every integer sample it needs lies in the
 block's window area. Per axis, a candidate with a fractional component uses the
 samples from ``N/2 - 1`` before to ``N/2`` after the integer part of the partition's
-pixels, and one with an integer component uses exactly the partition's pixels.
+pixels, and one with an integer component uses exactly the partition's pixels. For N
+below 2 these margins are those of N = 2, so that a quarter sample never averages an
+integer pixel outside the area.
 
 Bi-prediction
 ~~~~~~~~~~~~~
