@@ -242,19 +242,22 @@ module tb_wme_fme;
       int high_x;
       int low_y;
       int high_y;
+      int margin_length;
       ix = qx >>> 2;
       iy = qy >>> 2;
       low_x = x0 + part_x(p) + ix;
       high_x = low_x + part_w(p) - 1;
       low_y = y0 + part_y(p) + iy;
       high_y = low_y + part_h(p) - 1;
+      // Lengths below 2 keep the margins of length 2
+      margin_length = (length < 2) ? 2 : length;
       if ((qx & 3) != 0) begin
-        low_x -= length / 2 - 1;
-        high_x += length / 2;
+        low_x -= margin_length / 2 - 1;
+        high_x += margin_length / 2;
       end
       if ((qy & 3) != 0) begin
-        low_y -= length / 2 - 1;
-        high_y += length / 2;
+        low_y -= margin_length / 2 - 1;
+        high_y += margin_length / 2;
       end
       return low_x >= area.area_left && high_x <= area.area_right && low_y >= area.area_top &&
           high_y <= area.area_bottom;
