@@ -566,11 +566,12 @@ gets all its data beats. A beat first presented after the abort began carries WS
 zero, and a beat already presented keeps its data and strobes until it is accepted, as
 AXI requires. A completion entry whose address was accepted is completed normally and
 moves CMPL_PROD if its response is OKAY. An entry whose address was not accepted when
-the abort began is not written, and its job runs again from DESC_CONS. When every read
-and write burst has its last beat and response, the abort ends: ABORTING clears,
-ABORT_DONE is set, the job table is empty, and DESC_CONS names the first job without a
-completion entry. Setting ENABLE then resumes fetch from DESC_CONS. Records of aborted
-jobs are undefined.
+the abort began is not written: if its address is already presented, the burst
+completes with WSTRB zero and CMPL_PROD does not move. Its job runs again from
+DESC_CONS. When every read and write burst has its last beat and response, the abort
+ends: ABORTING clears, ABORT_DONE is set, the job table is empty, and DESC_CONS names
+the first job without a completion entry. Setting ENABLE then resumes fetch from
+DESC_CONS. Records of aborted jobs are undefined.
 
 Requests that meet
 ------------------
