@@ -119,12 +119,25 @@ wme_ctl
 ~~~~~~~
 
 ctl decodes AXI4-Lite accesses into the register file, fetches descriptors two
-bursts at a time into a free job table entry, validates them, and writes completion
-entries in ring order once a job is done and the completion ring has room. It keeps
-the group, layer and failure status of the last 32 fetched descriptors in fetch
-order, which serve the producer rule of validation and the source-failed status of
-a completion. Counters are 64-bit, split into two 32-bit halves so that no stage
-carries more than 32 bits, and count events from the units.
+bursts at a time into a free job table entry (``wme_ctl_fetch``), validates them, and
+writes completion entries in ring order once a job is done and the completion ring
+has room. ``wme_ctl_history`` keeps the run number, layer and failure status of the
+last 32 fetched descriptors in fetch order, which serve the producer rule of
+validation and the source-failed status of a completion. The run number steps
+whenever a descriptor's group differs from the one fetched before it, so comparing
+run numbers tells whether two entries lie in one unbroken group.
+
+A job's completion also waits until every producer it names with a positive offset
+is done, because those producers complete after it in ring order and a late read
+error there must still mark it source failed. Such a producer has always started
+before its consumer, so the wait ends.
+
+When the table is full, no job is in flight and sched reports that no entry can
+start, ctl fails the oldest job with reason 12. sched's flag lags the table by three
+cycles, so ctl waits four cycles in that state before it acts; nothing in the table
+can change meanwhile, which keeps the outcome independent of timing. Counters are
+64-bit, split into two 32-bit halves so that no stage carries more than 32 bits, and
+count events from the units.
 
 wme_sched
 ~~~~~~~~~

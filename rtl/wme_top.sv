@@ -32,6 +32,7 @@ module wme_top #(
   // Job start
   logic job_start_valid;
   slot_t job_start_slot;
+  logic job_start_stalled;
 
   // Read clients
   logic [NumClients-1:0] read_req_valid;
@@ -146,6 +147,7 @@ module wme_top #(
       .engine_cfg_o(engine_cfg),
       .job_start_valid_i(job_start_valid),
       .job_start_slot_i(job_start_slot),
+      .start_stalled_i(job_start_stalled),
       .desc_req_valid_o(read_req_valid[ClientCtl]),
       .desc_req_ready_i(read_req_ready[ClientCtl]),
       .desc_req_o(read_req[ClientCtl]),
@@ -177,6 +179,7 @@ module wme_top #(
       .watermark_i(watermark),
       .job_start_valid_o(job_start_valid),
       .job_start_slot_o(job_start_slot),
+      .job_start_stalled_o(job_start_stalled),
       .stripe_req_valid_o(stripe_req_valid),
       .stripe_req_ready_i(stripe_req_ready),
       .stripe_req_o(stripe_req),

@@ -20,9 +20,10 @@ module wme_ctl #(
     output wme_pkg::job_entry_t [wme_pkg::JobSlots-1:0] job_table_o,
     output wme_pkg::engine_cfg_t engine_cfg_o,
 
-    // Job start from sched
+    // Job start from sched, and its registered flag that no table entry can start
     input logic           job_start_valid_i,
     input wme_pkg::slot_t job_start_slot_i,
+    input logic           start_stalled_i,
 
     // Descriptor reads through rdma
     output logic                desc_req_valid_o,
@@ -61,6 +62,11 @@ module wme_ctl #(
   import wme_ctl_pkg::*;
 
   localparam int unsigned CountWidth = $clog2(JobSlots + 1);
+
+  // The start flag of sched is three register stages behind the job table, so a full
+  // table must hold still for that long before the flag describes it
+  localparam int unsigned SettleCycles = 4;
+  localparam int unsigned SettleWidth = $clog2(SettleCycles + 1);
 
   typedef enum logic [1:0] {
     SlotFree,
@@ -102,6 +108,7 @@ module wme_ctl #(
   job_t job_q[JobSlots];
   ring_pos_t ring_index_q[JobSlots];
   history_index_t seq_q[JobSlots];
+  run_t run_q[JobSlots];
   logic [1:0] half_done_q[JobSlots];
   logic runnable_q[JobSlots];
   logic started_q[JobSlots];
@@ -154,12 +161,21 @@ module wme_ctl #(
   logic [NumProducers-1:0] earlier_fail;
   logic [NumProducers-1:0] later_wait;
   logic [7:0] check_reason;
+  run_t check_run;
   job_t check_job;
   logic [NumProducers-1:0] named_match[JobSlots];
   logic named_ok[JobSlots];
 
+  // Full table that cannot start
+  logic table_full;
+  logic table_still;
+  logic [SettleWidth-1:0] settle_q;
+  logic fail_oldest;
+
   // Completion
   logic oldest_ready;
+  logic later_finished;
+  logic later_started;
   logic [NumProducers-1:0] retire_earlier_used;
   logic [NumProducers-1:0] retire_later_used;
   logic earlier_source_failed;
@@ -325,7 +341,7 @@ module wme_ctl #(
         named_match[slot][producer] = state_q[slot] == SlotValid && pending_q[slot][producer] &&
             producer_distance_q[slot][producer] == DistanceWidth'(distance);
       end
-      named_ok[slot] = check_job.group == job_q[slot].group && check_job.layer < job_q[slot].layer;
+      named_ok[slot] = check_run == run_q[slot] && check_job.layer < job_q[slot].layer;
     end
   end
 
@@ -427,6 +443,16 @@ module wme_ctl #(
         write_error_q[job_done_i.slot] <= job_done_i.write_error;
       end
 
+      // The oldest job of a full table that cannot start fails like an invalid job and
+      // drops its producers, so it neither waits for them nor reports source failed
+      if (fail_oldest) begin
+        reason_q[retire_slot_q] <= ReasonProducer;
+        done_q[retire_slot_q] <= 1'b1;
+        runnable_q[retire_slot_q] <= 1'b0;
+        pending_q[retire_slot_q] <= '0;
+        producer_used_q[retire_slot_q] <= '0;
+      end
+
       // Retirement
       if (retire) begin
         state_q[retire_slot_q] <= SlotFree;
@@ -458,6 +484,7 @@ module wme_ctl #(
       if (check_write) begin
         producer_distance_q[check_slot_q] <= check_distance;
         producer_index_q[check_slot_q] <= check_index;
+        run_q[check_slot_q] <= check_run;
       end
       if (job_done_valid_i && state_q[job_done_i.slot] == SlotValid) begin
         cost_sum_q[job_done_i.slot] <= job_done_i.cost_sum;
@@ -471,6 +498,10 @@ module wme_ctl #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .init_i(init),
+      .start_i(check_start),
+      .start_seq_i(seq_q[check_slot_q]),
+      .start_group_i(check_job.group),
+      .check_run_o(check_run),
       .write_i(check_write),
       .check_seq_i(seq_q[check_slot_q]),
       .check_group_i(check_job.group),
@@ -502,8 +533,49 @@ module wme_ctl #(
     end
   end
 
+  // Full table that cannot start. Nothing in the table changes while it is full, checked,
+  // has no job in flight and its oldest job has not started, so the flag of sched is
+  // trusted once that has held for the settle time.
+  always_comb begin
+    table_full = count_q == CountWidth'(JobSlots) && !abort_q && !clear_table &&
+        !job_start_valid_i && !started_q[retire_slot_q] && !done_q[retire_slot_q];
+    for (int slot = 0; slot < JobSlots; slot++) begin
+      if (state_q[slot] != SlotValid || (started_q[slot] && !done_q[slot])) table_full = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (!table_full || fail_oldest) begin
+      settle_q <= '0;
+    end else if (!table_still) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign table_still = settle_q == SettleWidth'(SettleCycles);
+  assign fail_oldest = table_full && table_still && start_stalled_i;
+
+  // Producers named by positive offsets complete after the oldest job, which waits for
+  // their last record write so that their status is final
+  always_comb begin
+    later_finished = 1'b1;
+    later_started  = 1'b1;
+    for (int producer = 0; producer < NumProducers; producer++) begin
+      slot_t later_slot;
+      later_slot = retire_slot_q + slot_t'(producer_distance_q[retire_slot_q][producer]);
+      if (retire_later_used[producer] && reason_q[retire_slot_q] == ReasonNone) begin
+        if (!(state_q[later_slot] == SlotValid && done_q[later_slot])) later_finished = 1'b0;
+        if (!(state_q[later_slot] == SlotValid && (started_q[later_slot] || done_q[later_slot])))
+          later_started = 1'b0;
+      end
+    end
+  end
+
   // Completion
-  assign oldest_ready = state_q[retire_slot_q] == SlotValid && done_q[retire_slot_q];
+  assign oldest_ready = state_q[retire_slot_q] == SlotValid && done_q[retire_slot_q] &&
+      later_finished;
   assign oldest_present = present_searches(
       job_q[retire_slot_q].pair, job_q[retire_slot_q].refs_a, job_q[retire_slot_q].refs_b
   );
@@ -620,7 +692,50 @@ module wme_ctl #(
   end
 
 `ifndef SYNTHESIS
+  // Start rule of the job order, written out in ring order from the oldest slot: the
+  // oldest run with an unstarted valid job, and in it a job whose producers in the
+  // table have all started
+  logic rule_can_start;
+
+  always_comb begin
+    logic found;
+    logic in_run;
+    logic blocked;
+    run_t run;
+    rule_can_start = 1'b0;
+    blocked = 1'b0;
+    found = 1'b0;
+    in_run = 1'b1;
+    run = '0;
+    for (int age = 0; age < JobSlots; age++) begin
+      slot_t slot;
+      slot = retire_slot_q + slot_t'(age);
+      if (age < int'(count_q) && state_q[slot] == SlotValid) begin
+        if (found && run_q[slot] != run) in_run = 1'b0;
+        if (!found && runnable_q[slot] && !started_q[slot] && !done_q[slot]) begin
+          found = 1'b1;
+          run = run_q[slot];
+        end
+        if (found && in_run && runnable_q[slot] && !started_q[slot] && !done_q[slot]) begin
+          blocked = 1'b0;
+          for (int producer = 0; producer < NumProducers; producer++) begin
+            for (int other = 0; other < JobSlots; other++) begin
+              if (producer_used_q[slot][producer] && state_q[other] == SlotValid &&
+                  ring_index_q[other] == producer_index_q[slot][producer] &&
+                  !started_q[other] && !done_q[other]) begin
+                blocked = 1'b1;
+              end
+            end
+          end
+          if (!blocked) rule_can_start = 1'b1;
+        end
+      end
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
+  fail_only_when_nothing_can_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_oldest |-> !rule_can_start);
   table_count_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(JobSlots));
   start_runnable :
@@ -648,6 +763,23 @@ module wme_ctl #(
       retire |-> ring_index_q[retire_slot_q] == desc_cons_q);
   abort_starts :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_start |=> abort_q);
+  fail_nothing_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fail_oldest |-> !job_start_valid_i && count_q == CountWidth'(JobSlots) &&
+      !(job_table_o[0].started && !job_table_o[0].done) &&
+      !(job_table_o[1].started && !job_table_o[1].done) &&
+      !(job_table_o[2].started && !job_table_o[2].done) &&
+      !(job_table_o[3].started && !job_table_o[3].done));
+  fail_after_settle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fail_oldest |-> $past(table_full, SettleCycles) && $past(start_stalled_i));
+  fail_no_start_after :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fail_oldest |=> !job_start_valid_i);
+  later_producer_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[retire_slot_q] == SlotValid && done_q[retire_slot_q] && !later_finished |->
+      later_started);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

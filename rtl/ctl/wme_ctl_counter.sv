@@ -30,8 +30,10 @@ module wme_ctl_counter #(
       low_q   <= '0;
       high_q  <= '0;
     end else if (clear_i) begin
+      // The event of the previous cycle is still added, so only the event of the
+      // clearing cycle itself is lost
       event_q <= 1'b0;
-      low_q   <= '0;
+      low_q   <= event_q ? 32'(Step) : '0;
       high_q  <= '0;
     end else begin
       event_q <= event_i;

@@ -44,6 +44,9 @@ package wme_ctl_pkg;
 
   typedef logic [HistoryWidth-1:0] history_index_t;
 
+  // Group runs are numbered modulo the depth, which the lookback window never spans
+  typedef logic [HistoryWidth-1:0] run_t;
+
   // Store one descriptor word into the decoded job
   function automatic job_t store_word(job_t job, logic [4:0] word_index, logic [31:0] word);
     job_t result;

@@ -95,7 +95,6 @@ module wme_ctl_regs #(
   localparam int unsigned CtrlClearCounters = 3;
 
   // Handshakes
-  logic alive_q;
   logic write_accept;
   logic read_accept;
   logic b_valid_q;
@@ -136,8 +135,13 @@ module wme_ctl_regs #(
   logic [2:0] counter_index;
   logic counter_high_word;
 
-  assign write_accept = alive_q && !b_valid_q && reg_req_i.aw_valid && reg_req_i.w_valid;
-  assign read_accept = alive_q && !r_valid_q && reg_req_i.ar_valid;
+  // The ready outputs are gated by the reset input itself, so an access in the first cycle
+  // after reset is taken while the port stays quiet in reset. The reset is released
+  // synchronously, so this gate is an ordinary timed input path.
+  /* verilator lint_off SYNCASYNCNET */
+  assign write_accept = rst_ni && !b_valid_q && reg_req_i.aw_valid && reg_req_i.w_valid;
+  assign read_accept = rst_ni && !r_valid_q && reg_req_i.ar_valid;
+  /* verilator lint_on SYNCASYNCNET */
   assign write_addr = reg_req_i.aw_addr[LiteAddrWidth-1:2];
   assign read_addr = reg_req_i.ar_addr[LiteAddrWidth-1:2];
   assign write_data = reg_req_i.w_data;
@@ -163,12 +167,10 @@ module wme_ctl_regs #(
   // Response channels
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alive_q   <= 1'b0;
       b_valid_q <= 1'b0;
       r_valid_q <= 1'b0;
       r_data_q  <= '0;
     end else begin
-      alive_q <= 1'b1;
       if (write_accept) b_valid_q <= 1'b1;
       else if (reg_req_i.b_ready) b_valid_q <= 1'b0;
       if (read_accept) begin

@@ -11,7 +11,8 @@ module wme_sched_start (
     input logic abort_i,
 
     output logic           start_valid_o,
-    output wme_pkg::slot_t start_slot_o
+    output wme_pkg::slot_t start_slot_o,
+    output logic           stalled_o
 );
 
   import wme_pkg::*;
@@ -41,6 +42,7 @@ module wme_sched_start (
   // Pick
   logic pick_valid_q;
   slot_t pick_slot_q;
+  logic stalled_q;
 
   slot_mask_t started_local_q;
   logic start_valid_q;
@@ -218,6 +220,18 @@ module wme_sched_start (
     end
   end
 
+  // No entry can start. Unlike the pick this flag ignores abort, because it describes
+  // the table three stages back and ctl waits for the table to hold still that long.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stalled_q <= 1'b1;
+    end else begin
+      stalled_q <= pick == '0;
+    end
+  end
+
+  assign stalled_o = stalled_q;
+
   // Start, re-checked against the live table
   assign fire = allow_i && !abort_i && pick_valid_q && eligible[pick_slot_q];
 
@@ -254,6 +268,9 @@ module wme_sched_start (
 
   start_only_when_allowed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> allow_i);
+
+  stalled_without_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_q |-> !stalled_q);
 
   start_is_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_q |=> !start_valid_q);

@@ -57,6 +57,7 @@ module tb_wme_ctl;
   engine_cfg_t engine_cfg;
   logic job_start_valid;
   slot_t job_start_slot;
+  logic start_stalled;
   logic desc_req_valid;
   logic desc_req_ready;
   read_req_t desc_req;
@@ -89,6 +90,7 @@ module tb_wme_ctl;
       .engine_cfg_o(engine_cfg),
       .job_start_valid_i(job_start_valid),
       .job_start_slot_i(job_start_slot),
+      .start_stalled_i(start_stalled),
       .desc_req_valid_o(desc_req_valid),
       .desc_req_ready_i(desc_req_ready),
       .desc_req_o(desc_req),
@@ -142,6 +144,9 @@ module tb_wme_ctl;
   int log_index[$];
   int unsigned next_seq = 0;
 
+  // Submissions that the test expects to fail as the oldest job of a stuck full table
+  bit full_fail[int];
+
   // Injected errors by ring index
   bit inject_read_error[MaxRing];
   bit inject_write_error[MaxRing];
@@ -188,6 +193,13 @@ module tb_wme_ctl;
     return -1;
   endfunction
 
+  // Submissions first to last all carry one group tag
+  function automatic bit same_run(int first, int last);
+    int group = field(log_desc[first], 6, 24, 8);
+    for (int q = first; q <= last; q++) if (field(log_desc[q], 6, 24, 8) != group) return 0;
+    return 1;
+  endfunction
+
   // Reason code from the validation table
   function automatic int expected_reason(int seq);
     desc_t d = log_desc[seq];
@@ -208,7 +220,6 @@ module tb_wme_ctl;
     int gop_log2 = field(d, 0, 20, 3);
     int gop_level = field(d, 0, 24, 4);
     int layer = field(d, 0, 0, 2);
-    int group = field(d, 6, 24, 8);
     int src_x = field(d, 6, 0, 9);
     int src_y = field(d, 6, 16, 8);
     bit spatial = (pred & 8'h7C) != 0;
@@ -216,6 +227,7 @@ module tb_wme_ctl;
     int distinct;
     logic [31:0] refs[$];
 
+    if (full_fail.exists(seq)) return 12;
     if (width < 16 || width > 4096 || height < 16 || height > 2304) return 1;
     if (stride < (width + 15) / 16) return 2;
     if (!(refs_a == 1 || refs_a == 2)) return 3;
@@ -268,13 +280,13 @@ module tb_wme_ctl;
           producer_seq = earlier_at(seq, producer);
           if (producer_seq >= 0) begin
             p = log_desc[producer_seq];
-            if (field(p, 6, 24, 8) == group && field(p, 0, 0, 2) >= layer) return 12;
+            if (same_run(producer_seq, seq) && field(p, 0, 0, 2) >= layer) return 12;
           end
         end else begin
           producer_seq = later_at(seq, producer);
           if (producer_seq < 0) return -1;
           p = log_desc[producer_seq];
-          if (!(field(p, 6, 24, 8) == group && field(p, 0, 0, 2) < layer)) return 12;
+          if (!(same_run(seq, producer_seq) && field(p, 0, 0, 2) < layer)) return 12;
         end
       end
     end
@@ -657,7 +669,11 @@ module tb_wme_ctl;
   bit finish_hold = 0;
   bit finish_now = 0;
 
+  // Run length by ring index, random when zero
+  int run_length[MaxRing];
+
   // Expected sums and errors by ring index, set when the job finishes
+  bit finished_index[MaxRing];
   logic [3:0][31:0] sum_cost[MaxRing];
   logic [1:0][31:0] sum_bi[MaxRing];
   bit done_write_error[MaxRing];
@@ -665,6 +681,42 @@ module tb_wme_ctl;
 
   assign units_idle = !(running[0] || running[1] || running[2] || running[3]) &&
       bursts.size() == 0 && !wdma_pending && flush_cycles == 0;
+
+  // A job may start once every producer still in the table has started, as in sched
+  function automatic bit may_start(int slot);
+    job_t job = job_table[slot].job;
+    bit spatial = job.pred_enable[6:2] != 0;
+    bit temporal = job.pred_enable[7];
+    if (!job_table[slot].runnable || job_table[slot].started || job_table[slot].done ||
+        issued[slot])
+      return 0;
+    for (int s = 0; s < 4; s++) begin
+      bit present = s < 2 ? (s % 2) < int'(job.refs_a) : job.pair && (s % 2) < int'(job.refs_b);
+      for (int source = 0; source < 2; source++) begin
+        logic [7:0] offset = source == 0 ? job.spatial_producer[s] : job.temporal_producer[s];
+        ring_index_t index = source == 0 ? job_table[slot].spatial_source_index[s] :
+            job_table[slot].temporal_source_index[s];
+        if (!present || !(source == 0 ? spatial : temporal) || offset == 8'h80) continue;
+        for (int other = 0; other < JobSlots; other++) begin
+          if (job_table[other].valid && job_table[other].ring_index == index &&
+              !job_table[other].started && !job_table[other].done && !issued[other])
+            return 0;
+        end
+      end
+    end
+    return 1;
+  endfunction
+
+  // Registered flag that no entry may start, whether or not the units are paused
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_stalled <= 1'b1;
+    end else begin
+      automatic bit any = 0;
+      for (int slot = 0; slot < JobSlots; slot++) any |= may_start(slot);
+      start_stalled <= !any;
+    end
+  end
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -695,18 +747,21 @@ module tb_wme_ctl;
       end else if (!units_pause) begin
         automatic int order[$];
         automatic bit finished = 0;
+        automatic bit error_sent = 0;
         // Start one runnable job
         for (int slot = 0; slot < JobSlots; slot++) order.push_back(slot);
         order.shuffle();
         foreach (order[i]) begin
           automatic int slot = order[i];
-          if (job_table[slot].runnable && !job_table[slot].started && !issued[slot]) begin
+          if (may_start(slot)) begin
+            automatic int index = int'(job_table[slot].ring_index);
             job_start_valid <= 1'b1;
             job_start_slot  <= slot_t'(slot);
             issued[slot] = 1;
             running[slot] = 1;
-            countdown[slot] = $urandom_range(min_run, max_run);
-            running_index[slot] = int'(job_table[slot].ring_index);
+            countdown[slot] = run_length[index] > 0 ? run_length[index] :
+                $urandom_range(min_run, max_run);
+            running_index[slot] = index;
             read_error_sent[slot] = 0;
             break;
           end
@@ -717,12 +772,17 @@ module tb_wme_ctl;
           automatic int slot = order[i];
           if (!running[slot]) continue;
           if (countdown[slot] > 0) begin
+            // One read error a cycle on the single error port; another job waits a cycle
+            if (countdown[slot] == 2 && inject_read_error[running_index[slot]] &&
+                !read_error_sent[slot] && error_sent)
+              continue;
             countdown[slot]--;
             if (countdown[slot] == 1 && inject_read_error[running_index[slot]] &&
                 !read_error_sent[slot]) begin
               read_error_valid <= 1'b1;
               read_error_slot  <= slot_t'(slot);
               read_error_sent[slot] = 1;
+              error_sent = 1;
             end
           end else if (!finished && !(read_error_valid && read_error_slot == slot_t'(slot)) &&
                        (!finish_hold || finish_now)) begin
@@ -737,6 +797,7 @@ module tb_wme_ctl;
             sum_bi[index] = done.bi_cost_sum;
             done_write_error[index] = done.write_error;
             done_read_error[index] = read_error_sent[slot];
+            finished_index[index] = 1;
             job_done_valid <= 1'b1;
             job_done <= done;
             running[slot] = 0;
@@ -831,12 +892,38 @@ module tb_wme_ctl;
               ) && status_written[producer_seq][4:1] != 0)
             result = 1;
         end else begin
+          // A later producer has finished before this entry is written, so its errors count
           int producer_seq = later_at(seq, producer);
-          if (producer_seq >= 0 && expected_reason(producer_seq) != 0) result = 1;
+          if (producer_seq >= 0 && (expected_reason(producer_seq) != 0 ||
+                                    done_read_error[producer] || done_write_error[producer]))
+            result = 1;
         end
       end
     end
     return result;
+  endfunction
+
+  // Later producers of a valid entry have finished when its completion is offered
+  function automatic bit later_producers_finished(int seq);
+    desc_t d = log_desc[seq];
+    int index = log_index[seq];
+    bit spatial = (d[0][15:8] & 8'h7C) != 0;
+    bit temporal = d[0][15];
+    for (int source = 0; source < 2; source++) begin
+      for (int s = 0; s < 4; s++) begin
+        int offset;
+        int producer_seq;
+        if (!search_present(d, s) || !(source == 0 ? spatial : temporal)) continue;
+        if (d[7+source][8*s+:8] == 8'h80) continue;
+        offset = signed_byte(d, 7 + source, s, 8);
+        if (offset < 1) continue;
+        producer_seq = later_at(seq, wrap(index + offset, desc_size));
+        if (producer_seq < 0) return 0;
+        if (expected_reason(producer_seq) == 0 && !finished_index[log_index[producer_seq]])
+          return 0;
+      end
+    end
+    return 1;
   endfunction
 
   always @(posedge clk) begin
@@ -852,6 +939,8 @@ module tb_wme_ctl;
       status = 5'b00001;
       status[1] = reason != 0;
       if (reason == 0) begin
+        check(later_producers_finished(seq), $sformatf(
+              "later producers of entry %0d finished before its completion", index));
         status[2] = done_read_error[index];
         status[3] = done_write_error[index];
         status[4] = producer_failed(seq);
@@ -977,6 +1066,9 @@ module tb_wme_ctl;
     check(guard < 1000, "ring entry becomes free");
     d[31] = 32'hC000_0000 | cookie_count++;
     desc_mem[desc_prod_shadow] = d;
+    finished_index[desc_prod_shadow] = 0;
+    done_read_error[desc_prod_shadow] = 0;
+    done_write_error[desc_prod_shadow] = 0;
     log_desc.push_back(d);
     log_index.push_back(desc_prod_shadow);
     desc_prod_shadow = (desc_prod_shadow + 1) % desc_size;
@@ -1268,6 +1360,34 @@ module tb_wme_ctl;
     read_reg(RegCounters + 12'd40, low);
     read_reg(RegCounters + 12'd44, high);
     check(low == 0 && high == 0, $sformatf("clear wins over an event: %0d", low));
+    // An event in the cycle before CLEAR_COUNTERS still counts, on a cycle counter and
+    // on a byte counter
+    @(negedge clk);
+    force array_busy = 1'b1;
+    force write_beat = 1'b1;
+    @(negedge clk);
+    release array_busy;
+    release write_beat;
+    array_busy = 1'b0;
+    write_beat = 1'b0;
+    reg_req.aw_valid = 1'b1;
+    reg_req.aw_addr  = RegCtrl;
+    reg_req.w_valid  = 1'b1;
+    reg_req.w_data   = CtrlClear;
+    reg_req.w_strb   = 4'hF;
+    #1;
+    check(reg_rsp.aw_ready && reg_rsp.w_ready, "clear taken in the cycle after the event");
+    @(posedge clk);
+    @(negedge clk);
+    reg_req.aw_valid = 1'b0;
+    reg_req.w_valid  = 1'b0;
+    wait_cycles(4);
+    read_reg(RegCounters + 12'd40, low);
+    read_reg(RegCounters + 12'd44, high);
+    check(low == 1 && high == 0, $sformatf("event before the clear counts: %0d", low));
+    read_reg(RegCounters + 12'd32, low);
+    read_reg(RegCounters + 12'd36, high);
+    check(low == 16 && high == 0, $sformatf("beat before the clear counts: %0d bytes", low));
   endtask
 
   // Every validation reason in order, each followed by a valid job
@@ -1490,6 +1610,7 @@ module tb_wme_ctl;
     log_desc.delete();
     log_index.delete();
     status_written.delete();
+    full_fail.delete();
     entry_pending = 0;
   endfunction
 
@@ -1644,6 +1765,114 @@ module tb_wme_ctl;
     ring_doorbell();
     drain();
     check(expected_reason(log_index.size() - 3) == 12, "second producer breaks the layer rule");
+    clear_irq();
+  endtask
+
+  // No injected errors on the next entries
+  function automatic void clear_injection(int count);
+    for (int i = 0; i < count; i++) begin
+      inject_read_error[(desc_prod_shadow+i)%desc_size]  = 0;
+      inject_write_error[(desc_prod_shadow+i)%desc_size] = 0;
+    end
+  endfunction
+
+  // Groups are unbroken runs: a tag that comes back after another group starts a new group
+  task automatic test_group_runs();
+    int first;
+    desc_t d;
+    clear_irq();
+    // Groups 1, 2, 1: the layer-2 entry names the second group-1 entry (+2) and fails
+    first = log_index.size();
+    submit(source_desc(60, 2, 2, 8'h80));
+    submit(valid_desc(61, 0));
+    submit(valid_desc(60, 0));
+    check(expected_reason(first) == 12, "positive offset across another group breaks the rule");
+    ring_doorbell();
+    drain();
+    // Groups 1, 2, 1 again: a layer-0 entry names the first group-1 entry (-2), which is
+    // of another group now, so the layer rule does not apply
+    first = log_index.size();
+    submit(valid_desc(62, 0));
+    submit(valid_desc(63, 0));
+    d = valid_desc(62, 0);
+    d[0][15:8] = 8'h83;
+    d[8][7:0]  = 8'hFE;
+    submit(d);
+    check(expected_reason(first + 2) == 0, "negative offset across another group is legal");
+    // The same with an unbroken run: the layer rule applies
+    submit(valid_desc(64, 0));
+    d = valid_desc(64, 0);
+    d[0][15:8] = 8'h83;
+    d[8][7:0]  = 8'hFF;
+    submit(d);
+    check(expected_reason(first + 4) == 12, "negative offset inside one run keeps the layer rule");
+    ring_doorbell();
+    drain();
+    clear_irq();
+  endtask
+
+  // Full table with nothing to start: p names p+1 (+1) and p+1 names p+4 (+3), so p+4
+  // cannot be fetched while p waits. The oldest job fails once no job is in flight, and
+  // a consumer of it reports source failed.
+  task automatic test_full_table();
+    int first;
+    int slot;
+    logic [31:0] value;
+    clear_irq();
+    first = log_index.size();
+    clear_injection(6);
+    submit(source_desc(70, 2, 1, 8'h80));
+    submit(source_desc(70, 1, 3, 8'h80));
+    submit(valid_desc(70, 0));
+    submit(valid_desc(70, 0));
+    submit(valid_desc(70, 0));
+    submit(source_desc(70, 3, -5, 8'h80));
+    full_fail[first] = 1;
+    for (int q = first + 1; q < first + 6; q++) begin
+      check(expected_reason(q) == 0, $sformatf("stimulus entry %0d is valid", q - first));
+    end
+    // The two startable jobs stay in flight: the oldest must not fail meanwhile
+    finish_hold = 1;
+    ring_doorbell();
+    wait_cycles(300);
+    slot = slot_of(log_index[first]);
+    check(slot >= 0 && !job_table[slot].done && !job_table[slot].started,
+          "oldest job waits while other jobs are in flight");
+    check(slot_of(log_index[first + 2]) >= 0 && slot_of(log_index[first + 3]) >= 0 &&
+          job_table[slot_of(log_index[first + 2])].started &&
+          job_table[slot_of(log_index[first + 3])].started, "jobs behind it have started");
+    read_reg(RegDescCons, value);
+    check(value == log_index[first], "nothing completes while jobs are in flight");
+    finish_hold = 0;
+    drain();
+    check(status_written.exists(first) && status_written[first] == 5'b00011,
+          "oldest job completes invalid");
+    check(status_written.exists(first + 5) && status_written[first + 5][4],
+          "consumer of the failed job reports source failed");
+    clear_irq();
+  endtask
+
+  // A read error late in a producer named by a positive offset reaches its consumer,
+  // which finishes long before it
+  task automatic test_late_producer_error();
+    int first;
+    clear_irq();
+    first = log_index.size();
+    clear_injection(2);
+    submit(source_desc(75, 1, 1, 8'h80));
+    run_length[desc_prod_shadow] = 400;
+    inject_read_error[desc_prod_shadow] = 1;
+    submit(valid_desc(75, 0));
+    ring_doorbell();
+    drain();
+    check(status_written.exists(first) && status_written[first] == 5'b10001,
+          "consumer reports source failed from a later producer's read error");
+    check(status_written.exists(first + 1) && status_written[first + 1] == 5'b00101,
+          "producer reports its read error");
+    for (int i = 0; i < MaxRing; i++) begin
+      run_length[i] = 0;
+      inject_read_error[i] = 0;
+    end
     clear_irq();
   endtask
 
@@ -1938,6 +2167,9 @@ module tb_wme_ctl;
     reg_req.w_strb   = 4'hF;
     reg_req.ar_valid = 1'b1;
     reg_req.ar_addr  = RegId;
+    #1;
+    check(reg_rsp.aw_ready && reg_rsp.w_ready && reg_rsp.ar_ready,
+          "write and read accepted in the first cycle after reset");
     fork
       begin
         do @(posedge clk); while (!reg_rsp.aw_ready);
@@ -1984,6 +2216,8 @@ module tb_wme_ctl;
       sum_bi[i] = '0;
       done_read_error[i] = 0;
       done_write_error[i] = 0;
+      finished_index[i] = 0;
+      run_length[i] = 0;
     end
     for (int c = 0; c < NumCounters; c++) event_count[c] = 0;
     for (int r = 0; r <= 12; r++) reason_seen[r] = 0;
@@ -2011,6 +2245,9 @@ module tb_wme_ctl;
     test_abort();
     test_ctrl_strobes();
     test_producer_wait();
+    test_group_runs();
+    test_full_table();
+    test_late_producer_error();
     test_abort_before_entry(0);
     test_abort_before_entry(1);
     test_fault_at_fetch();
