@@ -434,6 +434,288 @@ module tb_wme_model;
     check("pairing B cy 1", r.search[2].cy[2], pairing ? 4 : 12);
   endtask
 
+  // Job of the ring-walk cases, with a record field of its own
+  function automatic wme_desc order_job(int index, int group, int layer);
+    wme_desc d;
+    d = base_desc(16, 16);
+    d.group = group;
+    d.layer = layer;
+    d.record[0] = 32'h8000 + 32'(16 * index);
+    d.record[1] = 32'h8008 + 32'(16 * index);
+    d.cookie = 32'hC0DE0100 + 32'(index);
+    return d;
+  endfunction
+
+  // Consumer reads the record field of the entry at index + offset through predictor 2
+  function automatic void name_producer(wme_desc d, int offset, bit [31:0] field);
+    d.pred_enable[2] = 1'b1;
+    d.src_blocks_x = 1;
+    d.src_blocks_y = 1;
+    d.spatial[0] = field;
+    d.spatial_prod[0] = 8'(offset);
+  endfunction
+
+  function automatic void check_log(string what, int seen[$], int expected[$]);
+    check({what, " length"}, seen.size(), expected.size());
+    foreach (expected[i])
+    if (i < seen.size()) check($sformatf("%s %0d", what, i), seen[i], expected[i]);
+  endfunction
+
+  // Every entry has completed, in ring order, and the table is empty
+  function automatic void check_ring_done(string what, int first, int count);
+    int order[$];
+    int index;
+    for (int k = 0; k < count; k++) begin
+      order.push_back(model.ring(first + k));
+      index = model.ring(first + k);
+      check($sformatf("%s entry %0d completed", what, index), model.results[index].completed, 1);
+    end
+    check_log({what, " completions"}, model.completion_log, order);
+    check({what, " table empty"}, model.table_jobs.size(), 0);
+  endfunction
+
+  // Groups are unbroken runs of equal group fields
+  task automatic case_groups();
+    wme_desc d[3];
+    fresh_model();
+    d[0] = order_job(0, 1, 2);
+    d[1] = order_job(1, 2, 0);
+    d[2] = order_job(2, 1, 0);
+    name_producer(d[0], 2, d[2].record[0]);
+    for (int i = 0; i < 3; i++) put_desc(i, d[i]);
+    model.run(0, 3);
+    check("group split reason 0", model.results[0].reason, 12);
+    check("group split status 0", model.results[0].status, StatusValid | StatusInvalid);
+    check("group split reason 1", model.results[1].reason, 0);
+    check("group split reason 2", model.results[2].reason, 0);
+    check_log("group split starts", model.start_log, '{1, 2});
+    check_ring_done("group split", 0, 3);
+    // One run: the producer and the other layer 0 job start first, oldest first
+    d[1].group = 1;
+    put_desc(1, d[1]);
+    model.results.delete();
+    model.run(0, 3);
+    check("group run reason 0", model.results[0].reason, 0);
+    check_log("group run starts", model.start_log, '{1, 2, 0});
+    check_ring_done("group run", 0, 3);
+    // A negative offset to an entry not fetched since reset or INIT names another group
+    fresh_model();
+    d[0] = order_job(4, 6, 2);
+    d[1] = order_job(5, 6, 1);
+    name_producer(d[1], -1, d[0].record[0]);
+    put_desc(4, d[0]);
+    put_desc(5, d[1]);
+    model.run(5, 1);
+    check("unfetched producer reason", model.results[5].reason, 0);
+    check("unfetched producer status", model.results[5].status, StatusValid);
+    model.results.delete();
+    model.run(4, 2);
+    check("fetched producer reason", model.results[5].reason, 12);
+    model.init();
+    model.run(5, 1);
+    check("producer forgotten by INIT", model.results[5].reason, 0);
+    check_ring_done("after INIT", 5, 1);
+  endtask
+
+  // A chain of positive offsets that the four-job table cannot hold
+  task automatic case_full_table();
+    wme_desc d[5];
+    fresh_model();
+    for (int i = 0; i < 5; i++) d[i] = order_job(i, 3, 0);
+    d[0].layer = 2;
+    d[1].layer = 1;
+    d[3].layer = 3;
+    name_producer(d[0], 1, d[1].record[0]);
+    name_producer(d[1], 3, d[4].record[0]);
+    name_producer(d[3], -3, d[0].record[0]);
+    for (int i = 0; i < 5; i++) put_desc(i, d[i]);
+    model.run(0, 5);
+    check("full table reason 0", model.results[0].reason, 12);
+    check("full table status 0", model.results[0].status, StatusValid | StatusInvalid);
+    check("full table reason 1", model.results[1].reason, 0);
+    check("full table status 1", model.results[1].status, StatusValid);
+    check("full table status 2", model.results[2].status, StatusValid);
+    check("full table status 3", model.results[3].status, StatusValid | StatusSourceFailed);
+    check("full table status 4", model.results[4].status, StatusValid);
+    check("full table sums 0", model.results[0].completion() [255:64], 0);
+    check_log("full table starts", model.start_log, '{2, 3, 4, 1});
+    check_ring_done("full table", 0, 5);
+    // Same ring submitted one entry at a time ends the same way
+    fresh_model();
+    for (int i = 0; i < 5; i++) put_desc(i, d[i]);
+    for (int i = 0; i < 5; i++) model.run(i, 1);
+    check("one by one status 0", model.results[0].status, StatusValid | StatusInvalid);
+    check("one by one status 3", model.results[3].status, StatusValid | StatusSourceFailed);
+    check_log("one by one starts", model.start_log, '{2, 3, 4, 1});
+    check_ring_done("one by one", 0, 5);
+  endtask
+
+  // Producer not yet submitted: the consumer waits and then runs normally
+  task automatic case_wait();
+    wme_desc lower;
+    wme_desc upper;
+    fresh_model();
+    for (int i = 0; i < 64; i++) model.cost_table[i] = 0;
+    make_texture(16, 16);
+    write_texture(32'h2000, 1, 16, 16);
+    for (int y = 0; y < 16; y++)
+      for (int x = 0; x < 16; x++)
+        model.mem.write8(pixel_addr(32'h1000, 1, x, y), byte'(tex(16, 16, x - 2, y + 1)));
+    lower = order_job(1, 8, 0);
+    upper = order_job(0, 8, 1);
+    upper.range_x = 16;
+    upper.refine_x = 1;
+    upper.refine_y = 1;
+    name_producer(upper, 1, lower.record[0]);
+    put_desc(0, upper);
+    model.run(0, 1);
+    check("waiting consumer resolved", model.results[0].resolved, 0);
+    check("waiting consumer started", model.results[0].started, 0);
+    check("waiting table", model.table_jobs.size(), 1);
+    put_desc(1, lower);
+    model.run(1, 1);
+    check("wait reason 0", model.results[0].reason, 0);
+    check("wait status 0", model.results[0].status, StatusValid);
+    check_log("wait starts", model.start_log, '{1, 0});
+    // The consumer reaches (-2, 1) only through its producer's record
+    check_partition("wait consumer", model.results[0].search[0].rec[0], 0, -8, 4, 0);
+    check_ring_done("wait", 0, 2);
+  endtask
+
+  // Read error of a later producer: its consumer reports source failed
+  task automatic case_late_error();
+    wme_desc lower;
+    wme_desc upper;
+    fresh_model();
+    lower = order_job(1, 2, 0);
+    upper = order_job(0, 2, 1);
+    name_producer(upper, 1, lower.record[0]);
+    put_desc(0, upper);
+    put_desc(1, lower);
+    model.injected[1] = StatusReadError;
+    model.run(0, 2);
+    check("late error producer", model.results[1].status, StatusValid | StatusReadError);
+    check("late error consumer", model.results[0].status, StatusValid | StatusSourceFailed);
+    check("late error consumer records", model.results[0].records_defined, 0);
+    check_ring_done("late error", 0, 2);
+  endtask
+
+  // Two jobs on one record field: the later start writes last
+  task automatic case_same_field();
+    wme_desc lower;
+    wme_desc upper;
+    bit [511:0] field;
+    fresh_model();
+    make_texture(16, 16);
+    write_texture(32'h2000, 1, 16, 16);
+    write_flat(32'h3000, 1, 16, 16, 9);
+    write_texture(32'h1000, 1, 16, 16);
+    lower = order_job(1, 2, 0);
+    lower.refs_a = 2;
+    upper = order_job(0, 2, 1);
+    upper.record[0] = lower.record[1];
+    name_producer(upper, 1, lower.record[0]);
+    put_desc(0, upper);
+    put_desc(1, lower);
+    model.run(0, 2);
+    check_log("same field starts", model.start_log, '{1, 0});
+    check("same field records differ",
+          model.results[0].search[0].rec[0] != model.results[1].search[1].rec[0], 1);
+    field = model.mem.read512(maddr_t'(lower.record[1]) << 6);
+    check("same field holds the later start", field == model.results[0].search[0].rec[0], 1);
+  endtask
+
+  // Filter lengths below two use no tap, so every half sample is zero
+  task automatic case_short_filter();
+    wme_plane plane;
+    int expected;
+    fresh_model();
+    make_texture(16, 16);
+    write_texture(32'h2000, 1, 16, 16);
+    for (int n = 0; n < 3; n++)
+      for (int shift = 0; shift < 6; shift += 5) begin
+        plane = new();
+        plane.taps = '{3, -7, 19, 40, 40, 19, -7, 3};
+        plane.shift = shift;
+        plane.length = n;
+        plane.load(model.mem, 32'h2000, 1, 16, 16);
+        for (int k = -3; k <= 4; k++)
+        check($sformatf("N %0d tap %0d", n, k), plane.tap_used(k), n == 2 && k >= 0 && k <= 1);
+        if (n == 2) continue;
+        check($sformatf("N %0d s %0d H", n, shift), plane.sample(4 * 5 + 2, 4 * 7), 0);
+        check($sformatf("N %0d s %0d V", n, shift), plane.sample(4 * 5, 4 * 7 + 2), 0);
+        check($sformatf("N %0d s %0d D", n, shift), plane.sample(4 * 5 + 2, 4 * 7 + 2), 0);
+        expected = (tex(16, 16, 5, 7) + 1) >> 1;
+        check($sformatf("N %0d s %0d quarter", n, shift), plane.sample(4 * 5 + 1, 4 * 7),
+              expected);
+        check($sformatf("N %0d s %0d quarter up", n, shift), plane.sample(4 * 5, 4 * 7 - 1),
+              expected);
+      end
+  endtask
+
+  // Random rings with every later producer submitted: the walk always reaches the end,
+  // starts each valid job once and never before a producer still in the ring
+  task automatic case_random_rings(int rings);
+    wme_desc d;
+    int size;
+    int group;
+    int offset;
+    int named;
+    int seen_at[int];
+    int failed_before;
+    wme_job_result r;
+    failed_before = failed;
+    for (int n = 0; n < rings; n++) begin
+      fresh_model();
+      size  = $urandom_range(4, 12);
+      group = 1;
+      for (int i = 0; i < size; i++) begin
+        if ($urandom_range(0, 3) == 0) group++;
+        d = order_job(i, group, $urandom_range(0, 3));
+        d.range_x = 0;
+        d.range_y = 0;
+        d.refine_x = 0;
+        d.refine_y = 0;
+        offset = $urandom_range(0, 7) - 4;
+        if (offset >= 0) offset++;
+        if (i + offset >= size || i + offset < 0) offset = -1;
+        named = model.ring(i + offset);
+        if (d.layer > 0 && $urandom_range(0, 1) == 1) begin
+          name_producer(d, offset, 32'h8000 + 32'(16 * named));
+        end else if ($urandom_range(0, 2) != 0) begin
+          d.pred_enable[7] = 1'b1;
+          d.temporal[0] = 32'h8000 + 32'(16 * named);
+          d.temporal_prod[0] = 8'(offset);
+        end
+        put_desc(i, d);
+      end
+      // Some rings are submitted in pieces
+      for (int first = 0; first < size;) begin
+        int count;
+        count = $urandom_range(1, size - first);
+        model.run(first, count);
+        first += count;
+      end
+      check_ring_done($sformatf("ring %0d", n), 0, size);
+      seen_at.delete();
+      foreach (model.start_log[k]) begin
+        check($sformatf("ring %0d entry %0d started once", n, model.start_log[k]),
+              seen_at.exists(model.start_log[k]), 0);
+        seen_at[model.start_log[k]] = k;
+      end
+      for (int i = 0; i < size; i++) begin
+        r = model.results[i];
+        check($sformatf("ring %0d entry %0d started", n, i), seen_at.exists(i), r.reason == 0);
+        if (r.reason != 0) continue;
+        foreach (r.producers[k])
+        if (seen_at.exists(r.producers[k]) && r.producers[k] > i)
+          check($sformatf("ring %0d entry %0d after producer %0d", n, i, r.producers[k]),
+                seen_at[r.producers[k]] < seen_at[i], 1);
+      end
+      if (failed != failed_before) break;
+    end
+  endtask
+
   // Pictures defined by formulas, shared with the Python cross-check
   function automatic int ref_formula(int kind, int x, int y);
     if (kind == 0) return (x * 37 + y * 91 + ((x * y) % 13) * 7) & 255;
@@ -592,6 +874,13 @@ module tb_wme_model;
     case_pairing(0);
     case_pairing(1);
     case_crosscheck();
+    case_groups();
+    case_full_table();
+    case_wait();
+    case_late_error();
+    case_same_field();
+    case_short_filter();
+    case_random_rings(300);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
     $finish;

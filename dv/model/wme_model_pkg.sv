@@ -12,6 +12,7 @@ package wme_model_pkg;
   localparam bit [7:0] StatusErrors = 8'h1E;
 
   localparam bit [7:0] ProducerNone = 8'h80;
+  localparam int TableJobs = 4;
 
   // Reciprocals of the temporal distances 1 to 16
   // verilog_format: off
@@ -390,6 +391,9 @@ package wme_model_pkg;
     bit [7:0] status;
     bit records_defined;
     bit computed;
+    bit resolved;
+    bit started;
+    bit completed;
     wme_search_result search[4];
     longint unsigned bi_sum[2];
     int bw;
@@ -437,8 +441,14 @@ package wme_model_pkg;
     int desc_size;
     wme_job_result results[int];
     bit [7:0] injected[int];
-    bit in_batch[int];
     bit verbose;
+    int fetch_position[int];
+    int table_jobs[$];
+    int walk_fetch;
+    int walk_end;
+    bit walk_live;
+    int start_log[$];
+    int completion_log[$];
 
     function new();
       mem = new();
@@ -478,7 +488,7 @@ package wme_model_pkg;
       return d;
     endfunction
 
-    // Entries p to q (walking the short way) carry one group tag
+    // Entries p to p + offset carry one group tag, so they are of one unbroken run
     function bit same_group(int p, int offset);
       int tag;
       tag = desc_at(p).group;
@@ -490,27 +500,43 @@ package wme_model_pkg;
       return 1;
     endfunction
 
+    // Entry index + offset was fetched after entry index in the current walk
+    function bit fetched_after(int index, int offset);
+      int named;
+      named = ring(index + offset);
+      if (!fetch_position.exists(index) || !fetch_position.exists(named)) return 0;
+      return fetch_position[named] == fetch_position[index] + offset;
+    endfunction
+
+    // Producer rule of one offset: 0 passes, 12 fails, -1 while the named entry is not fetched
     function int check_producer(int index, bit [7:0] raw);
       int offset;
+      int named;
       wme_desc me;
       wme_desc other;
       if (raw == ProducerNone) return 0;
       offset = sext8(raw);
       if (!((offset >= -15 && offset <= -1) || (offset >= 1 && offset <= 3))) return 12;
+      named = ring(index + offset);
       me = desc_at(index);
-      other = desc_at(ring(index + offset));
+      other = desc_at(named);
       if (offset < 0) begin
+        // An entry not fetched since reset or INIT is of another group
+        if (!fetch_position.exists(named)) return 0;
         if (same_group(index, offset) && other.layer >= me.layer) return 12;
-      end else begin
-        if (!(same_group(index, offset) && other.layer < me.layer)) return 12;
+        return 0;
       end
+      if (!fetched_after(index, offset)) return -1;
+      if (!(same_group(index, offset) && other.layer < me.layer)) return 12;
       return 0;
     endfunction
 
-    // Validation reason, zero for a valid job
+    // Validation reason, zero for a valid job and -1 while a later producer is not fetched
     function int validate(int index);
       wme_desc d;
       bit seen;
+      bit pending;
+      int verdict;
       d = desc_at(index);
       if (d.width < 16 || d.width > 4096 || d.height < 16 || d.height > 2304) return 1;
       if (d.stride < d.blocks_x()) return 2;
@@ -558,12 +584,21 @@ package wme_model_pkg;
           if (d.dist_src[s] == 0 || abs64(d.dist_src[s]) > 16) return 11;
         end
       end
+      pending = 0;
       for (int s = 0; s < 4; s++) begin
         if (!d.present(s)) continue;
-        if (d.spatial_on() && check_producer(index, d.spatial_prod[s]) != 0) return 12;
-        if (d.temporal_on() && check_producer(index, d.temporal_prod[s]) != 0) return 12;
+        if (d.spatial_on()) begin
+          verdict = check_producer(index, d.spatial_prod[s]);
+          if (verdict > 0) return 12;
+          if (verdict < 0) pending = 1;
+        end
+        if (d.temporal_on()) begin
+          verdict = check_producer(index, d.temporal_prod[s]);
+          if (verdict > 0) return 12;
+          if (verdict < 0) pending = 1;
+        end
       end
-      return 0;
+      return pending ? -1 : 0;
     endfunction
 
     // Ring indices of the producers of a valid job
@@ -587,12 +622,27 @@ package wme_model_pkg;
       end
     endfunction
 
-    // Fetch, validate and compute count entries from ring index first
+    // Reset or INIT: the table is empty and earlier descriptors are forgotten
+    function void init();
+      fetch_position.delete();
+      table_jobs.delete();
+      start_log.delete();
+      completion_log.delete();
+      walk_live = 0;
+    endfunction
+
+    // Entries first to first + count - 1 are submitted; the walk goes as far as it can
     function void run(int first, int count);
-      int order[$];
       int index;
       wme_job_result r;
-      in_batch.delete();
+      if (results.num() == 0) init();
+      // After an abort fetch resumes at DESC_CONS with an empty table
+      if (!walk_live || ring(first) != ring(walk_end)) begin
+        table_jobs.delete();
+        walk_fetch = first;
+        walk_end   = first;
+        walk_live  = 1;
+      end
       for (int k = 0; k < count; k++) begin
         index = ring(first + k);
         r = new();
@@ -600,49 +650,135 @@ package wme_model_pkg;
         for (int i = 0; i < 32; i++)
         r.words[i] = mem.read32(desc_base + maddr_t'(index) * 128 + 4 * i);
         r.desc.unpack(r.words);
-        results[index]  = r;
-        in_batch[index] = 1;
-        order.push_back(index);
-      end
-      foreach (order[k]) begin
-        r = results[order[k]];
-        r.reason = validate(order[k]);
         r.status = StatusValid;
         r.records_defined = 1;
-        if (r.reason != 0) r.status |= StatusInvalid;
-        else find_producers(r);
+        r.write_bytes = 32;
+        r.bw = r.desc.blocks_x();
+        r.bh = r.desc.blocks_y();
+        for (int s = 0; s < 4; s++) r.search[s].present = r.desc.present(s);
+        results[index] = r;
       end
-      foreach (order[k]) begin
-        process(order[k]);
-        results[order[k]].write_bytes += 32;
+      walk_end += count;
+      walk();
+    endfunction
+
+    // Four-job table: fetch in ring order, start by the job-order rule, complete in ring order
+    function void walk();
+      int pick;
+      forever begin
+        while (table_jobs.size() < TableJobs && walk_fetch != walk_end) begin
+          fetch_position[ring(walk_fetch)] = walk_fetch;
+          table_jobs.push_back(ring(walk_fetch));
+          walk_fetch++;
+        end
+        resolve();
+        pick = next_start();
+        if (pick >= 0) begin
+          start(pick);
+        end else if (table_jobs.size() > 0 && results[table_jobs[0]].started) begin
+          results[table_jobs[0]].completed = 1;
+          completion_log.push_back(table_jobs.pop_front());
+        end else if (table_jobs.size() == TableJobs) begin
+          fail_oldest();
+        end else begin
+          return;
+        end
       end
     endfunction
 
-    function void process(int index);
+    // Validation of every fetched job whose later producers are now fetched
+    function void resolve();
+      wme_job_result r;
+      int reason;
+      foreach (table_jobs[i]) begin
+        r = results[table_jobs[i]];
+        if (r.resolved) continue;
+        reason = validate(r.index);
+        if (reason < 0) continue;
+        r.resolved = 1;
+        r.reason   = reason;
+        if (reason != 0) begin
+          // An invalid job counts as started and completed with an error
+          r.status |= StatusInvalid;
+          r.records_defined = 0;
+          r.started = 1;
+          r.computed = 1;
+        end else begin
+          find_producers(r);
+        end
+      end
+    endfunction
+
+    // A producer still in the table must have started; one that left it or was never
+    // fetched is ready
+    function bit producers_started(wme_job_result r);
+      foreach (r.producers[i]) begin
+        if (r.producers[i] == r.index) continue;
+        foreach (table_jobs[k])
+        if (table_jobs[k] == r.producers[i] && !results[table_jobs[k]].started) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Table slot of the next job to start, -1 for none
+    function int next_start();
+      int oldest;
+      int pick;
+      int tag;
+      wme_job_result r;
+      oldest = -1;
+      foreach (table_jobs[i]) begin
+        r = results[table_jobs[i]];
+        if (r.resolved && r.reason == 0 && !r.started) begin
+          oldest = i;
+          break;
+        end
+      end
+      if (oldest < 0) return -1;
+      tag  = results[table_jobs[oldest]].desc.group;
+      pick = -1;
+      for (int i = oldest; i < table_jobs.size(); i++) begin
+        r = results[table_jobs[i]];
+        if (r.desc.group != tag) break;
+        if (!r.resolved || r.reason != 0 || r.started || !producers_started(r)) continue;
+        if (pick < 0 || r.desc.layer < results[table_jobs[pick]].desc.layer) pick = i;
+      end
+      return pick;
+    endfunction
+
+    // A job starts and is searched at once; its producers have finished by then
+    function void start(int slot);
       wme_job_result r;
       wme_job_result p;
-      r = results[index];
-      if (r.computed) return;
-      r.computed = 1;
-      if (r.reason != 0) begin
-        r.records_defined = 0;
-        return;
-      end
+      r = results[table_jobs[slot]];
+      r.started = 1;
+      start_log.push_back(r.index);
       foreach (r.producers[i]) begin
-        if (in_batch.exists(r.producers[i]) && r.producers[i] != index) process(r.producers[i]);
-      end
-      foreach (r.producers[i]) begin
-        if (!results.exists(r.producers[i])) continue;
+        if (!fetch_position.exists(r.producers[i]) || !results.exists(r.producers[i])) continue;
         p = results[r.producers[i]];
         if ((p.status & StatusErrors) != 0) r.status |= StatusSourceFailed;
         if (p.reason == 0 && (!p.records_defined || (p.status & StatusErrors) != 0))
           r.records_defined = 0;
       end
-      if (injected.exists(index)) begin
-        r.status |= injected[index];
-        if ((injected[index] & (StatusReadError | StatusWriteError)) != 0) r.records_defined = 0;
+      if (injected.exists(r.index)) begin
+        r.status |= injected[r.index];
+        if ((injected[r.index] & (StatusReadError | StatusWriteError)) != 0) r.records_defined = 0;
       end
       compute(r);
+      r.computed = 1;
+    endfunction
+
+    // Full table with nothing to start: the oldest job fails with reason 12
+    function void fail_oldest();
+      wme_job_result r;
+      r = results[table_jobs[0]];
+      r.resolved = 1;
+      r.reason = 12;
+      r.status = StatusValid | StatusInvalid;
+      r.records_defined = 0;
+      r.started = 1;
+      r.computed = 1;
+      r.producers.delete();
     endfunction
 
     // Vector cost of quarter-pel vector q against predictor p
@@ -754,11 +890,14 @@ package wme_model_pkg;
     function bit axis_inside(longint q, int start, int size, longint lo, longint hi);
       longint first;
       longint last;
+      int margin_length;
+      margin_length = (filter_length < 2) ? 2 : filter_length;
       first = start + (q >>> 2);
       last  = first + size - 1;
+      // Lengths below 2 keep the margins of length 2
       if (q[1:0] != 2'b00) begin
-        first = first - (filter_length / 2 - 1);
-        last  = last + filter_length / 2;
+        first = first - (margin_length / 2 - 1);
+        last  = last + margin_length / 2;
       end
       return first >= lo && last <= hi;
     endfunction
