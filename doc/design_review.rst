@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row is a failing case they worked through, the fix
 the plan now carries, and the test or run that covers it. "Not yet covered" means
-no test in the suite shows the case yet.
+no test in the suite shows the case yet. Rows 14 and 15 came from a second reading of the plan,
+and rows 16 to 18 from a reading of the specification and the RTL after the units
+were built.
 
 .. list-table::
    :header-rows: 1
@@ -84,7 +86,7 @@ no test in the suite shows the case yet.
      - A failed job runs to its end with the data that arrived; abort flushes every unit
        (slots invalidated, bip cleared, tags freed); abort done only when all units
        are idle.
-     - ``top_read_error_12``, ``top_abort_inflight_19``, ``top_abort_wstall_20`` (each followed by a normal job); error and abort at every pipeline stage: not yet covered
+     - ``top_read_error_12``, ``top_abort_inflight_19``, ``top_abort_wstall_20``; ``top_stage_*`` (abort during descriptor, predictor and window fetch, with searches waiting on slots, with bi-prediction in flight, with write data, responses or the completion address held, with jobs queued, idle and twice; SLVERR and DECERR on every read class early, mid and on the last beat; each followed by jobs scored against the model). ``top_stage_abort_cmpl_aw_65`` and ``_66`` fail and are listed in the known issues
    * - 10
      - DECERR on a completion entry write was turned into a job failure whose completion
        failed again, or was counted as a response that moved the index over an old
@@ -107,7 +109,7 @@ no test in the suite shows the case yet.
      - medium
      - Jobs with at most two distinct references and a range above ±32 get chained
        windows.
-     - Occupancy on a ±48 single-reference job: not yet covered
+     - ``top_range_p48_61`` measures 69.6% busy, ``top_range_b48_62`` 80.0% and ``top_range_merged96_65`` 51.8%, against 90%: the fix lifts the single-window case from about 29%, but the target is missed and listed in the known issues (the single-reference shape is bound by the read port)
    * - 13
      - The 85% target leaves under three cycles per top-rung search for stripe starts,
        bip handoff and level switches.
@@ -131,3 +133,26 @@ no test in the suite shows the case yet.
      - Validation also fails a negative offset naming an entry of the same group whose
        layer is not lower (reason 12).
      - ``top_mutual_producers_9``, ``unit_ctl_*``
+   * - 16
+     - Entry p (group 1, layer 2) names p+2 (+2, group 1, layer 0) across p+1 of group 2.
+       Validation passed it, but the start rule only looks at the unbroken run of the
+       oldest group, so nothing started.
+     - high
+     - A group is an unbroken run of equal group fields; ctl compares run numbers, and
+       p fails with reason 12.
+     - ``top_order_groups_101``, ``top_order_history_102``, ``unit_ctl_*``, ``model_self_test``
+   * - 17
+     - p (layer 2) names p+1 (+1) and p+1 (layer 1) names p+4 (+3). p waits for p+1,
+       p+1 waits for p+4, and p+4 is fetched only after p completes, so the four-job
+       table never moves.
+     - high
+     - When the table is full, no job is in flight and none can start, the oldest job
+       fails with reason 12 and its consumers report source failed.
+     - ``top_order_full_table_103``, ``top_order_wait_104``, ``unit_ctl_*``, ``model_self_test``
+   * - 18
+     - A producer named by a positive offset completes after its consumer in ring
+       order, so a read error late in the producer came after the consumer's entry was
+       written with an OK status.
+     - medium
+     - The consumer's entry waits until every such producer has finished.
+     - ``top_order_late_error_105`` and ``_106``, ``unit_ctl_*``
