@@ -2,11 +2,11 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan. Each row is a failing case they worked through, the fix
-the plan now carries, and the test or run that covers it. "Not yet covered" means
-no test in the suite shows the case yet. Rows 14 and 15 came from a second reading of the plan,
-and rows 16 to 18 from a reading of the specification and the RTL after the units
-were built.
+requirements and the plan. Each row is a failing case they worked through, the fix the
+plan now carries, and the test or run that covers it. "Not yet covered" means no test
+in the suite shows the case yet. Rows 14 and 15 came from a second reading of the
+plan, and rows 16 to 18 from a reading of the specification and the RTL after the
+units were built.
 
 .. list-table::
    :header-rows: 1
