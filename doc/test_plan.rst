@@ -86,81 +86,160 @@ search, Level C+, references, pairs, predictors, cost table and memory timing.
 Features and tests
 ------------------
 
+Each cover point is counted by the testbench (see Coverage). The tests named are the
+ones expected to hit the row's points; other tests may hit them as well.
+
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 38 32 30
 
-   * - Feature or cover point
+   * - Feature
+     - Cover points
      - Tests
    * - Register reset values, masks, strobes, read-only and W1C bits, unmapped space,
        read in the cycle of a write
+     - ``reg_partial_strobe``, ``reg_unmapped``, ``reg_same_cycle_read_write``
      - reg_access
    * - P job, one reference, temporal only
+     - ``job_p``, ``pred_temporal``, ``status_valid``
      - p_single
    * - Fractional search on and off
+     - ``frac_on``, ``frac_off``
      - p_single, one_block, random
    * - B job with two references, bi cost
+     - ``job_b``
      - b_two_refs, random
    * - Sizes not a multiple of 16 or 4
+     - ``size_width_not_16``, ``size_height_not_16``, ``size_width_not_4``,
+       ``size_height_not_4``
      - odd_sizes, random, ladder (43x24)
    * - One-block picture
+     - ``size_one_block``
      - one_block
+   * - Tile-row stride wider than the picture
+     - ``stride_padded``
+     - none yet
    * - H.264, HEVC and bilinear filters
+     - ``filter_h264``, ``filter_hevc``, ``filter_bilinear``
      - one_block, random
    * - Lambda and cost table
+     - ``lambda_large``, ``cost_table_zero``
      - random, flat_costs
-   * - Identical costs, tie-break
-     - flat_costs
+   * - Identical costs, tie-break by magnitude, then y, then x, in the integer and
+       fractional search
+     - ``tie_magnitude``, ``tie_vertical``, ``tie_horizontal``, ``tie_fractional``
+     - flat_costs, random
    * - Predictors far outside the window, centre clamps at all four edges, GOP-16
        distances, saturation
+     - ``pred_clamp_left``, ``pred_clamp_right``, ``pred_clamp_top``,
+       ``pred_clamp_bottom``, ``centre_clamp_left``, ``centre_clamp_right``,
+       ``centre_clamp_top``, ``centre_clamp_bottom``, ``temporal_distance_16``,
+       ``temporal_negative``, ``pred_saturated``
+     - far_predictors, random
+   * - GOP size and level
+     - ``gop_flat``, ``gop_16``, ``gop_level_top``, ``gop_level_mid``
      - far_predictors
+   * - Predictor enables, spatial neighbours at the edge of the source field
+     - ``pred_none``, ``pred_zero``, ``pred_centre``, ``pred_spatial_colocated``,
+       ``pred_spatial_left``, ``pred_spatial_right``, ``pred_spatial_up``,
+       ``pred_spatial_down``, ``pred_spatial_edge``
+     - random, ladder
+   * - Ranges at their limits, refinement of the whole range and of one point
+     - ``range_x_limit``, ``range_x_merged_limit``, ``range_y_limit``,
+       ``range_x_zero``, ``range_y_zero``, ``refine_whole``, ``refine_zero``
+     - flat_costs, far_predictors, cplus_pairing, random
    * - Validation reasons 1 to 12, merged pairs counted by windows
+     - ``reason_size``, ``reason_stride``, ``reason_references``, ``reason_range``,
+       ``reason_refinement``, ``reason_merged``, ``reason_gop``, ``reason_layer``,
+       ``reason_scale``, ``reason_own_field``, ``reason_distance``,
+       ``reason_producer``, ``status_invalid``
      - validation
    * - Source is the job's own field
+     - ``reason_own_field``
      - own_field
    * - Descriptors naming each other
+     - ``producer_mutual``, ``status_source_failed``
      - mutual_producers
    * - Producer later in the ring
+     - ``producer_later``
      - producer_later
    * - Producer still writing (row waits)
+     - ``producer_inflight``
      - producer_inflight
    * - Spatial chain across rungs
+     - ``layer_0``, ``layer_1``, ``layer_2``, ``layer_3``, ``producer_earlier``
      - ladder, producer_later, producer_inflight
-   * - Read error, source read error
-     - read_error
+   * - Read error, source read error, current-picture read error
+     - ``read_error_reference``, ``read_error_current``, ``read_error_source``,
+       ``status_read_error``, ``resp_slverr``, ``resp_decerr``
+     - read_error, stage_rderr_cur
    * - Write error
+     - ``write_error_record``, ``status_write_error``
      - write_error
    * - Descriptor read fault, INIT
+     - ``read_error_descriptor``, ``fault_descriptor_read``, ``status_halted``,
+       ``irq_fault``, ``ctrl_init``
      - desc_read_error
    * - Completion write fault, abort and INIT
+     - ``write_error_completion``, ``fault_completion_write``
      - cmpl_write_error
    * - Full descriptor ring, wrap
+     - ``desc_ring_full``, ``desc_ring_wrap``
      - desc_ring_full
    * - Full completion ring, COMPLETION_FULL
+     - ``cmpl_ring_full``, ``cmpl_ring_wrap``, ``status_cmpl_full``
      - cmpl_ring_full
    * - Interrupt enables and clearing
+     - ``irq_raised``, ``irq_cleared``, ``irq_completion``, ``irq_job_error``,
+       ``irq_w1c``
      - irq
    * - Abort with reads in flight
+     - ``abort_reads_inflight``, ``status_aborting``, ``irq_abort_done``
      - abort_inflight
    * - Abort with write data stalled
+     - ``abort_writes_stalled``, ``abort_zero_strobe``
      - abort_wstall
+   * - Abort with write responses outstanding, during a completion write, and with no
+       burst outstanding
+     - ``abort_responses_pending``, ``abort_completion_inflight``,
+       ``abort_no_traffic``
+     - stage_abort_bhold, stage_abort_cmpl_w, stage_abort_cmpl_b, stage_abort_idle,
+       stage_abort_nojob
    * - Reset in traffic, first-cycle access
+     - ``reset_in_traffic``, ``reset_first_cycle_access``
      - reset_midtraffic
    * - Level C+, pairing, merged windows, merged P job followed by a paired B job
-     - cplus_pairing, random
+     - ``level_c``, ``level_cplus``, ``level_cplus_short_stripe``, ``job_pair``,
+       ``job_pair_two_refs``, ``pairing_shared``, ``pairing_two_shared``,
+       ``pairing_crossed``, ``pairing_unshared``, ``pair_independent``, ``merged_p``,
+       ``merged_pair``, ``merged_range_wide``, ``two_lists_same_reference``
+     - cplus_pairing, layout_change, random, validation, flat_costs
    * - Window layouts changing between back-to-back jobs
+     - ``window_layout_change``
      - layout_change
    * - Single-window P jobs at ±24 by ±12 across stripe boundaries
+     - none
      - stripe_boundary
    * - Byte counters, CLEAR_COUNTERS
+     - ``counters_read``, ``counters_cleared``
      - traffic, p_single, cplus_pairing, ladder
+   * - Read data out of order and interleaved, 32 and 64 reads outstanding,
+       backpressure on AR, AW and W, write responses delayed
+     - ``read_out_of_order``, ``read_interleaved``, ``read_outstanding_32``,
+       ``read_outstanding_64``, ``read_ar_backpressure``, ``write_aw_backpressure``,
+       ``write_w_backpressure``, ``write_b_delay``
+     - random, perf_occupancy
    * - Throughput projected to the ladder, cycles per search, stripe and job overhead
+     - none
      - perf_top, perf_small
    * - Occupancy with write backpressure
+     - none
      - perf_occupancy
    * - Reference bytes of Level C+ against C, pairing against independent
+     - none
      - perf_top, perf_top_c, perf_top_nopair
    * - Figures at 32 read bursts
+     - none
      - perf_top at ``-GReadBursts=32``
 
 The measurement tests check their records against the model like every other test
@@ -199,8 +278,9 @@ seed and plusargs, merges the results and writes ``build/coverage/summary.txt`` 
 per unit and per file, and the points never reached in the ten weakest files) and
 annotated sources in ``build/coverage/annotated``. A unit testbench that has no line in
 the list is run once with seed 1, and a ``-G`` override on a test line gets a build of
-its own. The script fails when a test does not build or pass, or when line or branch
-coverage of ``rtl/`` is below 90%.
+its own. The script fails when a test does not build or pass, when line or branch
+coverage of ``rtl/`` is below 90%, or when a cover point of the table in Features and
+tests is never hit (below).
 
 A point counts once per source location and is covered when any instance reached it in
 any test, so a FIFO branch hit in one FIFO instance is covered for all of them. Only
@@ -243,3 +323,68 @@ Total    99.4% (872/877)    98.6% (990/1004)
 A run takes about 13 minutes on 8 cores, 7.5 for the builds and 6 for the tests, which
 wait on the five performance tests of nearly 6 minutes each. It uses about 44 CPU
 minutes, so 2 cores need about 25 minutes.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points named in Features and tests are counted by the testbench class
+``wme_cover`` (``dv/tb/wme_tb_cover.svh``). Verilator's covergroups report no coverage,
+so every point is a plain counter, and each top-level test ends with one line
+``cover: NAME HITS`` per point, in the simulator and in Verilator alike. The class
+gathers its hits in three ways:
+
+* A monitor samples both bus ports, the interrupt line and reset every cycle. It counts
+  backpressure on each channel, read beats that return ahead of an older burst or while
+  another burst is part delivered, write responses eight or more cycles after their
+  last data beat, and error responses, which it classes by address: the descriptor and
+  completion rings from the ring registers software wrote, and otherwise the source
+  fields, references and current pictures of the jobs handed to the scoreboard, in that
+  order. From the register port it takes the abort, INIT and CLEAR_COUNTERS writes,
+  doorbells and the bits seen in reads of STATUS, IRQ_STATUS and FAULT_STATUS.
+* Each job handed to the scoreboard is analysed from its descriptor and the model's
+  result, and its points are counted when its completion entry has been checked. The
+  shape of a job (modes, sizes, ranges, predictors, ties) counts only when its records
+  were compared as well, so a job with a read or write error counts its status and
+  reason but not its shape, and a job dropped by an abort or a reset counts nothing.
+* For clamps, saturation and ties the analysis recomputes from the model's own
+  functions. Predictors are compared with the range around the centre the model used,
+  and stripe centres are averaged again and compared with their clamp. For ties the
+  integer search and both fractional passes of every partition are repeated, and the
+  best candidate is compared with every candidate of equal cost to record which part
+  of the key decided.
+
+Some points depend on state the ports only show indirectly. The descriptor ring is
+counted full when a doorbell leaves DESC_SIZE - 1 entries between DESC_PROD and the
+entry after the last completion written. The completion ring is counted full when a
+completion response leaves CMPL_SIZE - 1 entries unread behind CMPL_CONS. An abort is
+classed by what is outstanding at the port in the cycle its CTRL write is accepted.
+
+The tie analysis repeats the model's search, so it stops after 1,000,000 candidate
+evaluations in a test (``+cover_tie_budget=N`` changes the limit) and the test prints how
+many block searches it covered. By their candidate counts the performance tests pass
+the limit in their first or second job.
+
+``run_coverage.sh`` adds up the hits of every test that passed and writes them to
+``build/coverage/summary.txt`` with the tests that hit each point. It fails when a point
+of the table has no hit or when a test prints a point the table does not name, and it
+lists the tests named in a row that hit none of its points. The same sum over a run of
+``dv/run_tests.sh`` is given by
+``dv/coverage/summarize.py --logs DIR --results DIR/results.txt --plan doc/test_plan.rst``.
+
+Measured in the simulator over the top-level tests of ``dv/tests.list``, leaving out the
+six performance tests, the five wide-range measurement tests and the second seed of each
+``stage_*``, ``order_*`` and ``range_random`` test. Of these 63 tests, 62 passed and
+stage_abort_cmpl_aw failed its own checks, so it is not counted. The 62 tests hit 134 of
+the 137 cover points, and the tie analysis covered every block search in them. The same
+cover lines were checked in Verilator on irq, flat_costs, mutual_producers and
+reset_midtraffic, with the same job points as in the simulator. ``make coverage`` was
+not run again in full, so the line and branch figures above are from its previous run.
+Three points are never hit:
+
+* ``stride_padded``: every job builder sets the stride to ``ceil(W/16)``.
+* ``gop_level_mid``: the GOP fields are only validated, and the one valid job with a
+  GOP (far_predictors, GOP-16) sits at its top level.
+* ``pred_saturated``: no test scales a vector past 16 bits. The far-predictor jobs
+  reach 512 quarter pel after scaling, so saturation is checked only by the model's
+  self-test.
+

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Line and branch coverage of rtl/ in Verilator over every test of dv/tests.list.
+# Line and branch coverage of rtl/ in Verilator over every test of dv/tests.list,
+# and the hits of the test plan's cover points printed by the top-level tests.
 # Usage: run_coverage.sh [FILTER]  (FILTER is an extended regex on test names)
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -88,10 +89,11 @@ cat "$out/builds.txt" "$out/results.txt"
 failed=$(grep -c '^FAIL' "$out/builds.txt" "$out/results.txt" | awk -F: '{n += $2} END {print n}')
 echo "tests: $(grep -c '^PASS' "$out/results.txt") passed, $failed failed"
 
-# Merge, apply exclusions, annotate
+# Merge, apply exclusions, add up the cover points of the passing tests, annotate
 verilator_coverage --write "$out/merged.dat" "$out"/dat/*.dat || exit 1
 python3 dv/coverage/summarize.py "$out/merged.dat" dv/coverage/exclusions.txt \
-  "$out/rtl.dat" "$out/summary.txt"
+  "$out/rtl.dat" "$out/summary.txt" \
+  --logs "$out/log" --results "$out/results.txt" --plan doc/test_plan.rst
 goal=$?
 verilator_coverage --annotate "$out/annotated" --annotate-all --annotate-min 1 "$out/rtl.dat" >/dev/null
 echo "build $((built - start)) s, run $((ran - built)) s, total $(($(date +%s) - start)) s" |

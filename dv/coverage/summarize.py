@@ -1,14 +1,22 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from a merged Verilator coverage file.
+"""Line and branch coverage of rtl/ from a merged Verilator coverage file, and the
+cover points of the test plan from the test logs.
 
 Usage: summarize.py MERGED.dat EXCLUSIONS RTL.dat SUMMARY.txt
+                    [--logs DIR --results FILE --plan TEST_PLAN.rst]
+       summarize.py --logs DIR --results FILE --plan TEST_PLAN.rst
+The second form reports the cover points alone, for example of a run_tests.sh folder.
 """
+import argparse
 import collections
+import os
 import re
 import shlex
 import sys
 
 GOAL = 90.0
+COVER_LINE = re.compile(r"^cover: (\S+) (\d+)$")
+POINT_NAME = re.compile(r"``([a-z][a-z0-9_]*)``")
 
 
 def parse_point(line):
@@ -43,8 +51,116 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def read_plan(path):
+    """Rows of the test plan table as (cover point names, tests named beside them)."""
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    start = lines.index("Features and tests")
+    rows = []
+    for number in range(start + 2, len(lines)):
+        line = lines[number]
+        if number + 1 < len(lines) and re.fullmatch(r"-{3,}", lines[number + 1]):
+            break
+        row = re.match(r"^\s*\* - (.*)$", line)
+        cell = re.match(r"^\s+- (.*)$", line)
+        if row:
+            rows.append([row.group(1)])
+        elif cell and rows:
+            rows[-1].append(cell.group(1))
+        elif rows and line.strip():
+            rows[-1][-1] += " " + line.strip()
+    table = []
+    for row in rows[1:]:
+        if len(row) < 3:
+            continue
+        tests = [t.split()[0] for t in re.sub(r"``[^`]*``", "", row[2]).split(",") if t.strip()]
+        table.append((POINT_NAME.findall(row[1]), tests))
+    return table
+
+
+def plan_test_name(test):
+    """top_p_single_r31 is p_single in the test plan."""
+    return re.sub(r"_r?\d+$", "", re.sub(r"^top_", "", test))
+
+
+def cover_report(log_dir, results_file, plan_file):
+    """Report lines and whether every cover point of the test plan was hit."""
+    table = read_plan(plan_file)
+    plan = [name for names, _ in table for name in names]
+    passed = []
+    with open(results_file, encoding="utf-8") as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) >= 2 and words[0] == "PASS":
+                passed.append(words[1])
+    hits = collections.Counter()
+    hit_by = collections.defaultdict(set)
+    printing = 0
+    for test in passed:
+        path = os.path.join(log_dir, test + ".log")
+        if not os.path.exists(path):
+            continue
+        seen = False
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for line in handle:
+                match = COVER_LINE.match(line.strip())
+                if not match:
+                    continue
+                seen = True
+                name, count = match.group(1), int(match.group(2))
+                hits[name] += count
+                if count > 0:
+                    hit_by[name].add(plan_test_name(test))
+        printing += seen
+
+    report = [f"Cover points of the test plan, summed over {printing} passing tests",
+              f"{'point':32} {'hits':>10}  tests that hit it"]
+    for name in sorted(set(plan), key=lambda n: (hits[n] > 0, n)):
+        tests = sorted(hit_by[name])
+        shown = " ".join(tests[:6]) + (f" and {len(tests) - 6} more" if len(tests) > 6 else "")
+        report.append(f"{name:32} {hits[name]:>10}  {shown}")
+    report.append("")
+
+    # A test named in a row that ran and hit none of the row's points
+    ran = {plan_test_name(test) for test in passed}
+    for names, tests in table:
+        idle = [t for t in tests if names and t in ran and
+                not any(t in hit_by[name] for name in names)]
+        if idle:
+            report.append(f"Named beside {' '.join(names)} but hit none of them: {' '.join(idle)}")
+    never = sorted(set(n for n in plan if hits[n] == 0))
+    unknown = sorted(n for n in hits if n not in plan)
+    uncollected = sorted(n for n in plan if n not in hits)
+    report.append("")
+    if never:
+        report.append("Never hit: " + " ".join(never))
+    if uncollected:
+        report.append("In the test plan but printed by no test: " + " ".join(uncollected))
+    if unknown:
+        report.append("Printed by the tests but missing from the test plan: " + " ".join(unknown))
+    verdict = f"cover points: {len(set(plan)) - len(never)} of {len(set(plan))} hit, goal all"
+    report.append("")
+    return report, verdict, not never and not unknown and len(plan) > 0
+
+
 def main():
-    merged, exclusion_file, rtl_dat, summary_file = sys.argv[1:5]
+    parser = argparse.ArgumentParser()
+    for name in ("merged", "exclusions", "rtl_dat", "summary"):
+        parser.add_argument(name, nargs="?")
+    parser.add_argument("--logs", help="folder of the test logs")
+    parser.add_argument("--results", help="PASS and FAIL line per test")
+    parser.add_argument("--plan", help="test plan with the cover point table")
+    args = parser.parse_args()
+    if args.logs and not (args.results and args.plan):
+        parser.error("--logs needs --results and --plan")
+    if not args.summary:
+        if not args.logs:
+            parser.error("give the coverage files, the logs, or both")
+        cover_lines, cover_verdict, cover_ok = cover_report(args.logs, args.results, args.plan)
+        print("\n".join(cover_lines + [cover_verdict]))
+        sys.exit(0 if cover_ok else 1)
+    merged, exclusion_file, rtl_dat, summary_file = (args.merged, args.exclusions, args.rtl_dat,
+                                                     args.summary)
     exclusions = read_exclusions(exclusion_file)
     sources = {}
     used = set()
@@ -107,15 +223,23 @@ def main():
     stale = [f"{exclusion_file}:{n}" for _, _, n in exclusions if n not in used]
     if stale:
         report += ["Exclusions that matched no point: " + " ".join(stale), ""]
+    cover_ok = True
+    if args.logs:
+        cover_lines, cover_verdict, cover_ok = cover_report(args.logs, args.results, args.plan)
+        report += cover_lines
     report.append(row(("total", "rtl")))
     report.append(f"total {combined:.1f}% of line and branch points, goal {GOAL:.0f}%")
+    if args.logs:
+        report.append(cover_verdict)
     with open(summary_file, "w", encoding="utf-8") as handle:
         handle.write("\n".join(report) + "\n")
 
     print(row(("total", "rtl")))
     print(f"total {combined:.1f}% of line and branch points, goal {GOAL:.0f}%")
+    if args.logs:
+        print(cover_verdict)
     worst_part = min(percent(line_hit, line_all), percent(branch_hit, branch_all))
-    sys.exit(0 if worst_part >= GOAL else 1)
+    sys.exit(0 if worst_part >= GOAL and cover_ok else 1)
 
 
 if __name__ == "__main__":

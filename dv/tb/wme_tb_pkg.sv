@@ -101,6 +101,8 @@ package wme_tb_pkg;
     longint unsigned b_cycle;
   endclass
 
+  `include "wme_tb_cover.svh"
+
   // AXI4 slave memory
   class wme_axi_slave;
     virtual wme_tb_if vif;
@@ -431,6 +433,7 @@ package wme_tb_pkg;
     bit [255:0] seen_entries[$];
     longint unsigned last_cmpl_cycle;
     bit ignore_unknown;
+    wme_cover coverage;
 
     function new(wme_model model, wme_tally tally);
       this.model = model;
@@ -442,6 +445,7 @@ package wme_tb_pkg;
       for (int k = 0; k < count; k++) begin
         r = model.results[model.ring(first+k)];
         expected.push_back(r);
+        if (coverage != null) coverage.on_expect(r);
         if (r.reason != 0) continue;
         for (int s = 0; s < 4; s++) begin
           if (!r.search[s].present) continue;
@@ -515,6 +519,7 @@ package wme_tb_pkg;
       end
       if (r.reason == 0 && r.records_defined) check_records(r, wb.aw_cycle);
       else if (r.reason == 0) drop_records(r);
+      if (coverage != null) coverage.on_completion(r, seen[23:16]);
     endfunction
 
     // Records of a job with an error are undefined, only their writes are consumed
@@ -598,6 +603,7 @@ package wme_tb_pkg;
     wme_axi_slave slave;
     wme_lite_driver lite;
     wme_scoreboard sb;
+    wme_cover coverage;
     maddr_t next_free;
     maddr_t desc_base;
     maddr_t cmpl_base;
@@ -619,6 +625,8 @@ package wme_tb_pkg;
       lite = new(vif);
       sb = new(model, tally);
       slave.sb = sb;
+      coverage = new(vif, model, tally);
+      sb.coverage = coverage;
       next_free = 64'h12_3400_0000;
       auto_consume = 1;
       max_cycles = 2_000_000;
@@ -689,6 +697,7 @@ package wme_tb_pkg;
       vif.rst_n <= 1'b0;
       fork
         slave.run();
+        coverage.run();
         watchdog();
       join_none
     endtask
@@ -900,6 +909,7 @@ package wme_tb_pkg;
     endtask
 
     function void report();
+      coverage.report();
       $display("%0d passed, %0d failed", tally.passed, tally.failed);
     endfunction
   endclass
