@@ -1374,6 +1374,7 @@ package wme_test_pkg;
     `include "wme_tests_stages.svh"
     `include "wme_tests_range.svh"
     `include "wme_tests_order.svh"
+    `include "wme_tests_cover.svh"
 
     task run(string name);
       int count;
@@ -1422,6 +1423,7 @@ package wme_test_pkg;
           run_stages(name, found);
           if (!found) run_range(name, found);
           if (!found) run_order(name, found);
+          if (!found) run_cover(name, found);
           env.check(found, {"unknown test ", name});
         end
       endcase
