@@ -221,6 +221,33 @@ module wme_rdma_formal (
         !pending_q[client][next_tag_q[client]]);
   end
 
+  // Nobody waits without bound: a waiting client counts the requests of others taken
+  // meanwhile, at most one round of the round robin
+  logic [NumClients-1:0] waiting_q;
+  logic [NumClients-1:0][3:0] passed_over_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+      passed_over_q <= '0;
+    end else begin
+      for (int client = 0; client < NumClients; client++) begin
+        waiting_q[client] <= req_valid_i[client] && !req_ready[client] && !abort_i;
+        if (req_valid_i[client] && !req_ready[client] && !abort_i) begin
+          passed_over_q[client] <= passed_over_q[client] +
+              4'((req_ready & ~(NumClients'(1) << client)) != '0);
+        end else begin
+          passed_over_q[client] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar client = 0; client < NumClients; client++) begin : gen_fair
+    passed_over_bounded :
+    assert property (@(posedge clk_i) !checking || passed_over_q[client] <= 4'(NumClients - 1));
+  end
+
   // Reset and legal read data
   reset_first :
   assume property (@(posedge clk_i) rst_ni == !init_q);
@@ -309,6 +336,9 @@ module wme_rdma_formal (
       stage1_q.tag != stage2_q.tag && stage1_q.beat != 2'd0 && stage2_q.beat != 2'd0);
   beat_after_abort :
   cover property (@(posedge clk_i) checking && aborted_q && !abort_i && beat_valid != '0);
+  served_after_round :
+  cover property (@(posedge clk_i) checking && req_valid_i[ClientMvp] && req_ready[ClientMvp] &&
+      passed_over_q[ClientMvp] == 4'(NumClients - 1));
 
   // Invariants that make the properties inductive. They tie the design's free
   // list, address slots and per-ID state to the shadow above.
@@ -436,6 +466,20 @@ module wme_rdma_formal (
          u_dut.info_q[id].slot == burst_slot_q[id]));
     stage1_busy :
     assert property (@(posedge clk_i) !checking || !in_stage1 || u_dut.r_last_q || busy_q[id]);
+  end
+
+  // A waiting client moves closer to the round-robin pointer with every grant to another
+  for (genvar client = 0; client < NumClients; client++) begin : gen_fair_state
+    logic [1:0] distance;
+
+    assign distance = 2'(client) - u_dut.u_arbiter.priority_q;
+
+    pass_count_idle :
+    assert property (@(posedge clk_i) !checking || waiting_q[client] ||
+        passed_over_q[client] == '0);
+    pointer_closes_in :
+    assert property (@(posedge clk_i) !checking || !waiting_q[client] ||
+        5'(passed_over_q[client]) + 5'(distance) <= 5'(NumClients - 1));
   end
 
   stage1_matches :

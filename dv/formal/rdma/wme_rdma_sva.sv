@@ -6,7 +6,8 @@ module wme_rdma_sva #(
     localparam int unsigned CountWidth = $clog2(Bursts + 1),
     localparam int unsigned AddressSlots = 2,
     localparam int unsigned AddressCountWidth = $clog2(AddressSlots + 1),
-    localparam int unsigned InfoWidth = 2 + $bits(wme_pkg::slot_t) + wme_pkg::ReadTagWidth
+    localparam int unsigned InfoWidth = 2 + $bits(wme_pkg::slot_t) + wme_pkg::ReadTagWidth,
+    localparam int unsigned IndexWidth = $clog2(wme_pkg::NumClients)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -47,7 +48,10 @@ module wme_rdma_sva #(
     input logic r_last_q,
     input logic [InfoWidth-1:0] r_info,
     input logic [1:0] r_beat,
-    input logic r_beat_error
+    input logic r_beat_error,
+
+    // Round-robin pointer, for the fairness invariants
+    input logic [IndexWidth-1:0] priority_q
 );
 
   import wme_pkg::*;
@@ -213,6 +217,41 @@ module wme_rdma_sva #(
     accept_unique_tag :
     assert property (req_valid_i[client] && req_ready_o[client] |->
         !pending_q[client][next_serial_q[client]]);
+  end
+
+  // Nobody waits without bound: a waiting client counts the requests of others taken
+  // meanwhile, at most one round of the round robin
+  logic [NumClients-1:0] waiting_q;
+  int unsigned passed_over_q[NumClients];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+      for (int client = 0; client < NumClients; client++) passed_over_q[client] <= 0;
+    end else begin
+      for (int client = 0; client < NumClients; client++) begin
+        waiting_q[client] <= req_valid_i[client] && !req_ready_o[client] && !abort_i;
+        if (req_valid_i[client] && !req_ready_o[client] && !abort_i) begin
+          passed_over_q[client] <= passed_over_q[client] +
+              32'((req_ready_o & ~(NumClients'(1) << client)) != '0);
+        end else begin
+          passed_over_q[client] <= 0;
+        end
+      end
+    end
+  end
+
+  for (genvar client = 0; client < NumClients; client++) begin : gen_fair
+    logic [IndexWidth-1:0] distance;
+
+    assign distance = IndexWidth'(client) - priority_q;
+
+    passed_over_bounded :
+    assert property (passed_over_q[client] <= NumClients - 1);
+    pass_count_idle :
+    assert property (!waiting_q[client] |-> passed_over_q[client] == 0);
+    pointer_closes_in :
+    assert property (waiting_q[client] |-> passed_over_q[client] + 32'(distance) <= NumClients - 1);
   end
 
   r_for_busy_id :
@@ -441,5 +480,6 @@ bind wme_rdma wme_rdma_sva #(
     .r_last_q(r_last_q),
     .r_info(r_info),
     .r_beat(r_beat),
-    .r_beat_error(r_beat_error)
+    .r_beat_error(r_beat_error),
+    .priority_q(u_arbiter.priority_q)
 );

@@ -132,6 +132,20 @@ module tb_wme_rdma #(
 
   // Clients
   logic [11:0] next_tag[NumClients];
+  int unsigned passed_over[NumClients];
+  int unsigned most_passed_over[NumClients];
+  longint unsigned measured_accepts[NumClients];
+
+  // Reference of the arbitration rule: round robin from the client after the last
+  // one served, so a waiting client sees at most one grant to each other client
+  int unsigned rule_pointer;
+
+  function automatic int unsigned rule_winner(logic [NumClients-1:0] requests);
+    for (int unsigned offset = 0; offset < NumClients; offset++) begin
+      if (requests[(rule_pointer+offset)%NumClients]) return (rule_pointer + offset) % NumClients;
+    end
+    return 0;
+  endfunction
 
   function automatic read_req_t random_request(int unsigned client);
     read_req_t request;
@@ -157,9 +171,34 @@ module tb_wme_rdma #(
       slave_outstanding <= 0;
       abort_q <= 1'b0;
       for (int id = 0; id < ReadBursts; id++) bursts[id].busy = 1'b0;
-      for (int client = 0; client < NumClients; client++) next_tag[client] = '0;
+      for (int client = 0; client < NumClients; client++) begin
+        next_tag[client] = '0;
+        passed_over[client] = 0;
+      end
+      rule_pointer = 0;
     end else begin
       abort_q <= abort;
+
+      // Requests of others taken while a client waits
+      for (int unsigned client = 0; client < NumClients; client++) begin
+        if (req_valid[client] && !req_ready[client] && !abort) begin
+          if ((req_ready & ~(NumClients'(1) << client)) != '0) passed_over[client]++;
+          if (passed_over[client] > most_passed_over[client])
+            most_passed_over[client] = passed_over[client];
+        end else begin
+          passed_over[client] = 0;
+        end
+        if (measuring && req_valid[client] && req_ready[client]) measured_accepts[client]++;
+      end
+
+      // Arbitration against the reference rule
+      if (req_ready != '0) begin
+        int unsigned winner;
+        winner = rule_winner(req_valid);
+        check(req_ready == NumClients'(1) << winner, $sformatf(
+              "requests %b: took %b, the rule picks client %0d", req_valid, req_ready, winner));
+        rule_pointer = (winner + 1) % NumClients;
+      end
 
       // Client handshakes and new requests
       for (int unsigned client = 0; client < NumClients; client++) begin
@@ -375,8 +414,9 @@ module tb_wme_rdma #(
     clients_on = 1'b1;
     repeat (1000) @(posedge clk);
     measured_beats = 0;
+    foreach (measured_accepts[client]) measured_accepts[client] = 0;
     start_cycle = cycle;
-    measuring = 1'b1;
+    measuring   = 1'b1;
     repeat (4000) @(posedge clk);
     measuring = 1'b0;
     bandwidth = real'(measured_beats) * 16.0 / real'(cycle - start_cycle);
@@ -385,9 +425,34 @@ module tb_wme_rdma #(
     $display("read bandwidth at %0d cycles latency with %0d bursts: %0.2f bytes per cycle",
              BandwidthLatency, ReadBursts, bandwidth);
     check(bandwidth >= 0.95 * bound, $sformatf("bandwidth below %0.2f", 0.95 * bound));
+
+    // With every client asking, each round serves every client once
+    $display("accepted while saturated: swm %0d, cur %0d, mvp %0d, ctl %0d",
+             measured_accepts[ClientSwm], measured_accepts[ClientCur], measured_accepts[ClientMvp],
+             measured_accepts[ClientCtl]);
+    foreach (measured_accepts[client]) begin
+      longint unsigned swm_accepts;
+      swm_accepts = measured_accepts[ClientSwm];
+      check(
+          measured_accepts[client] + 1 >= swm_accepts && measured_accepts[client] <= swm_accepts + 1,
+          $sformatf(
+          "client %0d took %0d requests against %0d of swm",
+          client,
+          measured_accepts[client],
+          swm_accepts
+          ));
+    end
     clients_on = 1'b0;
     wait_drained();
     check(completed_requests == accepted_requests, "every request completed");
+
+    // Longest wait of each client, in requests of others taken meanwhile
+    foreach (most_passed_over[client]) begin
+      $display("client %0d passed over at most %0d times", client, most_passed_over[client]);
+      check(most_passed_over[client] <= NumClients - 1, $sformatf(
+            "client %0d passed over %0d times", client, most_passed_over[client]));
+    end
+    check(most_passed_over[ClientMvp] == NumClients - 1, "mvp never waited a whole round");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
