@@ -65,8 +65,12 @@ Weaknesses
   first-stripe predictor reads are not overlapped with the previous job's last
   searches. Projected to the full ladder this is under 1% of the load.
 - Level C and independent scheduling run at 69 to 73 cycles per search on the top
-  rungs, because current-block reads wait behind window fills for read IDs. Neither
-  shape is a performance target.
+  rungs. In the first 7 to 12 columns of each stripe, searches wait 90 to 200 cycles
+  per column for window fills while all 64 read IDs are busy, and in the last columns
+  of a stripe the read IDs are partly idle because the window ring is full. Starting
+  the next stripe's fills in those idle cycles would recover part of it; Level C at
+  full size is close to the read port's limit at 300 cycles. Neither shape is a
+  performance target.
 - Searches of one picture on the same reference never share a window, so a job whose
   two lists name the same reference uses two windows.
 - wdma keeps at most 16 write bursts waiting for their responses, one record every
