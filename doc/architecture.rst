@@ -148,8 +148,12 @@ reference when pairing is on; chained when a walk has at most two windows and a
 range above 32 or is merged), requests stripe centres from mvp up to two stripes
 ahead, sends window and block commands, and issues searches. A producer that has
 left the job table counts as started, because ctl retires an entry only after its
-completion. The next job's first stripe request waits for the previous job's last
-search, which costs about 3,400 cycles at 20 blocks wide.
+completion. The next job starts once the previous job's last stripe request has been
+accepted. Two job contexts hold the jobs in flight, each stage reads the context of
+the stripe it works on, and a context is freed after its job's last search and block
+command. The stripe look-ahead runs across the job boundary, so the next job's
+predictor reads and first fills overlap the previous job's last stripe; a boundary
+costs about 290 cycles at 20 blocks wide (``top_perf_top_41``).
 
 wme_rdma
 ~~~~~~~~

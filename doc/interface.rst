@@ -344,8 +344,9 @@ Among the fetched valid jobs that have not started, the block picks the oldest
 group that has one and, in it, the lowest layer whose producers have all started
 (ties go to the older entry). A producer is the entry at ring index ``p + offset``
 for the job at index p. An invalid job counts as started and completed with an
-error. One job at a time is walked, so the next job starts when the previous one has
-issued its last search.
+error. Searches are issued one job at a time, in start order. The next job starts
+once the previous one has sent its last stripe request, so its predictor reads and
+first window fills overlap the previous job's last stripe.
 
 A chain of positive offsets can name an entry that the four-job table cannot hold
 while the oldest job waits. For example, p (layer 2) names p+1 (+1) and p+1 (layer 1)

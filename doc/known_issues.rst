@@ -61,9 +61,8 @@ Weaknesses
 
 - The FME filter computes 208 samples per read cycle, more than the 128 planned, and
   is idle 22 of every 64 cycles; it could be time-shared to save area.
-- A job boundary costs about 3,400 cycles at 20 blocks wide, because the next job's
-  first-stripe predictor reads are not overlapped with the previous job's last
-  searches. Projected to the full ladder this is under 1% of the load.
+- A job boundary costs about 290 cycles at 20 blocks wide (``top_perf_top_41``),
+  spent in the next job's first columns waiting for window fills.
 - Level C and independent scheduling run at 69 to 73 cycles per search on the top
   rungs. In the first 7 to 12 columns of each stripe, searches wait 90 to 200 cycles
   per column for window fills while all 64 read IDs are busy, and in the last columns

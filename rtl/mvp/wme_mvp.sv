@@ -231,15 +231,8 @@ module wme_mvp #(
   logic pass_read;
   logic pass_data_valid_q;
   logic pass_last;
-  logic signed [SumWidth-1:0] sum_x_q;
-  logic signed [SumWidth-1:0] sum_y_q;
-  logic signed [ProductWidth-1:0] product_x_q;
-  logic signed [ProductWidth-1:0] product_y_q;
-  logic [RecipWidth-1:0] multiplier_q;
   logic [4:0] multiply_count_q;
-  logic signed [CenterWidth-1:0] center_x_q;
-  logic signed [CenterWidth-1:0] center_y_q;
-  mv_t [NumSearches-1:0] centers_q;
+  mv_t [NumSearches-1:0] centers;
   mv_t pass_vector;
   mv_t spatial_pass_data;
   mv_t temporal_pass_data;
@@ -506,54 +499,30 @@ module wme_mvp #(
   assign pass_vector = job.pred_enable[PredSpatial] ? spatial_pass_data :
       job.pred_enable[PredTemporal] ? temporal_pass_data : '0;
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == StPassStart) begin
-      sum_x_q <= '0;
-      sum_y_q <= '0;
-    end else if (pass_data_valid_q) begin
-      sum_x_q <= sum_x_q + SumWidth'(pass_vector.x);
-      sum_y_q <= sum_y_q + SumWidth'(pass_vector.y);
-    end
-  end
-
-  // Serial multiply of the sums by R, most significant bit first
-  always_ff @(posedge clk_i) begin
-    if (state_q == StPassFlush) begin
-      product_x_q  <= '0;
-      product_y_q  <= '0;
-      multiplier_q <= stripe_q.two_rows ? (recip_q[stripe_q.slot] >> 1) : recip_q[stripe_q.slot];
-    end else if (state_q == StMultiply) begin
-      product_x_q <= (product_x_q <<< 1) +
-          (multiplier_q[RecipWidth-1] ? ProductWidth'(sum_x_q) : '0);
-      product_y_q <= (product_y_q <<< 1) +
-          (multiplier_q[RecipWidth-1] ? ProductWidth'(sum_y_q) : '0);
-      multiplier_q <= multiplier_q << 1;
-    end
-  end
-
-  // Centre rounding and clamp
-  always_ff @(posedge clk_i) begin
-    if (state_q == StRound) begin
-      center_x_q <= round_center_x(product_x_q);
-      center_y_q <= round_center_y(product_y_q);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      centers_q <= '0;
-    end else if (stripe_accept) begin
-      centers_q <= '0;
-    end else if (state_q == StClamp) begin
-      centers_q[search_q].x <= clamp_center(center_x_q, bound_x_low_q, bound_x_high_q);
-      centers_q[search_q].y <= clamp_center(center_y_q, bound_y_low_q, bound_y_high_q);
-    end
-  end
+  wme_mvp_center u_center (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(state_q == StPassStart),
+      .add_i(pass_data_valid_q),
+      .vector_i(pass_vector),
+      .load_i(state_q == StPassFlush),
+      .multiplier_i(stripe_q.two_rows ? (recip_q[stripe_q.slot] >> 1) : recip_q[stripe_q.slot]),
+      .step_i(state_q == StMultiply),
+      .round_i(state_q == StRound),
+      .clamp_i(state_q == StClamp),
+      .search_i(search_q),
+      .bound_x_low_i(bound_x_low_q),
+      .bound_x_high_i(bound_x_high_q),
+      .bound_y_low_i(bound_y_low_q),
+      .bound_y_high_i(bound_y_high_q),
+      .reset_centers_i(stripe_accept),
+      .centers_o(centers)
+  );
 
   assign stripe_center_valid_o = (state_q == StRespond) && !abort_i;
   assign stripe_center_o.slot = stripe_q.slot;
   assign stripe_center_o.search_mask = stripe_q.search_mask;
-  assign stripe_center_o.center = centers_q;
+  assign stripe_center_o.center = centers;
 
   // Buffer states
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -629,77 +598,35 @@ module wme_mvp #(
       .idle_o(search_idle)
   );
 
-  // Vector buffers: the stripe engine owns a buffer until its centres are sent
-  spatial_addr_t  write_spatial_addr;
-  temporal_addr_t write_temporal_addr;
+  // Vector buffers
   spatial_addr_t  pass_spatial_addr;
   temporal_addr_t pass_temporal_addr;
 
-  assign write_spatial_addr = SpatialAddrWidth'({
-    write_dest.search, write_dest.row, write_dest.col
-  });
-  assign write_temporal_addr = TemporalAddrWidth'({
-    write_dest.search, write_dest.row[0], BxWidth'(write_dest.col)
-  });
-  assign pass_spatial_addr = SpatialAddrWidth'({search_q, pass_row_index, pass_sbx});
+  assign pass_spatial_addr  = SpatialAddrWidth'({search_q, pass_row_index, pass_sbx});
   assign pass_temporal_addr = TemporalAddrWidth'({search_q, pass_row_q, pass_bx_q});
 
-  mv_t pass_spatial_mux[Buffers];
-  mv_t pass_temporal_mux[Buffers];
-
-  logic [Buffers-1:0] spatial_read;
-  logic [Buffers-1:0] spatial_write;
-  logic [Buffers-1:0] temporal_read;
-  logic [Buffers-1:0] temporal_write;
-
-  // A buffer is written only while it fills and read only after its writes have
-  // drained, so one RAM port serves both
-  for (genvar b = 0; b < Buffers; b++) begin : gen_buffer
-    logic engine_owner;
-    logic write_here;
-    spatial_addr_t spatial_read_addr;
-    temporal_addr_t temporal_read_addr;
-
-    assign engine_owner = (fill_ptr_q == BufferIndexWidth'(b)) && (buffer_state_q[b] != BufReady);
-    assign write_here = write_valid && (fill_ptr_q == BufferIndexWidth'(b));
-    assign spatial_read[b] = (engine_owner ? pass_read : search_spatial_read[b]) && !abort_i;
-    assign temporal_read[b] = (engine_owner ? pass_read : search_temporal_read[b]) && !abort_i;
-    assign spatial_write[b] = write_here && !write_dest.temporal;
-    assign temporal_write[b] = write_here && write_dest.temporal;
-    assign spatial_read_addr = engine_owner ? pass_spatial_addr : search_spatial_addr;
-    assign temporal_read_addr = engine_owner ? pass_temporal_addr : search_temporal_addr;
-
-    wme_ram_1rw #(
-        .Depth(SpatialDepth),
-        .Width(2 * MvWidth)
-    ) u_spatial (
-        .clk_i(clk_i),
-        .enable_i(spatial_read[b] || spatial_write[b]),
-        .write_i(spatial_write[b]),
-        .addr_i(spatial_write[b] ? write_spatial_addr : spatial_read_addr),
-        .write_data_i(write_vector),
-        .read_data_o(spatial_data[b])
-    );
-
-    wme_ram_1rw #(
-        .Depth(TemporalDepth),
-        .Width(2 * MvWidth)
-    ) u_temporal (
-        .clk_i(clk_i),
-        .enable_i(temporal_read[b] || temporal_write[b]),
-        .write_i(temporal_write[b]),
-        .addr_i(temporal_write[b] ? write_temporal_addr : temporal_read_addr),
-        .write_data_i(write_vector),
-        .read_data_o(temporal_data[b])
-    );
-
-    assign pass_spatial_mux[b]  = spatial_data[b];
-    assign pass_temporal_mux[b] = temporal_data[b];
-
-  end
-
-  assign spatial_pass_data = pass_spatial_mux[fill_ptr_q];
-  assign temporal_pass_data = pass_temporal_mux[fill_ptr_q];
+  wme_mvp_buffers #(
+      .Cfg(Cfg)
+  ) u_buffers (
+      .clk_i(clk_i),
+      .abort_i(abort_i),
+      .fill_ptr_i(fill_ptr_q),
+      .buffer_ready_i(buffer_ready),
+      .write_valid_i(write_valid),
+      .write_dest_i(write_dest),
+      .write_vector_i(write_vector),
+      .pass_read_i(pass_read),
+      .pass_spatial_addr_i(pass_spatial_addr),
+      .pass_temporal_addr_i(pass_temporal_addr),
+      .pass_spatial_data_o(spatial_pass_data),
+      .pass_temporal_data_o(temporal_pass_data),
+      .search_spatial_read_i(search_spatial_read),
+      .search_spatial_addr_i(search_spatial_addr),
+      .search_temporal_read_i(search_temporal_read),
+      .search_temporal_addr_i(search_temporal_addr),
+      .spatial_data_o(spatial_data),
+      .temporal_data_o(temporal_data)
+  );
 
   assign idle_o = (state_q == StIdle) && !records_busy && search_idle &&
       (buffer_state_q == {Buffers{BufFree}});
@@ -731,9 +658,6 @@ module wme_mvp #(
   source_rows_adjacent :
   assert property (state_q == StSearch |-> sby_q[1] - sby_q[0] <= 8'd1);
   for (genvar b = 0; b < Buffers; b++) begin : gen_buffer_checks
-    read_write_apart :
-    assert property (!(spatial_read[b] && spatial_write[b]) &&
-                     !(temporal_read[b] && temporal_write[b]));
     search_reads_own_buffer :
     assert property ((search_spatial_read[b] || search_temporal_read[b]) |->
                      buffer_state_q[b] == BufReady);
@@ -741,11 +665,11 @@ module wme_mvp #(
   for (genvar s = 0; s < NumSearches; s++) begin : gen_center_checks
     center_inside_bounds :
     assert property (stripe_center_valid_o && stripe_q.search_mask[s] |->
-                     (centers_q[s].x >= bound_x_low_q) && (centers_q[s].x <= bound_x_high_q) &&
-                     (centers_q[s].y >= bound_y_low_q) && (centers_q[s].y <= bound_y_high_q));
+                     (centers[s].x >= bound_x_low_q) && (centers[s].x <= bound_x_high_q) &&
+                     (centers[s].y >= bound_y_low_q) && (centers[s].y <= bound_y_high_q));
     center_on_grid :
     assert property (stripe_center_valid_o |->
-                     (centers_q[s].x[3:0] == '0) && (centers_q[s].y[1:0] == '0));
+                     (centers[s].x[3:0] == '0) && (centers[s].y[1:0] == '0));
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

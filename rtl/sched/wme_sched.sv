@@ -1,7 +1,9 @@
 // Job walker. Picks the next job from the table and walks it stripe by stripe: a stripe
 // request to mvp, fill commands to swm once the centres are back, block commands to cur and one
-// search per block and reference to mvp. One job is walked at a time, and the next one starts
-// when the last search and block command of the previous one have left.
+// search per block and reference to mvp. The next job starts as soon as the previous one has
+// requested its last stripe, so its predictor reads and first fills run while the previous
+// job's last stripe is searched. Two job contexts hold the jobs in flight, and each stage reads
+// the context of the stripe or job it works on.
 module wme_sched #(
     /* verilator lint_off UNUSEDPARAM */  // the walker has no configurable sizes
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg
@@ -13,12 +15,13 @@ module wme_sched #(
     /* verilator lint_on SYNCASYNCNET */
 
     // Job table
-    input wme_pkg::job_entry_t [wme_pkg::JobSlots-1:0] job_table_i,
+    input wme_pkg::job_entry_t   [wme_pkg::JobSlots-1:0] job_table_i,
     input wme_pkg::block_coord_t [wme_pkg::JobSlots-1:0] watermark_i,
 
     // Job start, to ctl and wdma
     output logic           job_start_valid_o,
     output wme_pkg::slot_t job_start_slot_o,
+    output logic           job_start_stalled_o,
 
     // Stripe predictors, to and from mvp
     output logic                    stripe_req_valid_o,
@@ -60,18 +63,30 @@ module wme_sched #(
   import wme_sched_pkg::*;
 
   // Job state
-  logic job_active_q;
-  logic last_issued_q;
   logic load_q;
   logic go_q;
   slot_t slot_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the walk uses part of the entry
   job_entry_t entry_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  job_ctx_t ctx_q;
+  job_ctx_t [NumContexts-1:0] ctx_q;
+  ctx_id_t free_ctx_q;
+  ctx_id_t new_ctx_q;
+  ctx_id_t walk_ctx_q;
+  logic [NumContexts-1:0] walk_busy_q;
   logic [OwedWidth-1:0] owed_q;
 
+  // Current block walk, one job after the other
+  logic [NumContexts-1:0] cur_wait_q;
+  ctx_id_t cur_next_q;
+  ctx_id_t cur_ctx_q;
+  logic cur_go_q;
+  logic cur_running_q;
+  logic cur_launch;
+  logic [NumContexts-1:0] ctx_busy;
+
   logic allow;
+  logic requests_done;
   logic stripe_started;
   logic job_issued;
   logic cur_done;
@@ -88,7 +103,13 @@ module wme_sched #(
   seq_t [NumWindows-1:0] fill_count;
   job_ctx_t ctx;
 
-  assign allow = !job_active_q && !job_start_valid_o;
+  for (genvar c = 0; c < NumContexts; c++) begin : gen_ctx_busy
+    assign ctx_busy[c] = walk_busy_q[c] || cur_wait_q[c] ||
+        (cur_running_q && cur_ctx_q == ctx_id_t'(c));
+  end
+
+  // A new job needs the stripe requests of the previous one sent and a free context
+  assign allow = !job_start_valid_o && !load_q && !go_q && requests_done && !ctx_busy[free_ctx_q];
 
   wme_sched_start u_start (
       .clk_i(clk_i),
@@ -97,7 +118,8 @@ module wme_sched #(
       .allow_i(allow),
       .abort_i(abort_i),
       .start_valid_o(job_start_valid_o),
-      .start_slot_o(job_start_slot_o)
+      .start_slot_o(job_start_slot_o),
+      .stalled_o(job_start_stalled_o)
   );
 
   // Job context, derived the cycle after the entry is latched
@@ -176,25 +198,32 @@ module wme_sched #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_active_q <= 1'b0;
-      last_issued_q <= 1'b0;
       load_q <= 1'b0;
       go_q <= 1'b0;
+      free_ctx_q <= '0;
+      new_ctx_q <= '0;
+      walk_ctx_q <= '0;
+      walk_busy_q <= '0;
     end else if (abort_i) begin
-      job_active_q <= 1'b0;
-      last_issued_q <= 1'b0;
       load_q <= 1'b0;
       go_q <= 1'b0;
+      free_ctx_q <= '0;
+      new_ctx_q <= '0;
+      walk_ctx_q <= '0;
+      walk_busy_q <= '0;
     end else begin
       load_q <= job_start_valid_o;
       go_q   <= load_q;
       if (job_start_valid_o) begin
-        job_active_q  <= 1'b1;
-        last_issued_q <= 1'b0;
-      end else begin
-        if (job_issued) last_issued_q <= 1'b1;
-        if (last_issued_q && cur_done) job_active_q <= 1'b0;
+        new_ctx_q  <= free_ctx_q;
+        free_ctx_q <= !free_ctx_q;
       end
+      // Contexts are walked in start order
+      if (job_issued) begin
+        walk_busy_q[walk_ctx_q] <= 1'b0;
+        walk_ctx_q <= !walk_ctx_q;
+      end
+      if (job_start_valid_o) walk_busy_q[free_ctx_q] <= 1'b1;
     end
   end
 
@@ -203,7 +232,37 @@ module wme_sched #(
       slot_q  <= job_start_slot_o;
       entry_q <= job_table_i[job_start_slot_o];
     end
-    if (load_q) ctx_q <= ctx;
+    if (load_q) ctx_q[new_ctx_q] <= ctx;
+  end
+
+  // The block command walk of a job starts once the previous job's walk has ended
+  assign cur_launch = cur_wait_q[cur_next_q] && !cur_running_q && !cur_go_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_wait_q <= '0;
+      cur_next_q <= '0;
+      cur_ctx_q <= '0;
+      cur_go_q <= 1'b0;
+      cur_running_q <= 1'b0;
+    end else if (abort_i) begin
+      cur_wait_q <= '0;
+      cur_next_q <= '0;
+      cur_ctx_q <= '0;
+      cur_go_q <= 1'b0;
+      cur_running_q <= 1'b0;
+    end else begin
+      cur_go_q <= cur_launch;
+      if (go_q) cur_wait_q[new_ctx_q] <= 1'b1;
+      if (cur_launch) begin
+        cur_wait_q[cur_next_q] <= 1'b0;
+        cur_ctx_q <= cur_next_q;
+        cur_next_q <= !cur_next_q;
+        cur_running_q <= 1'b1;
+      end else if (!cur_go_q && cur_done) begin
+        cur_running_q <= 1'b0;
+      end
+    end
   end
 
   wme_sched_stripe u_stripe (
@@ -212,6 +271,7 @@ module wme_sched #(
       .abort_i(abort_i),
       .ctx_i(ctx_q),
       .go_i(go_q),
+      .go_ctx_id_i(new_ctx_q),
       .stripe_started_i(stripe_started),
       .job_table_i(job_table_i),
       .watermark_i(watermark_i),
@@ -221,6 +281,7 @@ module wme_sched #(
       .info_valid_o(info_valid),
       .info_ready_i(info_ready),
       .info_o(info),
+      .requests_done_o(requests_done),
       .idle_o(stripe_idle)
   );
 
@@ -252,7 +313,6 @@ module wme_sched #(
       .rst_ni(rst_ni),
       .abort_i(abort_i),
       .ctx_i(ctx_q),
-      .go_i(go_q),
       .stripe_valid_i(stripe_valid),
       .stripe_ready_o(stripe_ready),
       .stripe_i(stripe),
@@ -268,8 +328,8 @@ module wme_sched #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .abort_i(abort_i),
-      .ctx_i(ctx_q),
-      .go_i(go_q),
+      .ctx_i(ctx_q[cur_ctx_q]),
+      .go_i(cur_go_q),
       .cur_cmd_valid_o(cur_cmd_valid_o),
       .cur_cmd_ready_i(cur_cmd_ready_i),
       .cur_cmd_o(cur_cmd_o),
@@ -294,32 +354,57 @@ module wme_sched #(
   end
 
   assign stripe_active_o = (owed_q != '0);
-  assign idle_o = !job_active_q && !job_start_valid_o && stripe_idle && window_idle && walk_idle &&
-      cur_done && (owed_q == '0);
+  assign idle_o = (ctx_busy == '0) && !job_start_valid_o && !load_q && !go_q && !cur_go_q &&
+      stripe_idle && window_idle && walk_idle && cur_done && (owed_q == '0);
 
 `ifndef SYNTHESIS
-  logic searched_since_start_q;
+  logic after_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      searched_since_start_q <= 1'b0;
-    end else if (job_start_valid_o) begin
-      searched_since_start_q <= 1'b0;
+      after_last_q <= 1'b1;
+    end else if (abort_i || job_issued) begin
+      after_last_q <= 1'b1;
     end else if (search_valid_o && search_ready_i) begin
-      searched_since_start_q <= 1'b1;
+      after_last_q <= 1'b0;
     end
   end
 
-  one_job_at_a_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start_valid_o |-> !job_active_q);
+  slot_t [NumContexts-1:0] ctx_slot;
+
+  for (genvar c = 0; c < NumContexts; c++) begin : gen_ctx_slot
+    assign ctx_slot[c] = ctx_q[c].slot;
+  end
+
+  // Arguments are sampled with the property, the body reads nothing else
+  function automatic logic slot_in_flight(slot_t slot, logic [NumContexts-1:0] busy,
+                                          slot_t [NumContexts-1:0] slots);
+    for (int c = 0; c < NumContexts; c++) begin
+      if (busy[c] && slots[c] == slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  start_into_free_context :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_start_valid_o |-> !ctx_busy[free_ctx_q] && requests_done);
+
+  at_most_two_jobs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_start_valid_o |-> !(walk_busy_q[0] && walk_busy_q[1]));
+
+  contexts_hold_other_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start_valid_o |-> !slot_in_flight(
+      job_start_slot_o, ctx_busy, ctx_slot
+  ));
 
   searches_of_walked_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      search_valid_o |-> job_active_q && search_o.slot == ctx_q.slot);
+      search_valid_o |-> walk_busy_q[walk_ctx_q] && search_o.slot == ctx_q[walk_ctx_q].slot);
 
   first_search_of_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      search_valid_o |-> search_o.first == !searched_since_start_q);
+      search_valid_o |-> search_o.first == after_last_q);
 
   search_fills_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -336,17 +421,24 @@ module wme_sched #(
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
       ime_done_valid_i |-> owed_q != '0 || stripe_opened);
 
-  window_of_walked_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      window_cmd_valid_o |-> job_active_q && window_cmd_o.slot == ctx_q.slot);
+  window_of_job_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_cmd_valid_o |-> slot_in_flight(
+      window_cmd_o.slot, ctx_busy, ctx_slot
+  ));
 
-  cur_of_walked_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cur_cmd_valid_o |-> job_active_q && cur_cmd_o.slot == ctx_q.slot);
+  cur_of_job_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cur_cmd_valid_o |-> slot_in_flight(
+      cur_cmd_o.slot, ctx_busy, ctx_slot
+  ));
 
-  stripe_req_of_walked_job :
+  cur_launch_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stripe_req_valid_o |-> job_active_q && stripe_req_o.slot == ctx_q.slot);
+      cur_go_q |-> ctx_busy[cur_ctx_q] && cur_done);
+
+  stripe_req_of_job_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stripe_req_valid_o |-> slot_in_flight(
+      stripe_req_o.slot, ctx_busy, ctx_slot
+  ));
 
   outputs_quiet_in_reset :
   assert property (@(posedge clk_i)

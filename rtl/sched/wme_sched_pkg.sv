@@ -5,6 +5,7 @@ package wme_sched_pkg;
 
   localparam int unsigned NumSources = 2;
   localparam int unsigned NumProducers = NumSearches * NumSources;
+  localparam int unsigned NumContexts = 2;
   localparam int unsigned ColWidth = 9;
   localparam int unsigned StripeCountWidth = 10;
   localparam int unsigned StripeSearchWidth = 12;
@@ -13,6 +14,7 @@ package wme_sched_pkg;
   typedef logic [ColWidth-1:0] col_count_t;
   typedef logic [1:0] window_index_t;
   typedef logic [StripeSearchWidth-1:0] stripe_searches_t;
+  typedef logic ctx_id_t;
 
   // Searches and windows of one walk
   typedef struct packed {
@@ -72,6 +74,8 @@ package wme_sched_pkg;
 
   // One stripe of a walk
   typedef struct packed {
+    ctx_id_t ctx_id;
+    logic job_first;
     logic walk;
     block_coord_t row0;
     logic two_rows;

@@ -1,17 +1,20 @@
 // Stripe requests to mvp. Walks the stripes of the job, works out how many rows each producer
 // must have written for the stripe, and sends the request once the watermarks show them and the
-// searches are at most two stripes behind. Every request also queues its stripe for the window
-// stage, which pairs it with the centres that come back.
+// searches are at most two stripes behind. The lookahead counts stripes of every job, so the
+// first stripes of the next job are requested while the previous job's last stripe is searched.
+// Every request also queues its stripe for the window stage, which pairs it with the centres
+// that come back.
 module wme_sched_stripe (
     input logic clk_i,
     input logic rst_ni,
     input logic abort_i,
 
     /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job
-    input wme_sched_pkg::job_ctx_t ctx_i,
+    input wme_sched_pkg::job_ctx_t [wme_sched_pkg::NumContexts-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                    go_i,
-    input logic                    stripe_started_i,
+    input logic                                                     go_i,
+    input wme_sched_pkg::ctx_id_t                                   go_ctx_id_i,
+    input logic                                                     stripe_started_i,
 
     input wme_pkg::job_entry_t   [wme_pkg::JobSlots-1:0] job_table_i,
     input wme_pkg::block_coord_t [wme_pkg::JobSlots-1:0] watermark_i,
@@ -24,6 +27,7 @@ module wme_sched_stripe (
     input  logic                        info_ready_i,
     output wme_sched_pkg::stripe_info_t info_o,
 
+    output logic requests_done_o,
     output logic idle_o
 );
 
@@ -51,7 +55,10 @@ module wme_sched_stripe (
     ReqWait
   } req_state_e;
 
+  typedef logic [StripeCountWidth-1:0] stripe_count_t;
+
   req_state_e state_q;
+  ctx_id_t ctx_id_q;
   logic walk_q;
   block_coord_t row0_q;
   block_coord_t last_row_q;
@@ -60,8 +67,9 @@ module wme_sched_stripe (
   row_count_t need_spatial_q;
   row_count_t need_temporal_q;
   logic producers_ready_q;
-  logic [StripeCountWidth-1:0] requested_q;
-  logic [StripeCountWidth-1:0] started_q;
+  stripe_count_t requested_q;
+  stripe_count_t started_q;
+  stripe_count_t ahead;
 
   logic two_rows;
   logic walk_last;
@@ -73,14 +81,16 @@ module wme_sched_stripe (
   logic info_pop_valid;
   stripe_req_t req;
   stripe_info_t info;
-  /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the plan
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job and plan
+  job_ctx_t ctx;
   walk_plan_t plan;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign plan = ctx_i.walk[walk_q];
-  assign two_rows = ctx_i.level_cplus && (row0_q != ctx_i.bh_last);
-  assign walk_last = two_rows ? (row0_q == ctx_i.bh_before_last) : (row0_q == ctx_i.bh_last);
-  assign job_last = walk_last && (!ctx_i.two_walks || walk_q);
+  assign ctx = ctx_i[ctx_id_q];
+  assign plan = ctx.walk[walk_q];
+  assign two_rows = ctx.level_cplus && (row0_q != ctx.bh_last);
+  assign walk_last = two_rows ? (row0_q == ctx.bh_before_last) : (row0_q == ctx.bh_last);
+  assign job_last = walk_last && (!ctx.two_walks || walk_q);
 
   // Rows needed from the producers
   row_count_t spatial_row;
@@ -88,11 +98,11 @@ module wme_sched_stripe (
   row_count_t temporal_need;
 
   always_comb begin
-    spatial_row_max = row_count_t'(ctx_i.src_blocks_y) - 1'b1;
+    spatial_row_max = row_count_t'(ctx.src_blocks_y) - 1'b1;
     spatial_row = row_count_t'(spatial_row_q);
     if (spatial_row > spatial_row_max) spatial_row = spatial_row_max;
     temporal_need = row_count_t'(last_row_q) + RowsPastLast;
-    if (temporal_need > row_count_t'(ctx_i.bh)) temporal_need = row_count_t'(ctx_i.bh);
+    if (temporal_need > row_count_t'(ctx.bh)) temporal_need = row_count_t'(ctx.bh);
   end
 
   // Producer readiness
@@ -104,7 +114,7 @@ module wme_sched_stripe (
       producer_t producer;
       logic live;
       row_count_t need;
-      producer = ctx_i.producer[p];
+      producer = ctx.producer[p];
       live = job_table_i[producer.slot].valid && !job_table_i[producer.slot].done &&
           job_table_i[producer.slot].ring_index == producer.index;
       need = producer.temporal ? need_temporal_q : need_spatial_q;
@@ -115,12 +125,15 @@ module wme_sched_stripe (
     end
   end
 
+  // Stripes requested and not yet walked, across the job boundary
+  assign ahead = requested_q - started_q;
   assign send = (state_q == ReqWait) && producers_ready_q && req_push_ready && info_push_ready &&
-      (requested_q < started_q + StripeCountWidth'(Lookahead));
+      (ahead < stripe_count_t'(Lookahead));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ReqIdle;
+      ctx_id_q <= '0;
       walk_q <= 1'b0;
       row0_q <= '0;
       requested_q <= '0;
@@ -139,11 +152,10 @@ module wme_sched_stripe (
       unique case (state_q)
         ReqIdle: begin
           if (go_i) begin
-            state_q <= ReqRow;
-            walk_q <= 1'b0;
-            row0_q <= '0;
-            requested_q <= '0;
-            started_q <= '0;
+            state_q  <= ReqRow;
+            ctx_id_q <= go_ctx_id_i;
+            walk_q   <= 1'b0;
+            row0_q   <= '0;
           end
         end
         ReqRow: state_q <= ReqMultiply;
@@ -179,11 +191,11 @@ module wme_sched_stripe (
     end
     if (state_q == ReqMultiply) begin
       spatial_row_q <= block_coord_t'(
-          (ProductWidth'(position_q) * ProductWidth'(ctx_i.pos_scale_y)) >> ScaleShift);
+          (ProductWidth'(position_q) * ProductWidth'(ctx.pos_scale_y)) >> ScaleShift);
     end
     if (state_q == ReqNeed) begin
-      need_spatial_q  <= (spatial_row + RowsPastLast > row_count_t'(ctx_i.src_blocks_y)) ?
-          row_count_t'(ctx_i.src_blocks_y) : spatial_row + RowsPastLast;
+      need_spatial_q  <= (spatial_row + RowsPastLast > row_count_t'(ctx.src_blocks_y)) ?
+          row_count_t'(ctx.src_blocks_y) : spatial_row + RowsPastLast;
       need_temporal_q <= temporal_need;
     end
   end
@@ -191,7 +203,7 @@ module wme_sched_stripe (
   // Request and its stripe
   always_comb begin
     req = '0;
-    req.slot = ctx_i.slot;
+    req.slot = ctx.slot;
     req.picture = plan.picture;
     req.search_mask = plan.mask;
     req.row0 = row0_q;
@@ -200,6 +212,8 @@ module wme_sched_stripe (
     req.last = walk_last;
 
     info = '0;
+    info.ctx_id = ctx_id_q;
+    info.job_first = (row0_q == '0) && !walk_q;
     info.walk = walk_q;
     info.row0 = row0_q;
     info.two_rows = two_rows;
@@ -245,6 +259,7 @@ module wme_sched_stripe (
 
   assign stripe_req_valid_o = req_pop_valid;
   assign info_valid_o = info_pop_valid;
+  assign requests_done_o = (state_q == ReqIdle) && !req_pop_valid;
   assign idle_o = (state_q == ReqIdle) && !req_pop_valid && !info_pop_valid;
 
 `ifndef SYNTHESIS
@@ -259,12 +274,11 @@ module wme_sched_stripe (
   assert property (@(posedge clk_i) disable iff (!rst_ni) go_i |-> state_q == ReqIdle);
 
   lookahead_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      requested_q <= started_q + StripeCountWidth'(Lookahead));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ahead <= stripe_count_t'(Lookahead));
 
   started_not_past_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
-      stripe_started_i |-> started_q < requested_q);
+      stripe_started_i |-> ahead != '0);
 `endif
 
 endmodule

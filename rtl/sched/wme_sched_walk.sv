@@ -1,15 +1,16 @@
 // Search walker. Issues the searches of each stripe column by column: top block, bottom block,
 // and in each block the searches of the walk in order. Sequence numbers, window columns and
-// block indices are counters stepped once per column, so a search leaves every cycle.
+// block indices are counters stepped once per column, so a search leaves every cycle. Stripes
+// carry the context of their job, so the next job's first stripe follows the previous job's
+// last one directly.
 module wme_sched_walk (
     input logic clk_i,
     input logic rst_ni,
     input logic abort_i,
 
     /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job
-    input wme_sched_pkg::job_ctx_t ctx_i,
+    input wme_sched_pkg::job_ctx_t [wme_sched_pkg::NumContexts-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                    go_i,
 
     input  logic                       stripe_valid_i,
     output logic                       stripe_ready_o,
@@ -51,7 +52,9 @@ module wme_sched_walk (
   block_index_t block_top_q;
   block_index_t block_bottom_q;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the plan
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job and plan
+  job_ctx_t ctx;
+  job_ctx_t load_ctx;
   walk_plan_t plan;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // only the first search of the next stripe's walk
@@ -71,13 +74,15 @@ module wme_sched_walk (
   search_t search;
   block_index_t load_row_base;
 
-  assign plan = ctx_i.walk[info_q.walk];
-  assign load_plan = ctx_i.walk[stripe_i.info.walk];
-  assign last_col = (col_count_t'(bx_q) == ctx_i.bw_last);
+  assign ctx = ctx_i[info_q.ctx_id];
+  assign load_ctx = ctx_i[stripe_i.info.ctx_id];
+  assign plan = ctx.walk[info_q.walk];
+  assign load_plan = load_ctx.walk[stripe_i.info.walk];
+  assign last_col = (col_count_t'(bx_q) == ctx.bw_last);
   assign last_block = (bottom_q == info_q.two_rows);
   assign last_search = (search_q == plan.last_search);
   assign stripe_end = last_col && last_block && last_search;
-  assign final_walk = !ctx_i.two_walks || info_q.walk;
+  assign final_walk = !ctx.two_walks || info_q.walk;
   assign push = active_q && search_push_ready;
 
   // The walker takes the next stripe as the current one issues its last search
@@ -105,7 +110,7 @@ module wme_sched_walk (
       active_q <= 1'b0;
       first_pending_q <= 1'b0;
     end else begin
-      if (go_i) first_pending_q <= 1'b1;
+      if (load) first_pending_q <= stripe_i.info.job_first;
       else if (push) first_pending_q <= 1'b0;
       if (load) active_q <= 1'b1;
       else if (push && stripe_end) active_q <= 1'b0;
@@ -120,17 +125,17 @@ module wme_sched_walk (
       bottom_q <= 1'b0;
       search_q <= load_plan.first_search;
       block_top_q <= load_row_base;
-      block_bottom_q <= load_row_base + block_index_t'(ctx_i.bw);
-      next_row_base_q <= load_row_base +
-          (stripe_i.info.two_rows ? block_index_t'({ctx_i.bw, 1'b0}) : block_index_t'(ctx_i.bw));
+      block_bottom_q <= load_row_base + block_index_t'(load_ctx.bw);
+      next_row_base_q <= load_row_base + (stripe_i.info.two_rows ?
+          block_index_t'({load_ctx.bw, 1'b0}) : block_index_t'(load_ctx.bw));
       for (int s = 0; s < NumSearches; s++) begin
         ring_q[s] <= stripe_i.search[s].ring;
         center_q[s] <= stripe_i.search[s].center;
         row0_q[s] <= stripe_i.search[s].row0;
         seq_left_q[s] <= stripe_i.search[s].base;
-        seq_right_q[s] <= stripe_i.search[s].base + seq_t'(ctx_i.span);
+        seq_right_q[s] <= stripe_i.search[s].base + seq_t'(load_ctx.span);
         release_next_q[s] <= stripe_i.search[s].base + 1'b1;
-        release_end_q[s] <= stripe_i.search[s].base + seq_t'(ctx_i.span) + 1'b1;
+        release_end_q[s] <= stripe_i.search[s].base + seq_t'(load_ctx.span) + 1'b1;
         win_x0_q[s] <= pel_coord_t'({stripe_i.search[s].tile_col0, 4'b0000});
       end
     end else if (push) begin
@@ -160,7 +165,7 @@ module wme_sched_walk (
   // Search fields
   always_comb begin
     search = '0;
-    search.slot = ctx_i.slot;
+    search.slot = ctx.slot;
     search.search = search_q;
     search.bx = bx_q;
     search.by = info_q.row0 + block_coord_t'(bottom_q);
@@ -217,7 +222,7 @@ module wme_sched_walk (
       previous_bx_q <= '0;
       previous_by_q <= '0;
       previous_search_q <= '0;
-    end else if (abort_i || go_i) begin
+    end else if (abort_i || (load && stripe_i.info.job_first)) begin
       previous_valid_q <= 1'b0;
     end else if (push) begin
       previous_valid_q <= 1'b1;
@@ -236,7 +241,7 @@ module wme_sched_walk (
       (search.bx == previous_bx_q && search.by == previous_by_q + 1'b1 && bottom_q) ||
       (search.bx == previous_bx_q + 1'b1 && !bottom_q &&
        previous_by_q == search.by + block_coord_t'(info_q.two_rows)) ||
-      (search.bx == '0 && col_count_t'(previous_bx_q) == ctx_i.bw_last));
+      (search.bx == '0 && col_count_t'(previous_bx_q) == ctx.bw_last));
 
   search_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -248,21 +253,28 @@ module wme_sched_walk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_q |-> plan.mask[search_q]);
 
   column_in_picture :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) active_q |-> col_count_t'(bx_q) <= ctx_i.bw_last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q |-> col_count_t'(bx_q) <= ctx.bw_last);
 
   row_in_picture :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      active_q |-> info_q.row0 + block_coord_t'(bottom_q) <= ctx_i.bh_last);
+      active_q |-> info_q.row0 + block_coord_t'(bottom_q) <= ctx.bh_last);
 
   bottom_only_in_two_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_q && bottom_q |-> info_q.two_rows);
 
   window_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push |-> search.seq_right - search.seq_left == seq_t'(ctx_i.span));
+      push |-> search.seq_right - search.seq_left == seq_t'(ctx.span));
 
-  go_only_between_jobs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) go_i |-> !active_q && !stripe_valid_i);
+  first_of_job_at_stripe_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push && first_pending_q |-> bx_q == '0 && !bottom_q && search_q == plan.first_search &&
+                                   info_q.job_first);
+
+  job_first_after_job_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && active_q |-> stripe_i.info.job_first == info_q.job_last);
 `endif
 
 endmodule

@@ -8,7 +8,7 @@ module wme_sched_window (
     input logic abort_i,
 
     /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job
-    input wme_sched_pkg::job_ctx_t ctx_i,
+    input wme_sched_pkg::job_ctx_t [wme_sched_pkg::NumContexts-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic                        info_valid_i,
@@ -57,7 +57,8 @@ module wme_sched_window (
   window_index_t window_q;
   seq_t [NumWindows-1:0] fill_count_q;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the plan
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job and plan
+  job_ctx_t ctx;
   walk_plan_t plan;
   /* verilator lint_on UNUSEDSIGNAL */
   logic accept;
@@ -71,7 +72,8 @@ module wme_sched_window (
   window_entry_t entry;
   stripe_ctx_t stripe;
 
-  assign plan = ctx_i.walk[info_q.walk];
+  assign ctx = ctx_i[info_q.ctx_id];
+  assign plan = ctx.walk[info_q.walk];
   assign ring = ring_of(plan.chained, window_q);
 
   // Space in the walker queue is held from here on, only this stage pushes
@@ -109,7 +111,7 @@ module wme_sched_window (
 
   always_comb begin
     for (int k = 0; k < NumSearches; k++) begin
-      tile_col0[k] = pel_coord_t'(center_q[k].x >>> 4) - pel_coord_t'(ctx_i.rx_tiles);
+      tile_col0[k] = pel_coord_t'(center_q[k].x >>> 4) - pel_coord_t'(ctx.rx_tiles);
       row0[k] = y_base_q + pel_coord_t'(center_q[k].y);
     end
   end
@@ -133,7 +135,7 @@ module wme_sched_window (
         end
         WinIssue: begin
           if (issue) begin
-            fill_count_q[ring] <= fill_count_q[ring] + seq_t'(ctx_i.num_cols);
+            fill_count_q[ring] <= fill_count_q[ring] + seq_t'(ctx.num_cols);
             if (3'(window_q) == plan.num_windows - 1'b1) begin
               state_q <= WinPush;
             end else begin
@@ -151,7 +153,7 @@ module wme_sched_window (
     if (accept) begin
       info_q <= info_i;
       search_center_q <= stripe_center_i.center;
-      y_base_q <= pel_coord_t'({info_i.row0, 4'b0000}) - pel_coord_t'(ctx_i.range_y);
+      y_base_q <= pel_coord_t'({info_i.row0, 4'b0000}) - pel_coord_t'(ctx_i[info_i.ctx_id].range_y);
     end
     if (state_q == WinPair) center_q <= center;
     if (state_q == WinPlace) begin
@@ -164,17 +166,17 @@ module wme_sched_window (
   // Fill command of window k
   always_comb begin
     entry = '0;
-    entry.cmd.slot = ctx_i.slot;
+    entry.cmd.slot = ctx.slot;
     entry.cmd.window = ring;
     entry.cmd.chained = plan.chained;
-    entry.cmd.ref_base = addr_t'(ctx_i.ref_addr[plan.window_search[window_q]]) << 6;
-    entry.cmd.stride = ctx_i.stride;
-    entry.cmd.width = ctx_i.width;
-    entry.cmd.height = ctx_i.height;
+    entry.cmd.ref_base = addr_t'(ctx.ref_addr[plan.window_search[window_q]]) << 6;
+    entry.cmd.stride = ctx.stride;
+    entry.cmd.width = ctx.width;
+    entry.cmd.height = ctx.height;
     entry.cmd.tile_col0 = tile_col0_q[window_q];
-    entry.cmd.num_cols = ctx_i.num_cols;
+    entry.cmd.num_cols = ctx.num_cols;
     entry.cmd.row0 = row0_q[window_q];
-    entry.cmd.num_rows = info_q.two_rows ? ctx_i.rows_two : ctx_i.rows_one;
+    entry.cmd.num_rows = info_q.two_rows ? ctx.rows_two : ctx.rows_one;
     entry.stripe_first = (window_q == '0);
     entry.searches = info_q.two_rows ? {plan.row_searches[StripeSearchWidth-2:0], 1'b0} :
         plan.row_searches;
@@ -245,8 +247,8 @@ module wme_sched_window (
 
   center_matches_stripe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |-> stripe_center_i.search_mask == ctx_i.walk[info_i.walk].mask &&
-                 stripe_center_i.slot == ctx_i.slot);
+      accept |-> stripe_center_i.search_mask == ctx_i[info_i.ctx_id].walk[info_i.walk].mask &&
+                 stripe_center_i.slot == ctx_i[info_i.ctx_id].slot);
 
   no_center_without_stripe :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)

@@ -753,10 +753,11 @@ module tb_wme_mvp;
     return sent;
   endfunction
 
-  task automatic run_walk(int slot, logic [NumSearches-1:0] mask, int stripe_list[$]);
+  // Stripe requests of one walk
+  function automatic void walk_requests(int slot, logic [NumSearches-1:0] mask, int stripe_list[$],
+                                        ref stripe_req_t reqs[$]);
     job_t job;
-    stripe_req_t reqs[$];
-    int rows_per_stripe;
+    int   rows_per_stripe;
     job = job_table[slot].job;
     rows_per_stripe = job.level_cplus ? 2 : 1;
     foreach (stripe_list[i]) begin
@@ -772,27 +773,52 @@ module tb_wme_mvp;
       req.last = (i == stripe_list.size() - 1);
       reqs.push_back(req);
     end
+  endfunction
+
+  // Stripes in order, each followed by the searches of its blocks once its centres are back.
+  // The requests run ahead of the searches as far as mvp takes them, so the first stripes of a
+  // walk are requested while the previous walk's last stripe is searched.
+  int searching_index;
+  int overlapped_stripes;
+
+  task automatic run_stripes(stripe_req_t reqs[$]);
     fork
       begin
-        foreach (reqs[i]) send_stripe(reqs[i]);
+        foreach (reqs[i]) begin
+          send_stripe(reqs[i]);
+          if (i > 0 && reqs[i].slot != reqs[i-1].slot && searching_index < i) begin
+            overlapped_stripes++;
+          end
+        end
       end
       begin
         foreach (reqs[i]) begin
           stripe_center_t centre;
+          job_t job;
+          searching_index = i;
+          job = job_table[reqs[i].slot].job;
           while (received_centres.size() == 0) @(negedge clk);
           centre = received_centres.pop_front();
           for (int bx = 0; bx < blocks_x(job); bx++) begin
             for (int row = 0; row < (reqs[i].two_rows ? 2 : 1); row++) begin
               for (int s = 0; s < NumSearches; s++) begin
-                if (mask[s]) begin
-                  send_search(random_search(slot, s, bx, reqs[i].row0 + row, centre.center[s]));
+                if (reqs[i].search_mask[s]) begin
+                  send_search(random_search(
+                              reqs[i].slot, s, bx, reqs[i].row0 + row, centre.center[s]));
                 end
               end
             end
           end
         end
+        searching_index = reqs.size();
       end
     join
+  endtask
+
+  task automatic run_walk(int slot, logic [NumSearches-1:0] mask, int stripe_list[$]);
+    stripe_req_t reqs[$];
+    walk_requests(slot, mask, stripe_list, reqs);
+    run_stripes(reqs);
   endtask
 
   // Stripes of a walk: the top, a few in the middle and the bottom
@@ -837,6 +863,17 @@ module tb_wme_mvp;
     end
   endtask
 
+  // The walks of every slot back to back, as the scheduler overlaps a job boundary
+  task automatic run_round_overlapped();
+    stripe_req_t reqs[$];
+    for (int slot = 0; slot < JobSlots; slot++) begin
+      int stripe_list[$];
+      pick_stripes(job_table[slot].job, stripe_list);
+      walk_requests(slot, random_mask(), stripe_list, reqs);
+    end
+    run_stripes(reqs);
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -848,6 +885,8 @@ module tb_wme_mvp;
     stripe_handshakes = 0;
     search_handshakes = 0;
     saturated_spatial = 0;
+    overlapped_stripes = 0;
+    searching_index = 0;
     saturated_temporal = 0;
     clamped_left = 0;
     clamped_right = 0;
@@ -869,7 +908,8 @@ module tb_wme_mvp;
 
     for (int round = 0; round < NumRounds; round++) begin
       for (int slot = 0; slot < JobSlots; slot++) make_job(slot);
-      run_round();
+      if (round % 2 == 1) run_round_overlapped();
+      else run_round();
       wait_idle(20000, "not idle after a round");
 
       // Abort in the middle of a walk, then run a walk from the top
@@ -897,6 +937,8 @@ module tb_wme_mvp;
     $display("centre clamps: left %0d, right %0d, top %0d, bottom %0d", clamped_left,
              clamped_right, clamped_top, clamped_bottom);
     $display("saturated vectors: spatial %0d, temporal %0d", saturated_spatial, saturated_temporal);
+    $display("stripes requested while another slot's stripe was searched: %0d", overlapped_stripes);
+    check(overlapped_stripes != 0, "no stripe request overlapped the previous walk");
     check(saturated_spatial != 0 && saturated_temporal != 0, "no vector saturated");
     check(clamped_left != 0 && clamped_right != 0 && clamped_top != 0 && clamped_bottom != 0,
           "a picture edge never clamped a centre");

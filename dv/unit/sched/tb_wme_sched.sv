@@ -497,10 +497,21 @@ module tb_wme_sched;
   int stripe_serial;
   int open_stripes;
   int walked_job;
-  int job_stripes_requested;
-  int job_stripes_searched;
+  int stripes_requested;
+  int stripes_searched;
   bit walk_active;
-  bit first_pending;
+  int flight[$];
+  bit last_issued[MaxJobs];
+  int cur_left[MaxJobs];
+  int overlapped_starts;
+
+  // Jobs started whose last search or last block command has not left
+  function automatic int jobs_in_flight();
+    int count;
+    count = 0;
+    foreach (flight[k]) if (!last_issued[flight[k]] || cur_left[flight[k]] > 0) count++;
+    return count;
+  endfunction
 
   function automatic logic [3:0] walk_mask(job_t job, int walk, bit two_walks);
     logic [3:0] mask;
@@ -557,6 +568,7 @@ module tb_wme_sched;
               cmd.bx = block_coord_t'(bx);
               cmd.by = block_coord_t'(row0 + b);
               expect_cur.push_back(cmd);
+              cur_left[n]++;
             end
           end
         end
@@ -689,9 +701,8 @@ module tb_wme_sched;
           srch.block_index = 16'((plan.row0 + b) * bw + bx);
           srch.row_end = plan.final_walk && bx == bw - 1 && b == plan.rows - 1 && s == last_search;
           srch.rows_done = block_coord_t'(plan.row0 + plan.rows);
-          srch.first = first_pending;
+          srch.first = stripe_first && plan.row0 == 0 && plan.walk == 0;
           srch.last = plan.job_last && bx == bw - 1 && b == plan.rows - 1 && s == last_search;
-          first_pending = 1'b0;
           item.search = srch;
           item.stripe_first = stripe_first;
           stripe_first = 1'b0;
@@ -796,7 +807,9 @@ module tb_wme_sched;
     end
     open_stripes = 0;
     walk_active = 1'b0;
-    first_pending = 1'b0;
+    flight.delete();
+    stripes_requested = 0;
+    stripes_searched = 0;
     ime_last_due = 0;
     // Fetch resumes at the first job without a completion
     fetch_next = num_jobs;
@@ -805,6 +818,8 @@ module tb_wme_sched;
     end
     for (int i = 0; i < num_jobs; i++) begin
       searches_done[i] = 1'b0;
+      last_issued[i] = 1'b0;
+      cur_left[i] = 0;
     end
   endfunction
 
@@ -840,7 +855,10 @@ module tb_wme_sched;
       slot = int'(job_start_slot);
       pick = expected_pick(history[StartLatency]);
       check(!abort, "start during abort");
-      check(!walk_active && expect_cur.size() == 0, "start while a job is walked");
+      check(expect_stripe_req.size() == 0,
+            "start before the last stripe request of the previous job");
+      check(jobs_in_flight() < 2, "start with two jobs in flight");
+      if (walk_active) overlapped_starts++;
       if (pick != slot) check(1'b0, $sformatf("start slot %0d, expected %0d", slot, pick));
       else check(1'b1, "");
       check(eligible(history[1].entry[slot]), "start of an ineligible entry");
@@ -856,9 +874,7 @@ module tb_wme_sched;
       wm[slot] = '0;
       walked_job = slot_job[slot];
       walk_active = 1'b1;
-      first_pending = 1'b1;
-      job_stripes_requested = 0;
-      job_stripes_searched = 0;
+      flight.push_back(slot_job[slot]);
       starts++;
       begin
         job_t job;
@@ -896,9 +912,9 @@ module tb_wme_sched;
           check(1'b1, "");
         end
         check(stripe_producers_ready(plan, in_flight), "stripe requested before its producers");
-        check(job_stripes_requested <= job_stripes_searched + 2,
+        check(stripes_requested <= stripes_searched + 2,
               "stripe requested more than two stripes ahead of the searches");
-        job_stripes_requested++;
+        stripes_requested++;
         if (in_flight) in_flight_stripes++;
         centre_plan.push_back(plan);
         mvp_pending.push_back(stripe_req);
@@ -946,6 +962,7 @@ module tb_wme_sched;
       end else begin
         cur_cmd_t want;
         want = expect_cur.pop_front();
+        cur_left[slot_job[want.slot]]--;
         if (cur_cmd != want) begin
           check(1'b0, $sformatf("cur command %p, expected %p", cur_cmd, want));
         end else begin
@@ -970,14 +987,16 @@ module tb_wme_sched;
         end else begin
           check(1'b1, "");
         end
-        if (want.stripe_first) job_stripes_searched++;
+        if (want.stripe_first) stripes_searched++;
         entry.search = search;
         entry.stripe_last = want.stripe_last;
         ime_last_due = (ime_last_due > cycle ? ime_last_due : cycle) + $urandom_range(1, 4);
         entry.due = ime_last_due;
         ime_queue.push_back(entry);
         if (search.last) begin
+          last_issued[slot_job[search.slot]] = 1'b1;
           walk_active = 1'b0;
+          foreach (flight[k]) if (!last_issued[flight[k]]) walk_active = 1'b1;
         end
       end
     end
@@ -1010,7 +1029,7 @@ module tb_wme_sched;
 
     // A stripe whose producers are ready must be requested soon
     if (expect_stripe_plan.size() > 0 && !abort && mvp_pending.size() < 3 &&
-        job_stripes_requested < job_stripes_searched + 2 &&
+        stripes_requested < stripes_searched + 2 &&
         !(stripe_req_valid && stripe_req_ready)) begin
       bit in_flight;
       if (stripe_producers_ready(expect_stripe_plan[0], in_flight)) stripe_miss++;
@@ -1022,9 +1041,10 @@ module tb_wme_sched;
       check(1'b0, "no stripe request although its producers are ready");
     end
 
-    // A ready job must start soon once the walk is over
+    // A ready job must start soon once the previous job's stripes are requested
     pick = expected_pick(history[0]);
-    if (!walk_active && expect_cur.size() == 0 && !abort && pick >= 0 && !job_start_valid) begin
+    if (expect_stripe_req.size() == 0 && jobs_in_flight() < 2 && !abort && pick >= 0 &&
+        !job_start_valid) begin
       start_miss++;
     end else begin
       start_miss = 0;
@@ -1070,7 +1090,8 @@ module tb_wme_sched;
         tbl[i].runnable = 1'b1;
       end
       // Done after the last record's response
-      if (!tbl[i].done && searches_done[n] && slot_done_at[i] < 0) begin
+      // ime pops a block for each search, so a job cannot end before its block commands leave
+      if (!tbl[i].done && searches_done[n] && cur_left[n] == 0 && slot_done_at[i] < 0) begin
         bit pending;
         pending = 1'b0;
         foreach (wm_job[w]) if (wm_job[w] == n) pending = 1'b1;
@@ -1209,6 +1230,7 @@ module tb_wme_sched;
     chained_stripes = 0;
     aborts_done = 0;
     starts = 0;
+    overlapped_starts = 0;
     started_level_cplus = 0;
     started_level_c = 0;
     started_one_block = 0;
@@ -1261,9 +1283,10 @@ module tb_wme_sched;
     check(started_one_ref > 0 && started_two_refs > 0, "reference counts were exercised");
     check(chained_stripes > 0, "chained windows were exercised");
     check(aborts_done == 1, "abort was exercised");
+    check(overlapped_starts > 0, "starts during the previous job's walk were exercised");
     $display(
-        "coverage: %0d starts, %0d reordered, %0d stall cycles, %0d stripes with producers in flight, %0d paired stripes, %0d chained stripes, ring size %0d",
-        starts, reordered_starts, stall_cycles, in_flight_stripes, shared_windows, chained_stripes,
+        "coverage: %0d starts, %0d during a walk, %0d reordered, %0d stall cycles, %0d stripes with producers in flight, %0d paired stripes, %0d chained stripes, ring size %0d",
+        starts, overlapped_starts, reordered_starts, stall_cycles, in_flight_stripes, shared_windows, chained_stripes,
         ring_size);
     $display(
         "jobs: %0d Level C, %0d Level C+, %0d one-block, %0d ragged, %0d paired, %0d walked twice, %0d one reference, %0d two references",
