@@ -351,7 +351,7 @@ first window fills overlap the previous job's last stripe.
 A chain of positive offsets can name an entry that the four-job table cannot hold
 while the oldest job waits. For example, p (layer 2) names p+1 (+1) and p+1 (layer 1)
 names p+4 (+3): p+4 is fetched only after p completes, and p waits for p+1. When the
-table holds four jobs, none is being walked and none can start, the oldest job fails
+table holds four jobs, none is in flight and none can start, the oldest job fails
 with reason 12 and completes like any invalid job. The table then moves on, and the
 consumers of the failed job report source failed.
 
