@@ -110,7 +110,10 @@ Every unit flushes its work while ``abort`` is high, accepts nothing new, and ra
        write error and cost sums. Watermarks move on the response of each ``row_end``
        record.
    * - ctl to wdma, completion
-     - One completion entry write; its response comes back on ``completion_done``.
+     - One completion entry write; its response comes back on ``completion_done``. An
+       entry whose address is accepted during an abort goes out with zero strobes and
+       gets no ``completion_done``; ctl takes the units going idle without it as the
+       drop.
 
 Units
 -----

@@ -86,7 +86,7 @@ units were built.
      - A failed job runs to its end with the data that arrived; abort flushes every unit
        (slots invalidated, bip cleared, tags freed); abort done only when all units
        are idle.
-     - ``top_read_error_12``, ``top_abort_inflight_19``, ``top_abort_wstall_20``; ``top_stage_*`` (abort during descriptor, predictor and window fetch, with searches waiting on slots, with bi-prediction in flight, with write data, responses or the completion address held, with jobs queued, idle and twice; SLVERR and DECERR on every read class early, mid and on the last beat; each followed by jobs scored against the model). ``top_stage_abort_cmpl_aw_65`` and ``_66`` fail and are listed in the known issues
+     - ``top_read_error_12``, ``top_abort_inflight_19``, ``top_abort_wstall_20``; ``top_stage_*`` (abort during descriptor, predictor and window fetch, with searches waiting on slots, with bi-prediction in flight, with write data, responses or the completion address held, with jobs queued, idle and twice; SLVERR and DECERR on every read class early, mid and on the last beat; each followed by jobs scored against the model)
    * - 10
      - DECERR on a completion entry write was turned into a job failure whose completion
        failed again, or was counted as a response that moved the index over an old

@@ -26,10 +26,6 @@ Failing tests
 - ``top_range_merged96_65``: the merged window at ±96 by ±24 reaches 51.8% busy. Each
   stripe start costs about 1,680 cycles more than the steady rate while the read port
   is partly idle, so this loss is in the design's stripe start, not the port.
-- ``top_stage_abort_cmpl_aw_65``: a completion entry whose write address is held by
-  the interconnect when ABORT is written is still written with strobes once its address
-  is accepted, and CMPL_PROD moves, against the Abort section.
-- ``top_stage_abort_cmpl_aw_66``: the same case on another seed.
 - ``mutant_m29``: survives its test; equal to the original by reasoning (a row limit
   of 15 is replaced by 15), with the same equivalence run unfinished.
 

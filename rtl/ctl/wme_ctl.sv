@@ -609,6 +609,7 @@ module wme_ctl #(
       .completion_o(completion_o),
       .completion_done_valid_i(completion_done_valid_i),
       .completion_done_error_i(completion_done_resp_i[1]),
+      .units_idle_i(units_idle_i),
       .retire_o(retire),
       .fault_o(cmpl_fault),
       .fault_addr_o(cmpl_fault_addr),

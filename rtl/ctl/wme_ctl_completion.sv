@@ -1,7 +1,9 @@
 // Completion writer of wme_ctl. Once the oldest job is done and the completion ring
 // has room, the entry is built in one stage and handed to wdma; the next entry waits
 // for this one's response, because its address depends on CMPL_PROD moving. An
-// abort drops an entry that wdma has not accepted yet.
+// abort drops an entry that wdma has not taken yet, and wdma drops one whose write
+// address it had not handed over when the abort began. Such an entry gets no done
+// pulse, so during an abort we treat the units going idle without one as the drop.
 module wme_ctl_completion (
     input logic clk_i,
     input logic rst_ni,
@@ -34,6 +36,7 @@ module wme_ctl_completion (
     output wme_pkg::completion_write_t completion_o,
     input  logic                       completion_done_valid_i,
     input  logic                       completion_done_error_i,
+    input  logic                       units_idle_i,
 
     // Outcome
     output logic           retire_o,
@@ -105,7 +108,9 @@ module wme_ctl_completion (
           if (abort_i) state_q <= CmplIdle;
           else if (completion_ready_i) state_q <= CmplWait;
         end
-        CmplWait:  if (completion_done_valid_i) state_q <= CmplIdle;
+        CmplWait: begin
+          if (completion_done_valid_i || (abort_i && units_idle_i)) state_q <= CmplIdle;
+        end
         default:   state_q <= CmplIdle;
       endcase
       if (state_q == CmplBuild) failed_q <= |status[StatusSourceFailed:StatusInvalid];
@@ -140,6 +145,10 @@ module wme_ctl_completion (
       completion_done_valid_i |-> state_q == CmplWait);
   entry_of_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> oldest_ready_i);
+  // Outside an abort the write side holds work until the entry's response
+  unanswered_only_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == CmplWait && units_idle_i && !completion_done_valid_i |-> abort_i);
   entry_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) completion_valid_o |-> !$isunknown(
       completion_o

@@ -76,6 +76,7 @@ module wme_wdma #(
 
   typedef struct packed {
     logic         completion;
+    logic         dropped;
     record_info_t record;
   } write_info_t;
 
@@ -101,6 +102,7 @@ module wme_wdma #(
   addr_t aw_addr_q;
   logic [RecordBits-1:0] aw_data_q;
   write_info_t aw_info_q;
+  write_info_t aw_sent_info;
   logic stage_open;
   logic stage_move;
   logic completion_take;
@@ -113,6 +115,7 @@ module wme_wdma #(
   logic [1:0] w_beat_q;
   logic [1:0] w_last_beat_q;
   logic w_completion_q;
+  logic w_dropped_q;
   logic [StrobeWidth-1:0] w_strb_q;
   logic [RecordBits-1:0] w_data_q;
   logic w_handshake;
@@ -222,7 +225,10 @@ module wme_wdma #(
   assign queue_read = stage_open && !completion_valid_i && write_room && !abort_i &&
       (queue_count_q != '0);
 
-  // Address stage
+  // Address stage. A completion entry whose address is accepted during an abort
+  // was not accepted when the abort began, because no address enters the stage
+  // while abort_i is high and abort_i stays high until we are idle. Such an entry
+  // is marked dropped so its beats carry no strobe and no done pulse is sent.
   assign aw_handshake = aw_stage_valid_q && !aw_sent_q && mem_rsp_i.aw_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -244,17 +250,24 @@ module wme_wdma #(
     if (completion_take) begin
       aw_addr_q <= completion_i.addr;
       aw_data_q <= RecordBits'(completion_i.data);
-      aw_info_q <= '{completion: 1'b1, record: '0};
+      aw_info_q <= '{completion: 1'b1, dropped: 1'b0, record: '0};
     end else if (queue_read_pending_q) begin
       aw_addr_q <= queue_read_entry.addr;
       aw_data_q <= queue_read_entry.data;
-      aw_info_q <= '{completion: 1'b0, record: queue_read_entry.info};
+      aw_info_q <= '{completion: 1'b0, dropped: 1'b0, record: queue_read_entry.info};
+    end else if (aw_handshake) begin
+      aw_info_q.dropped <= aw_sent_info.dropped;
     end
+  end
+
+  always_comb begin
+    aw_sent_info = aw_info_q;
+    aw_sent_info.dropped = aw_info_q.completion && abort_i;
   end
 
   // Data stage. A record beat first presented during an abort carries a zero
   // strobe, and a beat already on the bus keeps its strobe until it is accepted.
-  // Completion entries always keep their strobes.
+  // A completion entry keeps its strobes unless it was dropped at its address.
   assign w_handshake = w_stage_valid_q && mem_rsp_i.w_ready;
   assign w_last = (w_beat_q == w_last_beat_q);
 
@@ -275,7 +288,8 @@ module wme_wdma #(
     if (stage_move) begin
       w_last_beat_q <= aw_info_q.completion ? CompletionLastBeat : RecordLastBeat;
       w_completion_q <= aw_info_q.completion;
-      w_strb_q <= (abort_i && !aw_info_q.completion) ? '0 : '1;
+      w_dropped_q <= aw_info_q.dropped;
+      w_strb_q <= ((abort_i && !aw_info_q.completion) || aw_info_q.dropped) ? '0 : '1;
       w_data_q <= aw_data_q;
     end else if (w_handshake && abort_i && !w_completion_q) begin
       w_strb_q <= '0;
@@ -318,7 +332,7 @@ module wme_wdma #(
       .flush_i(1'b0),
       .push_valid_i(aw_handshake),
       .push_ready_o(response_push_ready),
-      .push_data_i(aw_info_q),
+      .push_data_i(aw_sent_info),
       .pop_valid_o(response_valid),
       .pop_ready_i(b_handshake),
       .pop_data_o(response_info),
@@ -398,7 +412,8 @@ module wme_wdma #(
     end else begin
       job_done_valid_q <= b_handshake && !response_info.completion &&
           response_info.record.last && !abort_i;
-      completion_done_valid_q <= b_handshake && response_info.completion;
+      completion_done_valid_q <= b_handshake && response_info.completion &&
+          !response_info.dropped;
     end
   end
 
@@ -469,7 +484,18 @@ module wme_wdma #(
   ready_unless_full :
   assert property (!record_ready_o |-> abort_i || queue_count_q == queue_count_t'(QueueDepth));
   completion_strobes :
-  assert property (mem_req_o.w_valid && w_completion_q |-> mem_req_o.w.strb == '1);
+  assert property (mem_req_o.w_valid && w_completion_q && !w_dropped_q |->
+      mem_req_o.w.strb == '1);
+  dropped_strobes :
+  assert property (mem_req_o.w_valid && w_dropped_q |-> mem_req_o.w.strb == '0);
+  dropped_in_abort :
+  assert property (mem_req_o.w_valid && w_dropped_q |-> w_completion_q && abort_i);
+  abort_held_to_idle :
+  assert property ($fell(abort_i) |-> $past(idle_o));
+  no_address_in_abort :
+  assert property (abort_i && !aw_stage_valid_q |=> !aw_stage_valid_q);
+  dropped_not_done :
+  assert property (b_handshake && response_info.dropped |=> !completion_done_valid_o);
   strobes_whole :
   assert property (mem_req_o.w_valid |-> mem_req_o.w.strb == '1 || mem_req_o.w.strb == '0);
 `endif

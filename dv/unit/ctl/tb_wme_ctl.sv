@@ -598,10 +598,17 @@ module tb_wme_ctl;
 
   entry_t written[$];
   bit wdma_pending = 0;
+  // Busy as the write side shows it: it stays busy until the edge of its done pulse,
+  // never going idle a cycle ahead of it
+  logic wdma_busy;
   int wdma_delay = 0;
   logic [39:0] wdma_addr;
   bit wdma_hold = 0;
   bit wdma_refuse = 0;
+  // During an abort, end the pending entry without a done pulse, as wdma does with an
+  // entry whose write address was not accepted when the abort began
+  bit wdma_drop = 0;
+  logic model_drop;
   bit manual_done = 0;
   logic manual_done_valid = 1'b0;
   logic manual_done_error = 1'b0;
@@ -616,10 +623,13 @@ module tb_wme_ctl;
       completion_ready <= 1'b0;
       model_done_valid <= 1'b0;
       model_done_error <= 1'b0;
+      model_drop <= 1'b0;
       wdma_pending = 0;
+      wdma_busy <= 1'b0;
     end else begin
       model_done_valid <= 1'b0;
       model_done_error <= 1'b0;
+      model_drop <= 1'b0;
       if (completion_valid && completion_ready) begin
         entry_t entry;
         entry.addr = completion.addr;
@@ -628,6 +638,9 @@ module tb_wme_ctl;
         wdma_pending = 1;
         wdma_delay = $urandom_range(1, 12);
         wdma_addr = completion.addr;
+      end else if (wdma_pending && wdma_drop && abort) begin
+        model_drop <= 1'b1;
+        wdma_pending = 0;
       end else if (wdma_pending && !manual_done && !wdma_hold) begin
         if (wdma_delay > 0) begin
           wdma_delay--;
@@ -638,6 +651,7 @@ module tb_wme_ctl;
         end
       end
       completion_ready <= !wdma_refuse && $urandom_range(0, 2) != 0;
+      wdma_busy <= wdma_pending;
     end
   end
 
@@ -680,7 +694,7 @@ module tb_wme_ctl;
   bit done_read_error[MaxRing];
 
   assign units_idle = !(running[0] || running[1] || running[2] || running[3]) &&
-      bursts.size() == 0 && !wdma_pending && flush_cycles == 0;
+      bursts.size() == 0 && !wdma_busy && flush_cycles == 0;
 
   // A job may start once every producer still in the table has started, as in sched
   function automatic bit may_start(int slot);
@@ -970,6 +984,10 @@ module tb_wme_ctl;
       entry_pending  = 1;
       pending_status = status;
       completions_checked++;
+    end
+    if (rst_ni && model_drop) begin
+      check(entry_pending && !completion_done_valid, "dropped entry was pending");
+      entry_pending = 0;
     end
     if (rst_ni && completion_done_valid && entry_pending) begin
       entry_pending = 0;
@@ -1681,6 +1699,55 @@ module tb_wme_ctl;
     clear_irq();
   endtask
 
+  // Abort while the write side holds a taken entry whose address is not accepted.
+  // The write side ends it without a done pulse, so CMPL_PROD and DESC_CONS stay,
+  // COMPLETION stays clear and the job runs again after ENABLE.
+  task automatic test_abort_entry_dropped();
+    logic [31:0] value;
+    logic [31:0] prod;
+    int index;
+    int guard;
+    int unsigned entries;
+    clear_irq();
+    read_reg(RegCmplProd, prod);
+    wdma_hold = 1;
+    index = desc_prod_shadow;
+    submit(valid_desc(90, 0));
+    ring_doorbell();
+    guard = 0;
+    while (!wdma_pending && guard < 4000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(wdma_pending, "entry taken by the write side");
+    entries = completions_checked;
+    wait_cycles(5);
+    lite_write(RegCtrl, CtrlAbort);
+    wait_cycles(30);
+    check(abort, "abort waits for the write side");
+    wdma_drop = 1;
+    guard = 0;
+    while (abort && guard < 2000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(!abort, "abort ends after the drop");
+    wait_cycles(2);
+    read_reg(RegIrqStatus, value);
+    check(value[2] && !value[0], "ABORT_DONE without COMPLETION");
+    expect_reg(RegCmplProd, prod, "CMPL_PROD unchanged by the dropped entry");
+    expect_reg(RegDescCons, index, "DESC_CONS names the job of the dropped entry");
+    expect_reg(RegStatus, 0, "idle after the abort");
+    check(slot_of(index) < 0, "table empty after the abort");
+    wdma_drop = 0;
+    wdma_hold = 0;
+    lite_write(RegCtrl, CtrlEnable);
+    drain();
+    check(completions_checked == entries + 1, "dropped job written again after ENABLE");
+    expect_reg(RegCmplProd, (prod + 1) % cmpl_size, "CMPL_PROD after the job runs again");
+    clear_irq();
+  endtask
+
   // CTRL bits all sit in byte 0, so a CTRL write without that strobe changes nothing
   task automatic test_ctrl_strobes();
     logic [31:0] cons;
@@ -2243,6 +2310,7 @@ module tb_wme_ctl;
     test_desc_fault();
     test_cmpl_fault();
     test_abort();
+    test_abort_entry_dropped();
     test_ctrl_strobes();
     test_producer_wait();
     test_group_runs();

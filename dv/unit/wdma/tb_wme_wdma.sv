@@ -26,8 +26,11 @@ module tb_wme_wdma;
     bit last;
   } burst_t;
 
+  // A completion entry whose address is accepted during an abort is dropped: its
+  // beats carry no strobe and it gets no done pulse
   typedef struct {
     burst_t burst;
+    bit dropped;
     int unsigned beats;
     bit [3:0] strobed;
   } data_burst_t;
@@ -170,6 +173,7 @@ module tb_wme_wdma;
   int unsigned strobed_after_abort;
   int unsigned zero_strobe_beats;
   int unsigned completions_done;
+  int unsigned completions_dropped;
   int unsigned full_cycles;
   bit counting_beats;
   int unsigned busy_cycles;
@@ -350,7 +354,8 @@ module tb_wme_wdma;
         end
         if (known) begin
           check(mem_req.aw.addr == burst.addr, "write address out of order");
-          data_queue.push_back('{burst: burst, beats: 0, strobed: '0});
+          data_queue.push_back('{burst: burst, dropped: burst.completion && abort, beats: 0,
+                               strobed: '0});
         end
         aw_count++;
       end
@@ -375,8 +380,9 @@ module tb_wme_wdma;
         current   = data_queue[0];
         last_beat = current.burst.completion ? 1 : 3;
         check(mem_req.w.last == (current.beats == last_beat), "WLAST position");
-        check(mem_req.w.strb == '1 || (mem_req.w.strb == '0 && !current.burst.completion),
-              "write strobe");
+        if (current.burst.completion)
+          check(mem_req.w.strb == (current.dropped ? '0 : '1), "completion strobe");
+        else check(mem_req.w.strb == '1 || mem_req.w.strb == '0, "record strobe");
         if (mem_req.w.strb != '0) begin
           check(mem_req.w.data == current.burst.data[current.beats*DataWidth+:DataWidth],
                 "write data");
@@ -435,7 +441,9 @@ module tb_wme_wdma;
             check(!memory.exists(word), "memory written by a zero strobe");
           end
         end
-        if (response.burst.burst.completion) begin
+        if (response.burst.burst.completion && response.burst.dropped) begin
+          completions_dropped++;
+        end else if (response.burst.burst.completion) begin
           expect_completion_done = 1'b1;
           completion_error_model = error;
         end else if (!abort) begin
@@ -558,6 +566,7 @@ module tb_wme_wdma;
     strobed_after_abort = 0;
     zero_strobe_beats = 0;
     completions_done = 0;
+    completions_dropped = 0;
     full_cycles = 0;
     counting_beats = 1'b0;
     w_open_q = 1'b0;
@@ -687,6 +696,44 @@ module tb_wme_wdma;
     check(zero_strobe_beats > 0, "zero-strobe beats after the second abort");
     check(completion_index == held_completions && completions_done == completion_index,
           "waiting completion entry withdrawn");
+    abort <= 1'b0;
+    @(posedge clk);
+    record_order.delete();
+    records_addressed = records_accepted;
+    for (int slot = 0; slot < JobSlots; slot++) slot_state[slot] = SlotFree;
+
+    // Abort while a completion address waits for AWREADY, with records queued
+    // behind it. The address is accepted during the abort, so the entry is not
+    // written: both beats carry a zero strobe and no done pulse follows.
+    while (!idle || record_valid) @(posedge clk);
+    aw_stall = 1'b1;
+    completion_rate = 1000;
+    completions_on = 1'b1;
+    @(posedge clk);
+    completions_on  = 1'b0;
+    completion_rate = 5;
+    records_on = 1'b1;
+    jobs_on = 1'b1;
+    repeat (40) @(posedge clk);
+    check(mem_req.aw_valid && mem_req.aw.len == 8'd1 && completion_order.size() == 1,
+          "completion address held at abort");
+    held_completions = completions_done;
+    zero_strobe_beats = 0;
+    abort <= 1'b1;
+    records_on = 1'b0;
+    jobs_on = 1'b0;
+    repeat (100) @(posedge clk);
+    check(mem_req.aw_valid && mem_req.aw.len == 8'd1, "completion address still offered");
+    aw_stall = 1'b0;
+    while (!idle || response_queue.size() > 0 || mem_rsp.b_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check(idle && aw_count == w_last_count && w_last_count == b_count,
+          "counts agree after the third abort");
+    check(completion_order.size() == 0 && completions_dropped == 1,
+          "held completion entry dropped");
+    check(completions_done == held_completions, "no done pulse for the dropped entry");
+    check(zero_strobe_beats == 2, $sformatf(
+          "%0d zero-strobe beats, expected the two of the dropped entry", zero_strobe_beats));
     abort <= 1'b0;
     @(posedge clk);
     record_order.delete();
