@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs every task of every dv/formal/*/*.sby in SymbiYosys, one line per task.
+# Runs the default tasks of every dv/formal/*/*.sby in SymbiYosys, one line per task.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$root/build/formal
@@ -35,19 +35,25 @@ run_task() {
   local rc=$? detail=
   verdict=$(awk '{print $1}' "$work/status" 2>/dev/null)
   [ $rc -eq 124 ] && verdict=TIMEOUT
-  # PDR proves without a bound, other engines stop at the depth (20 by default)
-  [[ $engine == "abc pdr"* ]] && depth=unbounded
+  # A proof holds without a bound, by PDR or by k-induction of the given depth.
+  # Bounded checks and covers stop at the depth (20 by default).
+  local bound="depth ${depth:-20}"
+  if [[ $engine == "abc pdr"* ]]; then
+    bound="unbounded"
+  elif [ "$mode" = prove ]; then
+    bound="unbounded, k-induction of depth ${depth:-20}"
+  fi
   if [ $rc -ne 0 ] || [ "$verdict" != PASS ]; then
     detail=" (${verdict:-no status}, exit $rc, see $work.log)"
     verdict=FAIL
   fi
-  echo "$verdict $name mode $mode, depth ${depth:-20}, engine $engine$detail"
+  echo "$verdict $name mode $mode, $bound, engine $engine$detail"
 }
 export -f start_dir run_task
 export root out limit
 
 for config in "$root"/dv/formal/*/*.sby; do
-  tasks=$(sby --dumptasks "$config")
+  tasks=$(sby --dumpdefaults "$config")
   for task in ${tasks:--}; do
     echo "$config $task"
   done

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Applies each mutant of the table to a copy of the RTL and runs its test.
+# Applies each mutant of the table to a copy of the RTL and runs its test, or the
+# equivalence proof of an eqy row.
 # Prints one line per mutant and the closing count; survivors not waived fail the run.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -20,10 +21,15 @@ run_mutant() {
     echo "GONE $id"
     return
   fi
-  # Proved equal to the original by prove_equivalent.sh; no test can kill it
+  # Rows that no test can kill are proved equal to the original instead. Only a
+  # finished proof counts; a failed, unknown or timed-out one is a survivor.
   case $test in
     eqy:*)
-      echo "EQUIVALENT $id (${test#eqy:})"
+      if "$root/dv/mutants/prove_equivalent.sh" "$id" "$work/eqy" >"$work/run.log" 2>&1; then
+        echo "EQUIVALENT $id (${test#eqy:})"
+      else
+        echo "UNPROVED $id (${test#eqy:}, see $work/run.log)"
+      fi
       return
       ;;
   esac
