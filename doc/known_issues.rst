@@ -9,14 +9,11 @@ reported but does not fail the run.
 Failing tests
 -------------
 
-- ``mutant_m18``: survives its test; equal to the original by reasoning (at the
-  replication column both arms select the same pixel), but the equivalence checker
-  did not finish on wme_cur within the session, and the two waivers are taken.
 - ``top_range_p48_61``: a single-reference job at ±48 by ±24 keeps the array busy 69.6%
-  of stripe cycles against the 90% target. The array works 60 cycles per search, but the job reads 995 bytes per
-  search (627 of them reference, because the 80-row window is read again for every
-  32-row stripe) and the read port delivers about 13.1 bytes per cycle at 300 cycles of
-  latency with 64 bursts, which caps this shape near 79%.
+  of stripe cycles against the 90% target. The array works 60 cycles per search, but
+  the job reads 995 bytes per search (627 of them reference, because the 80-row window
+  is read again for every 32-row stripe) and the read port delivers about 13.1 bytes
+  per cycle at 300 cycles of latency with 64 bursts, which caps this shape near 79%.
 - ``top_range_p40_63``: the same job at ±40 reads the same tile columns and measures
   69.8%.
 - ``top_range_p33_64``: the same job at ±33 measures 69.7%.
@@ -26,8 +23,6 @@ Failing tests
 - ``top_range_merged96_65``: the merged window at ±96 by ±24 reaches 51.8% busy. Each
   stripe start costs about 1,680 cycles more than the steady rate while the read port
   is partly idle, so this loss is in the design's stripe start, not the port.
-- ``mutant_m29``: survives its test; equal to the original by reasoning (a row limit
-  of 15 is replaced by 15), with the same equivalence run unfinished.
 
 Targets and checks not met
 --------------------------
@@ -38,8 +33,10 @@ Targets and checks not met
   the second took 3.5 minutes and 1.9 million cells.
 - Place and route (``make pnr``), the equivalence check of the routed netlist and the
   gate-level test are not built yet, so the block is not ready for release.
-- The window memory's slot-reuse check is bounded (20 cycles); its unbounded proof
-  did not finish within 18 minutes.
+- The window memory's slot-reuse check is bounded (20 cycles). PDR proves two of its
+  properties (``slot_by_number``, ``pointers_match_shadow``) without a bound, but
+  k-induction at depth 2 with yices and with bitwuzla, and PDR on the two reuse
+  properties, were stopped after 25 to 63 minutes without a result.
 - The 90% occupancy target is met on the ladder workload (``top_perf_occupancy_45``)
   but not on wide single-window ranges, as the failing ``top_range_*`` tests above
   show.
