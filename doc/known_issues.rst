@@ -28,9 +28,8 @@ Targets and checks not met
 --------------------------
 
 - Full-size synthesis (``make synth``) meets 2080 ps only by the synthesis tool's
-  layout estimate, with 14 ps to spare; no static timing with extracted wires has
-  been run. The first attempt ran out of memory while other jobs shared the machine;
-  the second took 3.5 minutes and 1.9 million cells.
+  layout estimate, with 45 ps to spare; no static timing with extracted wires has
+  been run. The run took 5.5 minutes on a shared machine and gave 1.88 million cells.
 - Place and route (``make pnr``), the equivalence check of the routed netlist and the
   gate-level test are not built yet, so the block is not ready for release.
 - The window memory's slot-reuse check is bounded (20 cycles). PDR proves two of its

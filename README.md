@@ -101,6 +101,6 @@ and checks the window memory's slot reuse for 20 cycles. Of the 30 mutants of
 and two are listed in the known issues.
 
 `make synth` maps the full-size design to ASAP7 at the slow corner with the
-register-file macros: 1.88 million cells (236,000 registers), 305,000 um2, and the
-2080 ps clock met with 14 ps to spare by the synthesis tool's layout estimate. Place
+register-file macros: 1.88 million cells (216,000 registers), 303,000 um2, and the
+2080 ps clock met with 45 ps to spare by the synthesis tool's layout estimate. Place
 and route has not been run.
