@@ -56,8 +56,11 @@ Lite driver         One read and one write at a time, both may start together
 Picture writers     Tile layout, smooth scenes with grain, flat pictures, clips
 Ring builders       Descriptors packed from the model's descriptor class
 Scoreboard          Completions in ring order, every record of a completed job, the
-                    record responses ahead of the completion address
-Environment         Reset, register setup, submission, waits, counter checks
+                    record responses ahead of the completion address; a completion
+                    burst with no strobe, left by an abort, is checked for its shape
+                    and is not an entry
+Environment         Reset, register setup, submission, waits, counter checks; a
+                    write of CTRL.INIT also clears the model's job history
 ==================  ===============================================================
 
 A mismatch names the job, block, search, partition and field with the expected and
@@ -116,9 +119,10 @@ ones expected to hit the row's points; other tests may hit them as well.
    * - One-block picture
      - ``size_one_block``
      - one_block
-   * - Tile-row stride wider than the picture
+   * - Tile-row stride wider than the picture, with the pad tiles and the tile pixels
+       past the right and bottom edge filled with alternating 0x00 and 0xFF
      - ``stride_padded``
-     - none yet
+     - cover_stride
    * - H.264, HEVC and bilinear filters
      - ``filter_h264``, ``filter_hevc``, ``filter_bilinear``
      - one_block, random
@@ -135,10 +139,10 @@ ones expected to hit the row's points; other tests may hit them as well.
        ``pred_clamp_bottom``, ``centre_clamp_left``, ``centre_clamp_right``,
        ``centre_clamp_top``, ``centre_clamp_bottom``, ``temporal_distance_16``,
        ``temporal_negative``, ``pred_saturated``
-     - far_predictors, random
-   * - GOP size and level
+     - far_predictors, random, cover_pred_sat
+   * - GOP size and level, GOP-8 at levels 1 and 2 and GOP-16 at levels 1 to 3
      - ``gop_flat``, ``gop_16``, ``gop_level_top``, ``gop_level_mid``
-     - far_predictors
+     - far_predictors, cover_gop_mid
    * - Predictor enables, spatial neighbours at the edge of the source field
      - ``pred_none``, ``pred_zero``, ``pred_centre``, ``pred_spatial_colocated``,
        ``pred_spatial_left``, ``pred_spatial_right``, ``pred_spatial_up``,
@@ -166,20 +170,34 @@ ones expected to hit the row's points; other tests may hit them as well.
    * - Producer still writing (row waits)
      - ``producer_inflight``
      - producer_inflight
+   * - Groups as unbroken runs of entries, offsets to entries not fetched since reset or
+       INIT
+     - ``reason_producer``, ``ctrl_init``
+     - order_groups, order_history
+   * - Four-job table full of waiting jobs, so the oldest fails with reason 12
+     - ``reason_producer``, ``status_source_failed``
+     - order_full_table
+   * - Producer not yet submitted, producer failing on its last read or write, producer
+       and consumer writing the same field
+     - ``producer_later``, ``producer_inflight``, ``status_source_failed``
+     - order_wait, order_late_error, order_same_field
+   * - Filter lengths 0 and 1, which use no taps
+     - none
+     - order_short_filter
    * - Spatial chain across rungs
      - ``layer_0``, ``layer_1``, ``layer_2``, ``layer_3``, ``producer_earlier``
      - ladder, producer_later, producer_inflight
    * - Read error, source read error, current-picture read error
      - ``read_error_reference``, ``read_error_current``, ``read_error_source``,
        ``status_read_error``, ``resp_slverr``, ``resp_decerr``
-     - read_error, stage_rderr_cur
+     - read_error, stage_rderr_ref, stage_rderr_cur, stage_rderr_pred
    * - Write error
      - ``write_error_record``, ``status_write_error``
      - write_error
    * - Descriptor read fault, INIT
      - ``read_error_descriptor``, ``fault_descriptor_read``, ``status_halted``,
        ``irq_fault``, ``ctrl_init``
-     - desc_read_error
+     - desc_read_error, stage_rderr_desc
    * - Completion write fault, abort and INIT
      - ``write_error_completion``, ``fault_completion_write``
      - cmpl_write_error
@@ -205,6 +223,15 @@ ones expected to hit the row's points; other tests may hit them as well.
        ``abort_no_traffic``
      - stage_abort_bhold, stage_abort_cmpl_w, stage_abort_cmpl_b, stage_abort_idle,
        stage_abort_nojob
+   * - Abort at each stage of a job: descriptor fetch, predictor reads, window fill,
+       window slot reuse, bi-prediction, record data stalled, completion address held
+       by the interconnect, records queued for writing
+     - ``abort_reads_inflight``, ``abort_writes_stalled``, ``abort_zero_strobe``
+     - stage_abort_desc, stage_abort_pred, stage_abort_fill, stage_abort_slots,
+       stage_abort_bipred, stage_abort_wstall, stage_abort_cmpl_aw, stage_abort_queued
+   * - Doorbell and ENABLE in the first cycles after ABORT_DONE, two aborts back to back
+     - ``abort_reads_inflight``, ``abort_no_traffic``
+     - stage_abort_doorbell, stage_abort_twice
    * - Reset in traffic, first-cycle access
      - ``reset_in_traffic``, ``reset_first_cycle_access``
      - reset_midtraffic
@@ -231,16 +258,20 @@ ones expected to hit the row's points; other tests may hit them as well.
      - random, perf_occupancy
    * - Throughput projected to the ladder, cycles per search, stripe and job overhead
      - none
-     - perf_top, perf_small
+     - perf_top, perf_small, throughput
    * - Occupancy with write backpressure
      - none
      - perf_occupancy
+   * - Array occupancy on wide single-window, two-reference and merged ranges, random
+       jobs with range x above 32 in every mode
+     - none
+     - range_p48, range_p40, range_p33, range_b48, range_merged96, range_random
    * - Reference bytes of Level C+ against C, pairing against independent
      - none
      - perf_top, perf_top_c, perf_top_nopair
    * - Figures at 32 read bursts
      - none
-     - perf_top at ``-GReadBursts=32``
+     - perf_top_32 (perf_top at ``-GReadBursts=32``)
 
 The measurement tests check their records against the model like every other test
 and print their figures; ``dv/perf/project.py`` projects them to the full ladder and
@@ -361,30 +392,27 @@ classed by what is outstanding at the port in the cycle its CTRL write is accept
 
 The tie analysis repeats the model's search, so it stops after 1,000,000 candidate
 evaluations in a test (``+cover_tie_budget=N`` changes the limit) and the test prints how
-many block searches it covered. By their candidate counts the performance tests pass
-the limit in their first or second job.
+many block searches it covered. The performance tests (``perf_*``) default to 50,000
+evaluations, about the first 37 of their 4,208 block searches in perf_small, so they
+count ``tie_magnitude``, ``tie_vertical``, ``tie_horizontal`` and ``tie_fractional`` only
+in those searches. With the full limit perf_small used 395 s of CPU time against 328 s
+with no tie analysis (``+cover_tie_budget=0``), and 296 s with the 50,000 limit. The three
+runs shared a heavily loaded machine, so the figures differ by more than the tie work
+alone explains.
 
 ``run_coverage.sh`` adds up the hits of every test that passed and writes them to
 ``build/coverage/summary.txt`` with the tests that hit each point. It fails when a point
-of the table has no hit or when a test prints a point the table does not name, and it
-lists the tests named in a row that hit none of its points. The same sum over a run of
+of the table has no hit, when a test prints a point the table does not name or when a
+test that prints cover lines is named in no row, and it lists the tests named in a row
+that hit none of its points. The same sum over a run of
 ``dv/run_tests.sh`` is given by
 ``dv/coverage/summarize.py --logs DIR --results DIR/results.txt --plan doc/test_plan.rst``.
 
-Measured in the simulator over the top-level tests of ``dv/tests.list``, leaving out the
-six performance tests, the five wide-range measurement tests and the second seed of each
-``stage_*``, ``order_*`` and ``range_random`` test. Of these 63 tests, 62 passed and
-stage_abort_cmpl_aw failed its own checks, so it is not counted. The 62 tests hit 134 of
-the 137 cover points, and the tie analysis covered every block search in them. The same
-cover lines were checked in Verilator on irq, flat_costs, mutual_producers and
+Measured in the simulator over the 85 top-level tests of ``dv/tests.list`` other than
+the six performance tests and the nine ``range_*`` tests. All 85 passed and hit all 137
+cover points, and the tie analysis covered every block search in them. The same cover
+lines were checked in Verilator on irq, flat_costs, mutual_producers and
 reset_midtraffic, with the same job points as in the simulator. ``make coverage`` was
 not run again in full, so the line and branch figures above are from its previous run.
-Three points are never hit:
-
-* ``stride_padded``: every job builder sets the stride to ``ceil(W/16)``.
-* ``gop_level_mid``: the GOP fields are only validated, and the one valid job with a
-  GOP (far_predictors, GOP-16) sits at its top level.
-* ``pred_saturated``: no test scales a vector past 16 bits. The far-predictor jobs
-  reach 512 quarter pel after scaling, so saturation is checked only by the model's
-  self-test.
-
+The points ``stride_padded``, ``gop_level_mid`` and ``pred_saturated`` are reached only by
+the directed tests cover_stride, cover_gop_mid and cover_pred_sat.

@@ -96,6 +96,7 @@ def cover_report(log_dir, results_file, plan_file):
     hits = collections.Counter()
     hit_by = collections.defaultdict(set)
     printing = 0
+    printed_by = set()
     for test in passed:
         path = os.path.join(log_dir, test + ".log")
         if not os.path.exists(path):
@@ -112,6 +113,8 @@ def cover_report(log_dir, results_file, plan_file):
                 if count > 0:
                     hit_by[name].add(plan_test_name(test))
         printing += seen
+        if seen:
+            printed_by.add(plan_test_name(test))
 
     report = [f"Cover points of the test plan, summed over {printing} passing tests",
               f"{'point':32} {'hits':>10}  tests that hit it"]
@@ -128,6 +131,8 @@ def cover_report(log_dir, results_file, plan_file):
                 not any(t in hit_by[name] for name in names)]
         if idle:
             report.append(f"Named beside {' '.join(names)} but hit none of them: {' '.join(idle)}")
+    named = {t for _, tests in table for t in tests}
+    unnamed = sorted(printed_by - named)
     never = sorted(set(n for n in plan if hits[n] == 0))
     unknown = sorted(n for n in hits if n not in plan)
     uncollected = sorted(n for n in plan if n not in hits)
@@ -138,9 +143,11 @@ def cover_report(log_dir, results_file, plan_file):
         report.append("In the test plan but printed by no test: " + " ".join(uncollected))
     if unknown:
         report.append("Printed by the tests but missing from the test plan: " + " ".join(unknown))
+    if unnamed:
+        report.append("Tests named in no row of the test plan: " + " ".join(unnamed))
     verdict = f"cover points: {len(set(plan)) - len(never)} of {len(set(plan))} hit, goal all"
     report.append("")
-    return report, verdict, not never and not unknown and len(plan) > 0
+    return report, verdict, not never and not unknown and not unnamed and len(plan) > 0
 
 
 def main():

@@ -470,10 +470,13 @@ package wme_tb_pkg;
 
     function void on_write(wme_write_burst wb);
       if (in_cmpl_ring(wb.addr)) begin
+        tally.check(wb.len == 1, $sformatf("completion burst length %0d", wb.len + 1));
+        // An abort can leave a completion burst whose address was already presented;
+        // it completes with no strobe and is not an entry
+        if (!wb.strobe_seen) return;
         completions++;
         seen_entries.push_back(wb.data[255:0]);
         last_cmpl_cycle = wb.b_cycle;
-        tally.check(wb.len == 1, $sformatf("completion burst length %0d", wb.len + 1));
         if (wb.resp == RespOkay) begin
           completions_ok++;
           check_completion(wb);
@@ -731,6 +734,8 @@ package wme_tb_pkg;
     // Registers
     task write_reg(bit [11:0] addr, bit [31:0] data);
       lite.write(addr, data);
+      // INIT forgets the group and layer of earlier descriptors
+      if (addr == RegCtrl && (data & CtrlInit) != 0) model.init();
     endtask
 
     task read_reg(bit [11:0] addr, output bit [31:0] data);

@@ -787,15 +787,11 @@ task t_stage_abort_case(stage_point_e point, int shape, int nth);
 
   // The abort, with ENABLE written alongside on odd shapes
   stage_abort(shape % 2 ? CtrlAbort | CtrlEnable : CtrlAbort);
-  // A completion address not accepted when the abort began is not written, so its
-  // burst must carry no strobe; the scoreboard is kept from counting it
-  if (point == StagePtCmplAw) env.sb.cmpl_size = 0;
   env.read_reg(RegCtrl, value);
   env.check(value == CtrlAbort || (value == 0 && env.slave.outstanding() == 0), $sformatf(
             "%s: CTRL %h during the abort", what, value));
   if (stage_action != StageActNone) stage_hold_during_abort(what, 300);
   stage_check_abort(what, done);
-  env.sb.cmpl_size = env.cmpl_size;
   if (point == StagePtCmplAw)
     env.check(done == 0, $sformatf(
               "%s: %0d jobs completed though the completion address was held", what, done));
