@@ -324,7 +324,7 @@ task t_order_short_filter();
   int shifts[4] = '{5, 0, 6, 3};
   env.bring_up();
   for (int k = 0; k < 8; k++) begin
-    // Verilator takes no unpacked array through ?:
+    // The coverage build takes no unpacked array through ?:
     if (k % 2 != 0) env.set_filter(TapsHevc, shifts[k%4], lengths[k%4]);
     else env.set_filter(TapsH264, shifts[k%4], lengths[k%4]);
     d = p_job(48, 32, 1 + k % 4, 2 - k % 4);
