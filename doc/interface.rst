@@ -189,7 +189,8 @@ Bit     Status                Meaning
 1       invalid               The descriptor failed validation, no records written
 2       read error            SLVERR or DECERR on a picture or source read
 3       write error           SLVERR or DECERR on a record write
-4       source failed         A producer of this job completed with an error
+4       source failed         A producer of this job is invalid or has a read or
+                              write error
 ======  ====================  ======================================================
 
 Records of a job with a read or write error are undefined; the cost sums are still
@@ -359,8 +360,10 @@ Before a stripe of a job reads a source field whose producer is in flight, the b
 waits until the producer's records covering the needed block rows have their write
 responses. Rows are needed from the top of the source field through the row below
 the stripe's last co-located row (clamped to the field). A producer that has
-completed is ready. When any producer of a job completed with an error status, the
-job still runs and its completion carries source failed. A producer named by a
+completed is ready. When any producer of a job is invalid or has a read or write
+error, the job still runs and its completion carries source failed. A producer whose
+only fault is its own source failed does not pass it on, because its records are a
+complete search. A producer named by a
 positive offset completes after its consumer in ring order, so the consumer's entry
 is written only when every such producer has finished its last record write and its
 status is known.

@@ -51,14 +51,6 @@ Deviations
 Weaknesses
 ----------
 
-- Source failed is not passed on through a producer named by a positive offset whose
-  only fault is its own source failed. When p names p+1 (+1) and p+1's producer
-  failed, p+1 reports source failed but p reports none, because ctl checks a later
-  producer's invalid, read error and write error bits only; through earlier producers
-  the bit is passed on. The model passes it on in both cases, as the test plan's
-  reading of status bits 1 to 4 says. No test builds such a chain yet; this was found
-  by reading the RTL.
-
 - The FME filter computes 208 samples per read cycle, more than the 128 planned, and
   is idle 22 of every 64 cycles; it could be time-shared to save area.
 - A job boundary costs about 290 cycles at 20 blocks wide (``top_perf_top_41``),

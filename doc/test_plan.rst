@@ -288,8 +288,10 @@ reading, and the tests depend on it:
 * Pairing joins a search of picture A with the first search of picture B on the
   same reference address; searches within one picture are never paired. This gives
   the same pairs as the rule the specification now states.
-* A producer whose completion carries any of status bits 1 to 4 makes its consumers
-  report source failed, whether it comes earlier or later in the ring.
+* A producer whose completion carries any of status bits 1 to 3 makes its consumers
+  report source failed, whether it comes earlier or later in the ring. Bit 4 alone is
+  not passed on. The scoreboard still leaves the records of such a consumer unchecked,
+  because its predictors come from records that the model cannot know.
 * Every current block reads four tiles, with tile addresses clamped to the
   picture, so blocks of the last row reread the last tile row.
 * The predictor bytes lie between the distinct source records a search needs over

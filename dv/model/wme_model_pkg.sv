@@ -10,6 +10,8 @@ package wme_model_pkg;
   localparam bit [7:0] StatusWriteError = 8'h08;
   localparam bit [7:0] StatusSourceFailed = 8'h10;
   localparam bit [7:0] StatusErrors = 8'h1E;
+  // Faults of a producer that give its consumers source failed
+  localparam bit [7:0] StatusFaults = 8'h0E;
 
   localparam bit [7:0] ProducerNone = 8'h80;
   localparam int TableJobs = 4;
@@ -756,7 +758,7 @@ package wme_model_pkg;
       foreach (r.producers[i]) begin
         if (!fetch_position.exists(r.producers[i]) || !results.exists(r.producers[i])) continue;
         p = results[r.producers[i]];
-        if ((p.status & StatusErrors) != 0) r.status |= StatusSourceFailed;
+        if ((p.status & StatusFaults) != 0) r.status |= StatusSourceFailed;
         if (p.reason == 0 && (!p.records_defined || (p.status & StatusErrors) != 0))
           r.records_defined = 0;
       end

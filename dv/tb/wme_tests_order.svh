@@ -235,6 +235,27 @@ task t_order_late_error();
 endtask
 
 // Copy of a result that hides one search from the scoreboard's record check
+// Source failed is not passed on: e2 takes it from the invalid e0, and e1, which
+// names e2 by a positive offset, reports none
+task t_order_chain_failed();
+  wme_desc jobs[$];
+  int first;
+  env.bring_up();
+  first = env.desc_prod;
+  jobs.push_back(order_job(6, 0, 1, -1));
+  jobs.push_back(order_job(6, 2, -2, 1));
+  jobs.push_back(order_job(6, 1, 2, 2));
+  jobs[0].range_y = 30;
+  chain(jobs[1], jobs[2], 1);
+  chain(jobs[2], jobs[0], -2);
+  order_run(jobs);
+  if (order_stuck) return;
+  order_expect(first, 4, StatusValid | StatusInvalid, "invalid producer");
+  order_expect(first + 1, 0, StatusValid, "consumer of a source-failed producer");
+  order_expect(first + 2, 0, StatusValid | StatusSourceFailed, "consumer of the invalid job");
+  order_run_one(order_job(7, 0, 1, 1));
+endtask
+
 function wme_job_result order_hide(wme_job_result r, int search);
   wme_job_result view;
   view = new r;
@@ -349,6 +370,7 @@ endtask
 task run_order(string name, output bit found);
   found = 1;
   case (name)
+    "order_chain_failed": t_order_chain_failed();
     "order_groups": t_order_groups();
     "order_history": t_order_history();
     "order_full_table": t_order_full_table();

@@ -186,6 +186,7 @@ module wme_ctl #(
   logic cmpl_full;
   logic cmpl_busy;
   logic retire_failed;
+  logic retire_faulted;
   logic [NumSearches-1:0] oldest_present;
   logic [1:0] oldest_bi_present;
 
@@ -511,7 +512,7 @@ module wme_ctl #(
       .check_conflict_o(earlier_fail),
       .retire_i(retire),
       .retire_seq_i(seq_q[retire_slot_q]),
-      .retire_failed_i(retire_failed),
+      .retire_failed_i(retire_faulted),
       .retire_earlier_i(retire_earlier_used),
       .retire_distance_i(producer_distance_q[retire_slot_q]),
       .retire_source_failed_o(earlier_source_failed)
@@ -614,6 +615,7 @@ module wme_ctl #(
       .fault_o(cmpl_fault),
       .fault_addr_o(cmpl_fault_addr),
       .failed_o(retire_failed),
+      .faulted_o(retire_faulted),
       .full_o(cmpl_full),
       .busy_o(cmpl_busy)
   );

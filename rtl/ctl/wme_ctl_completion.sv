@@ -43,6 +43,7 @@ module wme_ctl_completion (
     output logic           fault_o,
     output wme_pkg::addr_t fault_addr_o,
     output logic           failed_o,
+    output logic           faulted_o,
     output logic           full_o,
     output logic           busy_o
 );
@@ -63,6 +64,7 @@ module wme_ctl_completion (
   cmpl_state_e state_q;
   completion_write_t entry_q;
   logic failed_q;
+  logic faulted_q;
   ring_size_t next_prod;
   logic ring_full;
   logic start;
@@ -100,6 +102,7 @@ module wme_ctl_completion (
     if (!rst_ni) begin
       state_q  <= CmplIdle;
       failed_q <= 1'b0;
+      faulted_q <= 1'b0;
     end else begin
       unique case (state_q)
         CmplIdle:  if (start) state_q <= CmplBuild;
@@ -113,7 +116,12 @@ module wme_ctl_completion (
         end
         default:   state_q <= CmplIdle;
       endcase
-      if (state_q == CmplBuild) failed_q <= |status[StatusSourceFailed:StatusInvalid];
+      // Consumers take source failed from the job's own faults only, not from its
+      // source failed bit, so it is not passed down a producer chain
+      if (state_q == CmplBuild) begin
+        failed_q  <= |status[StatusSourceFailed:StatusInvalid];
+        faulted_q <= |status[StatusWriteError:StatusInvalid];
+      end
     end
   end
 
@@ -130,6 +138,7 @@ module wme_ctl_completion (
   assign fault_o = state_q == CmplWait && completion_done_valid_i && completion_done_error_i;
   assign fault_addr_o = entry_q.addr;
   assign failed_o = failed_q;
+  assign faulted_o = faulted_q;
   assign full_o = state_q == CmplIdle && oldest_ready_i && !halted_i && ring_full;
   assign busy_o = state_q != CmplIdle;
 

@@ -901,9 +901,10 @@ module tb_wme_ctl;
         producer = wrap(index + offset, desc_size);
         if (offset < 0) begin
           int producer_seq = earlier_at(seq, producer);
+          // Source failed of the producer itself is not passed on
           if (producer_seq >= 0 && status_written.exists(
                   producer_seq
-              ) && status_written[producer_seq][4:1] != 0)
+              ) && status_written[producer_seq][3:1] != 0)
             result = 1;
         end else begin
           // A later producer has finished before this entry is written, so its errors count
