@@ -184,6 +184,10 @@ ones expected to hit the row's points; other tests may hit them as well.
    * - Filter lengths 0 and 1, which use no taps
      - none
      - order_short_filter
+   * - Source failed taken from an invalid producer but not passed on through a
+       producer that only has source failed
+     - ``status_source_failed``, ``producer_later``
+     - order_chain_failed
    * - Spatial chain across rungs
      - ``layer_0``, ``layer_1``, ``layer_2``, ``layer_3``, ``producer_earlier``
      - ladder, producer_later, producer_inflight
