@@ -156,7 +156,7 @@ accepted. Two job contexts hold the jobs in flight, each stage reads the context
 the stripe it works on, and a context is freed after its job's last search and block
 command. The stripe look-ahead runs across the job boundary, so the next job's
 predictor reads and first fills overlap the previous job's last stripe; a boundary
-costs about 290 cycles at 20 blocks wide (``top_perf_top_41``).
+costs about 270 cycles at 20 blocks wide (``top_perf_top_41``).
 
 wme_rdma
 ~~~~~~~~

@@ -9,18 +9,18 @@ reported but does not fail the run.
 Failing tests
 -------------
 
-- ``top_range_p48_61``: a single-reference job at ±48 by ±24 keeps the array busy 69.6%
+- ``top_range_p48_61``: a single-reference job at ±48 by ±24 keeps the array busy 69.8%
   of stripe cycles against the 90% target. The array works 60 cycles per search, but
   the job reads 995 bytes per search (627 of them reference, because the 80-row window
   is read again for every 32-row stripe) and the read port delivers about 13.1 bytes
   per cycle at 300 cycles of latency with 64 bursts, which caps this shape near 79%.
 - ``top_range_p40_63``: the same job at ±40 reads the same tile columns and measures
-  69.8%.
+  69.5%.
 - ``top_range_p33_64``: the same job at ±33 measures 69.7%.
-- ``top_range_b48_62``: the two-reference job at ±48 by ±24 reaches 80.0% busy; it
+- ``top_range_b48_62``: the two-reference job at ±48 by ±24 reaches 80.1% busy; it
   needs about 13 bytes per cycle, at the read port's limit, and loses the rest inside
   the stripe.
-- ``top_range_merged96_65``: the merged window at ±96 by ±24 reaches 51.8% busy. Each
+- ``top_range_merged96_65``: the merged window at ±96 by ±24 reaches 51.7% busy. Each
   stripe start costs about 1,680 cycles more than the steady rate while the read port
   is partly idle, so this loss is in the design's stripe start, not the port.
 
@@ -53,7 +53,7 @@ Weaknesses
 
 - The FME filter computes 208 samples per read cycle, more than the 128 planned, and
   is idle 22 of every 64 cycles; it could be time-shared to save area.
-- A job boundary costs about 290 cycles at 20 blocks wide (``top_perf_top_41``),
+- A job boundary costs about 270 cycles at 20 blocks wide (``top_perf_top_41``),
   spent in the next job's first columns waiting for window fills.
 - Level C and independent scheduling run at 69 to 73 cycles per search on the top
   rungs. In the first 7 to 12 columns of each stripe, searches wait 90 to 200 cycles

@@ -83,13 +83,15 @@ to the full ladder by `dv/perf/project.py`.
 
 | Figure | Target | Measured | Tests |
 |---|---|---|---|
-| Ladder load at 60 pictures per second, GOP-8 | at most 85% of 480 MHz | 82.4% (395.3 Mcycles/s) | `top_perf_top_41`, `top_perf_small_44` |
-| Cycles per search, top rungs / 960x540 | | 64.0 / 326.4 | `top_perf_top_41`, `top_perf_small_44` |
-| SAD array busy while a stripe is active | at least 90% | 93.1% | `top_perf_occupancy_45` |
+| Ladder load at 60 pictures per second, GOP-8 | at most 85% of 480 MHz | 81.9% (393.1 Mcycles/s) | `top_perf_top_41`, `top_perf_small_44` |
+| Cycles per search, top rungs / 960x540 | | 64.0 / 326.3 | `top_perf_top_41`, `top_perf_small_44` |
+| SAD array busy while a stripe is active | at least 90% | 93.4% | `top_perf_occupancy_45` |
 | Reference bytes, Level C+ against Level C | at least 30% fewer | 32.4% fewer | `top_perf_top_41`, `top_perf_top_c_42` |
 | Reference bytes, pairing against independent | at least 20% fewer | 26.6% fewer | `top_perf_top_41`, `top_perf_top_nopair_43` |
 | Read bandwidth at 300-cycle latency, 64 / 32 bursts | | 13.1 / 6.6 bytes per cycle | `unit_rdma_s1`, `unit_rdma_32_s3` |
-| Top-rung cycles per search and array busy at 32 bursts | | 100.8, 59.2% | `top_perf_top_32_46` |
+| Top-rung cycles per search and array busy at 32 bursts | | 101.0, 58.8% | `top_perf_top_32_46` |
+| Job boundary, top rungs at 20 blocks wide | | 271 cycles | `top_perf_top_41` |
+| SAD array busy, ±48 by ±24, one / two references, merged ±96 | at least 90% | 69.8% / 80.1% / 51.7% (missed) | `top_range_p48_61`, `top_range_b48_62`, `top_range_merged96_65` |
 
 The top-rung tests run 720 rows by 320 pixels and the 960x540 test 540 rows by 128
 pixels.
