@@ -86,7 +86,20 @@ cat "$out/seconds.txt" "$out/seconds.new" | awk '{seconds[$1] = $2} END {for (na
   >"$out/seconds.tmp" && mv "$out/seconds.tmp" "$out/seconds.txt"
 ran=$(date +%s)
 cat "$out/builds.txt" "$out/results.txt"
-failed=$(grep -c '^FAIL' "$out/builds.txt" "$out/results.txt" | awk -F: '{n += $2} END {print n}')
+# Tests in the failing-tests section of the known issues are reported, not counted
+known=$(sed -n '/^Failing tests/,/^[A-Z][a-z].*$/p' doc/known_issues.rst |
+  grep -oP '^- ``\K[^`]+' || true)
+failed=$(grep -c '^FAIL' "$out/builds.txt")
+expected=0
+while read -r verdict name _; do
+  [ "$verdict" = FAIL ] || continue
+  if grep -qxF "$name" <<<"$known"; then
+    expected=$((expected + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done <"$out/results.txt"
+echo "known failures (listed in doc/known_issues.rst): $expected"
 echo "tests: $(grep -c '^PASS' "$out/results.txt") passed, $failed failed"
 
 # Merge, apply exclusions, add up the cover points of the passing tests, annotate
