@@ -345,21 +345,23 @@ Unit     Line               Branch
 =======  =================  =================
 bip      100.0% (29/29)     100.0% (26/26)
 common   100.0% (21/21)     100.0% (36/36)
-ctl      99.2% (129/130)    97.0% (159/164)
+ctl      100.0% (161/161)   99.0% (196/198)
 cur      100.0% (41/41)     100.0% (48/48)
-fme      97.9% (188/192)    98.4% (122/124)
-ime      100.0% (144/144)   95.8% (92/96)
-mvp      100.0% (81/81)     98.9% (176/178)
+fme      96.6% (198/205)    98.4% (126/128)
+ime      100.0% (152/152)   94.2% (98/104)
+mvp      100.0% (81/81)     98.9% (174/176)
 rdma     100.0% (14/14)     100.0% (40/40)
-sched    100.0% (113/113)   100.0% (126/126)
-swm      100.0% (87/87)     99.0% (101/102)
-wdma     100.0% (24/24)     100.0% (64/64)
-Total    99.4% (872/877)    98.6% (990/1004)
+sched    100.0% (121/121)   99.3% (133/134)
+swm      100.0% (95/95)     99.0% (103/104)
+top      100.0% (1/1)       none
+wdma     100.0% (26/26)     100.0% (64/64)
+Total    99.3% (940/947)    98.7% (1044/1058)
 =======  =================  =================
 
-A run takes about 13 minutes on 8 cores, 7.5 for the builds and 6 for the tests, which
-wait on the five performance tests of nearly 6 minutes each. It uses about 44 CPU
-minutes, so 2 cores need about 25 minutes.
+The run of the last landing took 16 minutes on 8 cores, 7.5 for the builds and 9 for
+the tests, and found all 137 cover points hit. The five wide-range measurement tests
+of the known issues fail their occupancy check there too; they are reported and not
+counted, and their cover points are not added.
 
 Cover points
 ~~~~~~~~~~~~

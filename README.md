@@ -96,11 +96,14 @@ to the full ladder by `dv/perf/project.py`.
 The top-rung tests run 720 rows by 320 pixels and the 960x540 test 540 rows by 128
 pixels.
 
-`make coverage` measures 99.4% of the RTL's lines and 98.6% of its branches.
-`make formal` proves the read engine's burst tracking by k-induction at depth 4
-and checks the window memory's slot reuse for 20 cycles. Of the 30 mutants of
-`dv/mutants`, 25 are killed by their tests, one is proved equivalent, two are waived
-and two are listed in the known issues.
+`make coverage` measures 99.3% of the RTL's lines and 98.7% of its branches, and
+every one of the test plan's 137 functional cover points is hit.
+`make formal` proves the read engine's burst tracking and the bounded wait of each
+read client by k-induction at depth 4, and checks the window memory's slot reuse for
+20 cycles. Of the 30 mutants of `dv/mutants`, 26 are killed by their tests, three are
+proved equivalent by eqy on every run and one is waived. The whole `.ci/run` took 42
+minutes on 8 cores, more than the half hour it aims at, mostly in the simulator's
+tests (19 minutes) and the coverage run (16 minutes).
 
 `make synth` maps the full-size design to ASAP7 at the slow corner with the
 register-file macros: 1.88 million cells (216,000 registers), 303,000 um2, and the
