@@ -27,6 +27,9 @@ Failing tests
 Targets and checks not met
 --------------------------
 
+- ``.ci/run`` took 42 minutes on 8 cores against the half hour it aims at; the
+  simulator's tests take 19 minutes and the coverage run 16.
+
 - Full-size synthesis (``make synth``) meets 2080 ps only by the synthesis tool's
   layout estimate, with 45 ps to spare; no static timing with extracted wires has
   been run. The run took 5.5 minutes on a shared machine and gave 1.88 million cells.
