@@ -1616,6 +1616,23 @@ module tb_wme_ctl;
     value = 0;
   endtask
 
+  // Recovery from a halt by ABORT, ABORT_DONE and INIT, then ENABLE
+  task automatic recover_from_halt(input string what);
+    logic [31:0] value;
+    int guard;
+    lite_write(RegCtrl, CtrlAbort);
+    guard = 0;
+    do begin
+      read_reg(RegIrqStatus, value);
+      guard++;
+    end while (!value[2] && guard < 200);
+    check(value == 32'(IrqFault | IrqAbortDone), {"ABORT_DONE after the ", what});
+    lite_write(RegCtrl, CtrlInit);
+    init_scoreboard();
+    expect_reg(RegStatus, 0, "INIT clears HALTED");
+    lite_write(RegCtrl, CtrlEnable);
+  endtask
+
   task automatic init_scoreboard();
     reset_scoreboard();
     lite_write(RegCmplCons, 0);
@@ -2082,17 +2099,7 @@ module tb_wme_ctl;
     expect_reg(RegDescCons, index, "DESC_CONS unchanged by the fault");
     desc_error_line.delete();
     // Recovery by ABORT, ABORT_DONE and INIT
-    lite_write(RegCtrl, CtrlAbort);
-    guard = 0;
-    do begin
-      read_reg(RegIrqStatus, value);
-      guard++;
-    end while (!value[2] && guard < 200);
-    check(value == 32'(IrqFault | IrqAbortDone), "ABORT_DONE after the fault");
-    lite_write(RegCtrl, CtrlInit);
-    init_scoreboard();
-    expect_reg(RegStatus, 0, "INIT clears HALTED");
-    lite_write(RegCtrl, CtrlEnable);
+    recover_from_halt("fault");
     submit(valid_desc(111, 0));
     submit(valid_desc(111, 1));
     ring_doorbell();
@@ -2156,17 +2163,7 @@ module tb_wme_ctl;
     expect_reg(RegCmplProd, expect_prod, "CMPL_PROD unchanged");
     cmpl_error_addr.delete();
     desc_error_line.delete();
-    lite_write(RegCtrl, CtrlAbort);
-    guard = 0;
-    do begin
-      read_reg(RegIrqStatus, value);
-      guard++;
-    end while (!value[2] && guard < 200);
-    check(value == 32'(IrqFault | IrqAbortDone), "ABORT_DONE after the halt");
-    lite_write(RegCtrl, CtrlInit);
-    init_scoreboard();
-    expect_reg(RegStatus, 0, "INIT clears HALTED");
-    lite_write(RegCtrl, CtrlEnable);
+    recover_from_halt("halt");
     submit(valid_desc(121, 0));
     ring_doorbell();
     drain();
