@@ -39,6 +39,13 @@ zero after reset or abort. Fill k of a ring goes to slot ``k mod capacity``. sch
 keeps the same count, so it can give every search the sequence numbers of the
 leftmost and rightmost tile columns of its range.
 
+A walk that needs at most two of the four windows (one or two windows unchained, or
+one chained window) uses one of two window sets, rings 0 and 1 (chained, ring 0) or
+rings 2 and 3 (chained, ring 2), and consecutive stripes of such walks alternate
+between the sets. A walk with three or four windows, or with two chained windows,
+uses rings 0 to 3 as before. Window k of a walk goes to ring ``k`` (unchained) or
+``2k`` (chained), plus two on the second set.
+
 Link rules
 ----------
 
@@ -80,9 +87,11 @@ Every unit flushes its work while ``abort`` is high, accepts nothing new, and ra
    * - sched to swm, window command
      - One per stripe and ring: reference, picture geometry, first tile column (may be
        negative), tile column count, first window row in picture rows (may be
-       negative) and row count. swm fetches the in-picture tiles and writes replicated
-       pixels for the rest. A command for a ring whose windows were used by a ring of
-       another layout starts filling only after that ring has issued its last fill.
+       negative), row count and a 6-bit stripe number that counts stripes modulo 64
+       from zero after reset or abort. swm fetches the in-picture tiles and writes
+       replicated pixels for the rest. A command for a ring whose windows were used by
+       a ring of another layout starts filling only after that ring has issued its last
+       fill. Commands of one stripe are sent together.
    * - swm to ime, filled sequence
      - Per ring, the number of leading fills complete (modulo 2^16). A search may read
        its range once ``seq_right`` is below it.
@@ -114,6 +123,105 @@ Every unit flushes its work while ``abort`` is high, accepts nothing new, and ra
        entry whose address is accepted during an abort goes out with zero strobes and
        gets no ``completion_done``; ctl takes the units going idle without it as the
        drop.
+
+Next-stripe fills
+-----------------
+
+A stripe can start without waiting for its first columns only if they were filled
+while the stripe before it was searched. sched sends the window commands of a stripe
+as soon as its centres are back, up to two stripes ahead of the walker and across job
+boundaries, so the commands are there early. What limits the fills ahead is window
+space. A ring holds 8 or 16 columns and the current stripe's last block column holds
+``span + 1`` of them, so only the rest can take the next stripe's first columns of the
+same ring. With a merged ±96 window (span 12 in a 16-column ring) that leaves three
+columns, and the next stripe's first search waits for ten more column fills after the
+current stripe's last release.
+
+We use the space that a stripe leaves unused in two ways:
+
+* A walk with at most two windows uses only half the window memory, so consecutive
+  stripes alternate between window sets (see Walk order). Stripe t+1 fills its own
+  rings while stripe t is searched and can hold its first 8 columns (16 chained)
+  before stripe t ends.
+* A walk that uses all four windows keeps its rings from stripe to stripe. Stripe t+1
+  continues the ring's sequence numbers and takes each slot as soon as stripe t
+  releases it, which is what swm already did for same-ring commands.
+
+The set bit belongs to the window stage of sched, not to the job. It flips on every
+stripe of an alternating walk, whatever job it belongs to, so the first stripe of the
+next job fills the other set during the previous job's last stripe when both jobs
+use at most two windows. A stripe that uses all four rings leaves the bit as it is.
+Reset and abort clear it together with the fill counters.
+
+Fill priority
+~~~~~~~~~~~~~
+
+Fills ahead must not slow the stripe being searched, so swm ranks its rings by age.
+An age matrix records, for every pair of ring registers, which command was loaded
+first. The oldest active ring and every active ring with the same stripe number are
+urgent, and the other active rings are ahead. Every stripe with a command in swm
+holds at least one slot until the stripes before it are searched, so at most 32
+stripes are in swm at once and the 6-bit stripe number never wraps onto the oldest.
+Note that once the searched stripe has started all of its fills, the next stripe
+becomes the oldest and its fills urgent, which is what we want, because they are the
+next to be read.
+
+The ring choice is round robin among urgent rings that can start a fill and, only
+when none can, among ahead rings. Tile rows of started fills wait in two queues with
+a request generator each, one for urgent and one for ahead fills. The urgent
+generator's read goes to rdma first. The ahead generator's read goes only when the
+urgent one has none and fewer than half of the read bursts (``Cfg.ReadBursts / 2``,
+32 of 64) are ahead reads in flight, so at least half of the read IDs are always left
+for urgent fills, current blocks and source records. Once a read is presented it is
+held until rdma takes it, as the link requires. swm counts its ahead bursts itself
+from a tag bit on the request and the last beat of the burst, so rdma stays a plain
+round robin and its proofs are unchanged.
+
+Sequence numbers, filled pointers and releases are per ring and need no change. A
+ring shared by two stripes runs one sequence, fills are started and complete in
+number order, and the current stripe's last search releases everything below its
+last column, so the next stripe's fills in the same ring wait only for slot state.
+Alternating stripes each use their own rings, so a ring sees every other stripe of
+the walk and its sequence numbers simply skip the stripes in between.
+
+Special cases
+~~~~~~~~~~~~~
+
+* Abort flushes both queues, the ring registers, the age matrix and the ahead burst
+  count, and sched clears its set bit and stripe number with the fill counters. Beats of fills ahead
+  are discarded by rdma like any other.
+* A fill carries the job slot of its command. A read error on a fill ahead is
+  reported by rdma with that slot, so it marks the job the stripe belongs to (the
+  next job when the fill crosses a job boundary) and never the job being searched.
+  The fill still completes with the data that arrived.
+* A change of layout between jobs (for example a merged P job on ring 2 followed
+  directly by a paired B job on rings 0 and 1, then a merged job again) keeps the
+  rules of the window command link. A command whose windows overlap an active ring
+  of the other layout waits for that ring's last fill start, and every fill waits
+  until its own slot is free, so a ring's slots stay with it until its last fill is
+  released.
+* The last stripe of the last job has nothing after it. Its fills are urgent, and
+  swm goes idle after its last release as before. The next job started later uses
+  whichever set the bit names.
+* A one-block-wide picture has ``span + 1`` columns per stripe, which always fits a
+  ring, so with alternation the whole next stripe is filled ahead. A one-block-high
+  picture has one stripe per job, so the overlap happens between jobs.
+
+Example
+~~~~~~~
+
+A merged P job at ±96 by ±24 on a picture 20 blocks wide, Level C+, has
+``rx_tiles = 6``, ``span = 12`` and 32 tile columns per stripe of 80 rows (20 tile rows a
+column). Stripe 0 uses ring 0 (windows 0 and 1) with sequence numbers 0 to 31,
+stripe 1 uses ring 2 with numbers 0 to 31, and stripe 2 uses ring 0 again with
+numbers 32 to 63. While stripe 0 is searched, stripe 1 fills ring 2 with its
+columns 0 to 15 as ahead reads (320 bursts, at most 32 in flight). When stripe 0's
+fills have all started, stripe 1's remaining fills become urgent and stripe 2's
+command loads into ring 0, where its fills wait for the slots that stripe 0 releases.
+Stripe 1's first search needs columns 0 to 12 and finds them filled. Before the
+change stripe 1 shared ring 0, only three of its columns fitted behind stripe 0's
+last block column, and the other ten (200 bursts, 12.8 KB) were read after stripe 0's
+last release, about 1,000 cycles at 13 bytes per cycle plus the 300-cycle latency.
 
 Units
 -----
@@ -148,7 +256,8 @@ wme_sched
 sched picks the next job by the start rule, assigns windows (one per search, except
 that a search of picture B shares the window of a search of picture A on the same
 reference when pairing is on; chained when a walk has at most two windows and a
-range above 32 or is merged), requests stripe centres from mvp up to two stripes
+range above 32 or is merged), places a walk of at most two windows on the window set
+of the stripe, requests stripe centres from mvp up to two stripes
 ahead, sends window and block commands, and issues searches. A producer that has
 left the job table counts as started, because ctl retires an entry only after its
 completion. The next job starts once the previous job's last stripe request has been
@@ -163,7 +272,8 @@ wme_rdma
 
 rdma arbitrates the four clients round robin, gives each burst a free ARID from a
 free list, and remembers client, tag and slot per ID. Returning beats go straight to
-the client by ID; there is no reorder buffer.
+the client by ID; there is no reorder buffer. rdma does not know which fills are
+ahead; swm holds them back itself (see Fill priority).
 
 wme_swm
 ~~~~~~~
@@ -173,6 +283,9 @@ swm holds four windows of 80 rows by 128 columns in two copies. The IME copy is
 cycle. The FME copy is 4 row banks by 4 column banks and returns a 24x4 region a
 cycle. Each slot has its own state (free, filling, valid) and owner ring, which is
 what lets a merged job be followed directly by a job with a different window map.
+The fill sequencer parks one command per ring, ranks the rings by stripe number and
+keeps urgent and ahead tile rows in separate queues with a request generator each
+(see Fill priority).
 
 wme_cur
 ~~~~~~~
