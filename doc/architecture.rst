@@ -316,8 +316,53 @@ wme_fme
 ~~~~~~~
 
 fme runs the half-pel passes of all four partition levels and then their quarter-pel
-passes, 64 cycles a search, from half-pel planes computed by the separable filter and
-double-buffered across searches. It keeps the winning 16x16 prediction for bip.
+passes, 64 cycles a search, from half-pel planes computed by the separable filter. It
+keeps the winning 16x16 prediction for bip.
+
+The fetch works in 8-column strips. A 16-wide partition is two strips, an 8-wide one a
+single strip, and each strip is read as 24x4 window regions down its height plus the
+filter margins (6 reads for 16 rows, 4 for 8). That is 56 reads a search, one a cycle,
+in partition order, so level 0 is fetched first and level 3 last. Every read gives
+the filter four rows of 16 pixels, from which it forms 9 horizontal, 10 vertical and
+9 diagonal samples per row, 112 interpolated samples a cycle. The right strip of a
+16-wide partition rewrites two integer and vertical columns and one horizontal and
+diagonal column of the left strip with the same values.
+
+Each partition's planes are sized by its shape. A WxH partition holds (W+2)x(H+2)
+integer, (W+1)x(H+2) horizontal, (W+2)x(H+1) vertical and (W+1)x(H+1) diagonal
+samples, which covers the quarter pass around any half-pel best. The planes of levels 0
+and 1 (16x16 and 16x8) have two copies, one per held search. Levels 2 and 3 (8x16 and
+8x8) have one copy, because a pass is done with them early enough for the next
+search's fetch to refill them in time. The table gives the steady state in cycles
+after pass N starts (the read cycle is when the region request leaves fme).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Pass N
+     - Fetch of search N+1
+   * - 0 to 31
+     - half-pel, levels 0 to 3
+     - accepted at cycle 21, reads of level 0 from 23
+   * - 32 to 63
+     - quarter-pel, levels 0 to 3
+     - level 1 from 35, level 2 from 51 (pass N last reads it at 56)
+   * - 64 to 79
+     - pass N+1 starts at 64
+     - level 3 from 63 (pass N last reads it at 64, pass N+1 first at 89)
+
+Two rules keep this exact. A search is accepted only once the pass of the search
+before it has reached cycle 21, so no shared plane is overwritten early. A pass starts
+only once its own fetch is at least 37 reads in, so every plane a pass reads has been
+written by then; the last diagonal row of level 3 arrives with zero cycles to spare.
+The two rules leave the fetch of a search from 21 to 23 cycles of slack to arrive, and
+back-to-back searches still run every 64 cycles.
+
+The vector cost of each candidate is computed per search. Each slot looks up the two
+vector-cost table entries, multiplies them by the lambda held with the search and adds
+the products, three stages that run alongside the SAD lanes. There is no per-job
+table to reload, so a job boundary needs no drain in fme.
 
 wme_bip
 ~~~~~~~
