@@ -2,6 +2,8 @@
 # Compile and run one simulation.
 # Usage: sim.sh FILELIST TOP SEED INIT_MODULE|- [PLUSARGS...]
 # With INIT_MODULE every register of that module starts from a random value.
+# With SIM_CACHE set, the compile is taken from that folder when sim_build.sh or an
+# earlier run left one there. Seeds and plusargs are not part of the compile.
 set -euo pipefail
 files=$1
 top=$2
@@ -10,6 +12,9 @@ init=$4
 shift 4
 args=(sim -f "$files" --top "$top" --seed "$seed")
 if [ "$init" != "-" ]; then
+  # Random initial state compiles on its own and never uses the cache
   args+=("--two-state=random:$seed" --two-state-module "$init")
+elif [ -n "${SIM_CACHE:-}" ]; then
+  args+=(--cache "$SIM_CACHE")
 fi
 exec poppy "${args[@]}" "$@"
