@@ -22,7 +22,7 @@ lint:
 # Unit and top-level tests in the simulator, and the targets projected from the
 # measurement tests
 test:
-	dv/run_tests.sh $(TESTS) $(BUILD)/test $(FILTER)
+	+dv/run_tests.sh $(TESTS) $(BUILD)/test $(FILTER)
 	python3 dv/perf/project.py $(PERF_LOGS:%=$(BUILD)/test/%.log)
 
 # One-line RTL faults of the mutant table, each against its test

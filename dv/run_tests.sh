@@ -5,38 +5,132 @@
 # A test passes when the simulator exits 0 and its log ends a run with
 # "N passed, 0 failed" for N > 0. Tests named in the failing-tests section of
 # doc/known_issues.rst are reported but do not fail the run.
+#
+# Each testbench (file list, top and compile options such as -G) is compiled once into
+# OUTDIR/builds, and its tests run from that compile. A line with INIT_MODULE compiles
+# on its own, because random initial state is part of the compile. Tests start longest
+# first, by the seconds of the last run in OUTDIR or else dv/test_seconds.txt; a test
+# in neither starts ahead of both. Under make -j the tests take their slots from the
+# calling make, so other targets share the cores; alone, JOBS tests run at once.
 set -uo pipefail
 list=$1
 out=$2
 filter=${3:-.}
 root=$(cd "$(dirname "$0")/.." && pwd)
 sim=${SIM_RUN:-$root/tools/sim.sh}
+sim_build=${SIM_BUILD:-$root/tools/sim_build.sh}
 jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIMEOUT:-900}
+build_limit=${BUILD_TIMEOUT:-900}
+typical=$root/dv/test_seconds.txt
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
+rm -rf "$out/builds" "$out/verdicts"
+rm -f "$out/seconds.new"
+mkdir -p "$out/builds" "$out/verdicts"
 
 known=$(sed -n '/^Failing tests/,/^[A-Z][a-z].*$/p' "$root/doc/known_issues.rst" |
   grep -oP '^- ``\K[^`]+' || true)
 
+# Compile options and plusargs are told apart by their first character
+build_name() {
+  local files=$1 top=$2 arg name
+  shift 2
+  name="${top}_${files%/files.f}"
+  for arg; do
+    [[ $arg == +* ]] || name+="_${arg#-}"
+  done
+  echo "${name//[^A-Za-z0-9_]/_}"
+}
+
+build_one() {
+  local name=$1
+  shift
+  (cd "$root" && timeout "$build_limit" "$sim_build" "$out/builds/$name" "$@") \
+    >"$out/builds/$name.log" 2>&1
+  echo $? >"$out/builds/$name.rc"
+}
+
 run_one() {
-  local name=$1 files=$2 top=$3 seed=$4 init=$5
-  shift 5
-  local log=$out/$name.log
-  (cd "$root" && timeout "$limit" "$sim" "$files" "$top" "$seed" "$init" "$@") >"$log" 2>&1
+  local name=$1 build=$2 files=$3 top=$4 seed=$5 init=$6
+  shift 6
+  local log=$out/$name.log verdict=$out/verdicts/$name cache=
+  if [ "$build" != - ]; then
+    if [ "$(cat "$out/builds/$build.rc" 2>/dev/null)" != 0 ]; then
+      echo "FAIL $name (not built, see $out/builds/$build.log)" >"$verdict"
+      return
+    fi
+    cache=$out/builds/$build
+  fi
+  local began=$SECONDS
+  (cd "$root" && SIM_CACHE=$cache timeout "$limit" "$sim" "$files" "$top" "$seed" "$init" "$@") \
+    >"$log" 2>&1
   local rc=$?
+  echo "$name $((SECONDS - began))" >>"$out/seconds.new"
   if [ $rc -eq 0 ] && grep -qE '(^|: )[1-9][0-9]* passed, 0 failed' "$log"; then
-    echo "PASS $name"
+    echo "PASS $name" >"$verdict"
   elif [ $rc -eq 124 ]; then
-    echo "FAIL $name (wall-clock limit)"
+    echo "FAIL $name (wall-clock limit)" >"$verdict"
   else
-    echo "FAIL $name (exit $rc, see $log)"
+    echo "FAIL $name (exit $rc, see $log)" >"$verdict"
   fi
 }
-export -f run_one
-export out root sim limit
+export -f build_one run_one
+export out root sim sim_build limit build_limit
 
-grep -vE '^\s*(#|$)' "$list" | grep -E "^\S*($filter)" |
-  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ >"$out/results.txt"
+# Test lines, longest first
+grep -vE '^\s*(#|$)' "$list" | grep -E "^\S*($filter)" | sed 's/[[:space:]]*$//' >"$out/tests.txt"
+touch "$out/seconds.txt"
+history=$out/seconds.txt
+[ -s "$history" ] || history=$typical
+[ -f "$history" ] || history=/dev/null
+awk 'FILENAME == ARGV[1] {seconds[$1] = $2; next}
+     {print ($1 in seconds ? seconds[$1] : 1000000) " " $0}' "$history" "$out/tests.txt" |
+  sort -s -rn -k1,1 | cut -d' ' -f2- >"$out/order.txt"
+
+# One make rule per compile and per test, so that a calling make -j shares its slots
+{
+  echo "SHELL := /bin/bash"
+  echo ".PHONY: all"
+  printf 'all:'
+  cut -d' ' -f1 "$out/order.txt" | sed 's/^/ test_/' | tr -d '\n'
+  echo
+  declare -A built=()
+  while read -r name files top seed init args; do
+    build=-
+    if [ "$init" = - ]; then
+      # shellcheck disable=SC2086
+      build=$(build_name "$files" "$top" $args)
+      if [ -z "${built[$build]:-}" ]; then
+        built[$build]=1
+        # shellcheck disable=SC2086
+        printf '.PHONY: build_%s\nbuild_%s:\n\t@build_one %s %s %s %s\n' "$build" "$build" \
+          "$build" "$files" "$top" "$(printf '%s\n' $args | grep -v '^+' | tr '\n' ' ')"
+      fi
+    fi
+    printf '.PHONY: test_%s\ntest_%s:' "$name" "$name"
+    [ "$build" = - ] || printf ' build_%s' "$build"
+    printf '\n\t@run_one %s %s %s %s %s %s %s\n' "$name" "$build" "$files" "$top" "$seed" \
+      "$init" "$args"
+  done < <(sed 's/\$/$$/g' "$out/order.txt")
+} >"$out/tests.mk"
+
+if [[ " ${MAKEFLAGS:-} " == *jobserver-auth* ]]; then
+  make -s -k --no-print-directory -f "$out/tests.mk"
+else
+  make -s -k --no-print-directory -j "$jobs" -f "$out/tests.mk"
+fi
+
+# Durations for the next run's order
+cat "$out/seconds.txt" "$out/seconds.new" 2>/dev/null |
+  awk '{seconds[$1] = $2} END {for (name in seconds) print name, seconds[name]}' | sort \
+  >"$out/seconds.tmp" && mv "$out/seconds.tmp" "$out/seconds.txt"
+
+# A test without a verdict did not run
+while read -r name _; do
+  [ -s "$out/verdicts/$name" ] || echo "FAIL $name (no result)" >"$out/verdicts/$name"
+done <"$out/tests.txt"
+cut -d' ' -f1 "$out/tests.txt" | sed "s|^|$out/verdicts/|" | xargs -r cat >"$out/results.txt"
 
 passed=0
 failed=0
