@@ -1,8 +1,10 @@
-// Fractional refinement. Each search is fetched and interpolated into one of two
-// plane buffers while the previous search runs its 64-cycle half- and quarter-pel
-// passes from the other. The fetch reads, for every partition, the 24-column
-// region around its integer best in 42 window reads; the passes end with the nine
-// reported vectors and the 16x16 prediction, which are handed to bip in order.
+// Fractional refinement. Each search is fetched and interpolated while the previous
+// search runs its 64-cycle half- and quarter-pel passes. The fetch reads every
+// partition around its integer best in 8-column strips, 56 window reads in all, into
+// planes that are doubled for levels 0 and 1 and shared for levels 2 and 3; a search
+// is accepted only once the previous pass is far enough along for the shared planes.
+// The passes end with the nine reported vectors and the 16x16 prediction, which are
+// handed to bip in order.
 module wme_fme #(
     /* verilator lint_off UNUSEDPARAM */  // common parameter of the search units
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg
@@ -53,12 +55,6 @@ module wme_fme #(
     BufferPassing
   } buffer_state_e;
 
-  typedef enum logic [1:0] {
-    TableIdle,
-    TableLoad,
-    TableWait
-  } table_state_e;
-
   // One search held with its plane buffer
   typedef struct packed {
     search_t search;
@@ -67,6 +63,7 @@ module wme_fme #(
     cost_t [NumPartitions-1:0] cost;
     block_t cur;
     logic frac_enable;
+    logic [LambdaWidth-1:0] lambda;
   } held_t;
 
   // Input side
@@ -87,6 +84,8 @@ module wme_fme #(
   logic [StepWidth-1:0] fetch_step_q;
   logic fetch_buffer_q;
   logic fetch_last;
+  logic shared_busy_q;
+  logic share_free;
   logic read_valid_q;
   window_read_t read_q;
   fetch_tag_t read_tag_q;
@@ -102,21 +101,22 @@ module wme_fme #(
   logic row_write;
   logic row_buffer;
   part_t row_part;
+  logic row_strip;
   logic [FetchRows-1:0] row_enable;
   row_index_t [FetchRows-1:0] row_index;
-  pixel_t [FetchRows-1:0][IntDim-1:0] int_rows;
-  pixel_t [FetchRows-1:0][HalfDim-1:0] hor_rows;
+  pixel_t [FetchRows-1:0][StripInt-1:0] int_rows;
+  pixel_t [FetchRows-1:0][StripHalf-1:0] hor_rows;
   logic [FetchRows-1:0] ver_enable;
   row_index_t [FetchRows-1:0] ver_index;
-  pixel_t [FetchRows-1:0][IntDim-1:0] ver_rows;
+  pixel_t [FetchRows-1:0][StripInt-1:0] ver_rows;
   logic dia_write;
   logic dia_buffer;
   part_t dia_part;
+  logic dia_strip;
   logic [FetchRows-1:0] dia_enable;
   row_index_t [FetchRows-1:0] dia_index;
-  pixel_t [FetchRows-1:0][HalfDim-1:0] dia_rows;
-  logic fetch_done;
-  logic fetch_done_buffer;
+  pixel_t [FetchRows-1:0][StripHalf-1:0] dia_rows;
+  logic fetch_ready;
   logic filter_busy;
 
   // Passes
@@ -132,7 +132,6 @@ module wme_fme #(
   logic final_buffer;
   mv_t [LevelSlots-1:0] final_vec;
   cost_t [LevelSlots-1:0] final_cost;
-  logic select_table_busy;
   logic select_busy;
   mv_t [1:0][NumPartitions-1:0] held_best;
   mv_t [1:0] held_cost_pred;
@@ -140,15 +139,8 @@ module wme_fme #(
   area_ok_t [1:0][NumPartitions-1:0] held_area_ok;
   mv_diff_t [1:0][NumPartitions-1:0] held_pred_diff;
   logic [1:0] held_frac;
+  logic [1:0][LambdaWidth-1:0] held_lambda;
   block_t [1:0] held_cur;
-
-  // Vector cost table
-  table_state_e table_state_q;
-  logic table_current_q;
-  logic table_load;
-  logic table_ready;
-  lambda_table_t cost_lut;
-  logic next_first;
 
   // Results
   logic [1:0] credits_q;
@@ -172,6 +164,7 @@ module wme_fme #(
     incoming.cost = ime_result_i.cost;
     incoming.cur = ime_result_i.cur;
     incoming.frac_enable = job_table_i[ime_result_i.search.slot].job.frac_enable;
+    incoming.lambda = job_table_i[ime_result_i.search.slot].job.lambda;
   end
 
   always_ff @(posedge clk_i) begin
@@ -197,11 +190,19 @@ module wme_fme #(
       .geometry_o     (geometry)
   );
 
-  // Fetch sequencer: one window read a cycle over the 42 steps of a search
+  // Fetch sequencer: one window read a cycle over the 56 steps of a search
   assign fetch_last = fetch_step_q == StepWidth'(NumReads - 1);
   assign ime_result_ready_o = !abort_i && (buffer_state_q[fetch_ptr_q] == BufferFree) &&
-      !geometry_valid && (!fetch_active_q || fetch_last);
+      !geometry_valid && (!fetch_active_q || fetch_last) && !shared_busy_q;
   assign accept = ime_result_valid_i && ime_result_ready_o;
+
+  // Shared planes: set by an accepted search, free once its pass is far enough along
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) shared_busy_q <= 1'b0;
+    else if (abort_i) shared_busy_q <= 1'b0;
+    else if (accept) shared_busy_q <= 1'b1;
+    else if (share_free) shared_busy_q <= 1'b0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,25 +240,29 @@ module wme_fme #(
   always_ff @(posedge clk_i) begin
     if (fetch_active_q) begin
       int unsigned part;
+      int unsigned strip;
       int unsigned read;
       int row;
       int clamped;
       part = 0;
+      strip = 0;
       read = 0;
-      for (int index = 0; index < NumPartitions; index++) begin
-        if (int'(fetch_step_q) >= int'(part_first_step(index))) begin
-          part = index;
-          read = int'(fetch_step_q) - int'(part_first_step(index));
+      for (int seg = 0; seg < NumSegments; seg++) begin
+        if (int'(fetch_step_q) >= int'(seg_first_step(seg))) begin
+          part = seg_part(seg);
+          strip = seg_strip(seg);
+          read = int'(fetch_step_q) - int'(seg_first_step(seg));
         end
       end
       row = int'(geometry[fetch_buffer_q].row[part]) + FetchRows * int'(read);
       clamped = (row < 0) ? 0 : (row > int'(LastRow)) ? int'(LastRow) : row;
       read_q.window <= held_q[fetch_buffer_q].search.window;
       read_q.chained <= held_q[fetch_buffer_q].search.chained;
-      read_q.col <= geometry[fetch_buffer_q].col[part];
+      read_q.col <= geometry[fetch_buffer_q].col[part][strip];
       read_q.row <= 7'(clamped);
       read_tag_q.buffer <= fetch_buffer_q;
       read_tag_q.part <= part_t'(part);
+      read_tag_q.strip <= 1'(strip);
       read_tag_q.read <= 3'(read);
       read_tag_q.shift <= 4'(clamped - row);
       read_tag_q.last <= fetch_last;
@@ -317,6 +322,7 @@ module wme_fme #(
       .row_write_o  (row_write),
       .row_buffer_o (row_buffer),
       .row_part_o   (row_part),
+      .row_strip_o  (row_strip),
       .row_enable_o (row_enable),
       .row_index_o  (row_index),
       .int_rows_o   (int_rows),
@@ -327,15 +333,17 @@ module wme_fme #(
       .dia_write_o  (dia_write),
       .dia_buffer_o (dia_buffer),
       .dia_part_o   (dia_part),
+      .dia_strip_o  (dia_strip),
       .dia_enable_o (dia_enable),
       .dia_index_o  (dia_index),
       .dia_rows_o   (dia_rows),
-      .done_o       (fetch_done),
-      .done_buffer_o(fetch_done_buffer),
       .busy_o       (filter_busy)
   );
 
-  // Buffer states
+  // Buffer states. A buffer is ready for its pass once the fetch is ReadyStep reads
+  // in: every level's planes are then written before the pass first reads them.
+  assign fetch_ready = fetch_active_q && (fetch_step_q == StepWidth'(ReadyStep));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buffer_state_q <= {BufferFree, BufferFree};
@@ -344,60 +352,16 @@ module wme_fme #(
     end else begin
       for (int buffer = 0; buffer < 2; buffer++) begin
         if (accept && fetch_ptr_q == 1'(buffer)) buffer_state_q[buffer] <= BufferFilling;
-        if (fetch_done && fetch_done_buffer == 1'(buffer)) buffer_state_q[buffer] <= BufferReady;
+        if (fetch_ready && fetch_buffer_q == 1'(buffer)) buffer_state_q[buffer] <= BufferReady;
         if (pass_start && pass_ptr_q == 1'(buffer)) buffer_state_q[buffer] <= BufferPassing;
         if (move && collect_buffer_q == 1'(buffer)) buffer_state_q[buffer] <= BufferFree;
       end
     end
   end
 
-  // Vector cost table, reloaded for the first search of a job once the passes
-  // of the previous job no longer read it
-  assign next_first = held_q[pass_ptr_q].search.first;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_state_q   <= TableIdle;
-      table_current_q <= 1'b0;
-    end else if (abort_i) begin
-      table_state_q   <= TableIdle;
-      table_current_q <= 1'b0;
-    end else begin
-      unique case (table_state_q)
-        TableIdle: begin
-          if (buffer_state_q[pass_ptr_q] == BufferReady && next_first && !table_current_q &&
-              !select_table_busy)
-            table_state_q <= TableLoad;
-        end
-        TableLoad: table_state_q <= TableWait;
-        TableWait: begin
-          if (table_ready) begin
-            table_state_q   <= TableIdle;
-            table_current_q <= 1'b1;
-          end
-        end
-        default:   table_state_q <= TableIdle;
-      endcase
-      if (pass_start && next_first) table_current_q <= 1'b0;
-    end
-  end
-
-  assign table_load = (table_state_q == TableLoad);
-
-  wme_lambda_table u_lambda_table (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .load_i      (table_load),
-      .lambda_i    (job_table_i[held_q[pass_ptr_q].search.slot].job.lambda),
-      .cost_table_i(engine_cfg_i.cost_table),
-      .ready_o     (table_ready),
-      .table_o     (cost_lut)
-  );
-
   // Pass start
   assign pass_start = !abort_i && (buffer_state_q[pass_ptr_q] == BufferReady) &&
-      (credits_q < 2'd2) && start_ready && (table_state_q == TableIdle) &&
-      (!next_first || table_current_q);
+      (credits_q < 2'd2) && start_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) pass_ptr_q <= 1'b0;
@@ -413,6 +377,7 @@ module wme_fme #(
       held_area_ok[buffer] = geometry[buffer].area_ok;
       held_pred_diff[buffer] = geometry[buffer].pred_diff;
       held_frac[buffer] = held_q[buffer].frac_enable;
+      held_lambda[buffer] = held_q[buffer].lambda;
       held_cur[buffer] = held_q[buffer].cur;
     end
   end
@@ -429,7 +394,8 @@ module wme_fme #(
       .pred_diff_i   (held_pred_diff),
       .area_ok_i     (held_area_ok),
       .frac_enable_i (held_frac),
-      .cost_lut_i    (cost_lut),
+      .lambda_i      (held_lambda),
+      .cost_table_i  (engine_cfg_i.cost_table),
       .lane_valid_o  (lane_valid),
       .lane_level_o  (lane_level),
       .lane_buffer_o (lane_buffer),
@@ -440,7 +406,7 @@ module wme_fme #(
       .final_buffer_o(final_buffer),
       .final_vec_o   (final_vec),
       .final_cost_o  (final_cost),
-      .table_busy_o  (select_table_busy),
+      .share_free_o  (share_free),
       .busy_o        (select_busy)
   );
 
@@ -451,6 +417,7 @@ module wme_fme #(
       .row_write_i  (row_write),
       .row_buffer_i (row_buffer),
       .row_part_i   (row_part),
+      .row_strip_i  (row_strip),
       .row_enable_i (row_enable),
       .row_index_i  (row_index),
       .int_rows_i   (int_rows),
@@ -461,6 +428,7 @@ module wme_fme #(
       .dia_write_i  (dia_write),
       .dia_buffer_i (dia_buffer),
       .dia_part_i   (dia_part),
+      .dia_strip_i  (dia_strip),
       .dia_enable_i (dia_enable),
       .dia_index_i  (dia_index),
       .dia_rows_i   (dia_rows),
@@ -544,11 +512,12 @@ module wme_fme #(
   assign idle_o = (buffer_state_q == {BufferFree, BufferFree}) && !geometry_valid &&
       !fetch_active_q &&
       !read_valid_q && !tag1_valid_q && !tag2_valid_q && !filter_busy && !select_busy &&
-      !collect_valid_q && !result_valid_q && (table_state_q == TableIdle) && !pred_request_q;
+      !collect_valid_q && !result_valid_q && !pred_request_q && !shared_busy_q;
 
 `ifndef SYNTHESIS
-  if (part_first_step(NumPartitions) != NumReads) begin : gen_read_count_check
-    $error("NumReads does not match the partition reads");
+  if (seg_first_step(NumSegments) != NumReads || seg_part(NumSegments - 1) != NumPartitions - 1 ||
+      ReadyStep >= NumReads) begin : gen_read_count_check
+    $error("NumReads or NumSegments does not match the strip reads");
   end
 
   result_held :
@@ -583,6 +552,11 @@ module wme_fme #(
   fetch_ahead_of_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pass_start |-> buffer_state_q[pass_ptr_q] == BufferReady);
+  accept_after_share :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !shared_busy_q);
+  ready_step_in_fetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_ready |-> buffer_state_q[fetch_buffer_q] == BufferFilling);
 `endif
 
 endmodule

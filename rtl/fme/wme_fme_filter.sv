@@ -1,8 +1,9 @@
-// Separable interpolation of the fetched reference rows. Each window read brings
-// four rows of 24 pixels; we filter them horizontally at once and vertically
-// against the seven rows before them, so every read completes four rows of the
-// integer, horizontal, vertical and diagonal planes of its partition. The
-// diagonal plane filters the unrounded horizontal sums two stages later. Every
+// Separable interpolation of the fetched reference rows, one 8-column strip of a
+// partition at a time. Each window read brings four rows, of which we filter the
+// first 16 pixels horizontally at once and vertically against the seven rows before
+// them, so every read completes four rows of the integer, horizontal, vertical and
+// diagonal planes of its strip (112 interpolated samples). The diagonal plane
+// filters the unrounded horizontal sums two stages later. Every
 // filter sum is a carry-save tree over the partial products of its eight taps, so
 // only the sum and carry are registered and the one carry-propagate add of each
 // sum sits in the next stage.
@@ -21,31 +22,31 @@ module wme_fme_filter
     // Window data with its tag
     input logic        read_valid_i,
     input fetch_tag_t  read_tag_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // a strip needs 16 of the 24 columns
     input fme_region_t read_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Integer, horizontal and vertical rows
-    output logic                                    row_write_o,
-    output logic                                    row_buffer_o,
-    output part_t                                   row_part_o,
-    output logic       [FetchRows-1:0]              row_enable_o,
-    output row_index_t [FetchRows-1:0]              row_index_o,
-    output pixel_t     [FetchRows-1:0][ IntDim-1:0] int_rows_o,
-    output pixel_t     [FetchRows-1:0][HalfDim-1:0] hor_rows_o,
-    output logic       [FetchRows-1:0]              ver_enable_o,
-    output row_index_t [FetchRows-1:0]              ver_index_o,
-    output pixel_t     [FetchRows-1:0][ IntDim-1:0] ver_rows_o,
+    output logic                                      row_write_o,
+    output logic                                      row_buffer_o,
+    output part_t                                     row_part_o,
+    output logic                                      row_strip_o,
+    output logic       [FetchRows-1:0]                row_enable_o,
+    output row_index_t [FetchRows-1:0]                row_index_o,
+    output pixel_t     [FetchRows-1:0][ StripInt-1:0] int_rows_o,
+    output pixel_t     [FetchRows-1:0][StripHalf-1:0] hor_rows_o,
+    output logic       [FetchRows-1:0]                ver_enable_o,
+    output row_index_t [FetchRows-1:0]                ver_index_o,
+    output pixel_t     [FetchRows-1:0][ StripInt-1:0] ver_rows_o,
 
     // Diagonal rows
-    output logic                                    dia_write_o,
-    output logic                                    dia_buffer_o,
-    output part_t                                   dia_part_o,
-    output logic       [FetchRows-1:0]              dia_enable_o,
-    output row_index_t [FetchRows-1:0]              dia_index_o,
-    output pixel_t     [FetchRows-1:0][HalfDim-1:0] dia_rows_o,
-
-    // Last read of a search has left the filter
-    output logic done_o,
-    output logic done_buffer_o,
+    output logic                                      dia_write_o,
+    output logic                                      dia_buffer_o,
+    output part_t                                     dia_part_o,
+    output logic                                      dia_strip_o,
+    output logic       [FetchRows-1:0]                dia_enable_o,
+    output row_index_t [FetchRows-1:0]                dia_index_o,
+    output pixel_t     [FetchRows-1:0][StripHalf-1:0] dia_rows_o,
 
     output logic busy_o
 );
@@ -94,33 +95,33 @@ module wme_fme_filter
 
   logic stage1_valid_q;
   fetch_tag_t stage1_tag_q;
-  pixel_t [FetchRows-1:0][FetchCols-1:0] stage1_rows_q;
-  pixel_t [HistoryRows-1:0][FetchCols-1:0] pixel_history_q;
-  pixel_t [WindowRows-1:0][FetchCols-1:0] pixel_window;
+  pixel_t [FetchRows-1:0][StripInputCols-1:0] stage1_rows_q;
+  pixel_t [HistoryRows-1:0][StripInputCols-1:0] pixel_history_q;
+  pixel_t [WindowRows-1:0][StripInputCols-1:0] pixel_window;
 
   logic stage2_valid_q;
   fetch_tag_t stage2_tag_q;
-  hraw_pair_t [FetchRows-1:0][HalfDim-1:0] stage2_hor_q;
-  hraw_pair_t [FetchRows-1:0][IntDim-1:0] stage2_ver_q;
-  pixel_t [FetchRows-1:0][IntDim-1:0] stage2_int_q;
+  hraw_pair_t [FetchRows-1:0][StripHalf-1:0] stage2_hor_q;
+  hraw_pair_t [FetchRows-1:0][StripInt-1:0] stage2_ver_q;
+  pixel_t [FetchRows-1:0][StripInt-1:0] stage2_int_q;
 
   logic stage3_valid_q;
   fetch_tag_t stage3_tag_q;
-  hraw_t [FetchRows-1:0][HalfDim-1:0] stage3_hraw_q;
-  hraw_t [FetchRows-1:0][IntDim-1:0] stage3_vraw_q;
-  pixel_t [FetchRows-1:0][IntDim-1:0] stage3_int_q;
-  hraw_t [HistoryRows-1:0][HalfDim-1:0] hraw_history_q;
-  hraw_t [WindowRows-1:0][HalfDim-1:0] hraw_window;
+  hraw_t [FetchRows-1:0][StripHalf-1:0] stage3_hraw_q;
+  hraw_t [FetchRows-1:0][StripInt-1:0] stage3_vraw_q;
+  pixel_t [FetchRows-1:0][StripInt-1:0] stage3_int_q;
+  hraw_t [HistoryRows-1:0][StripHalf-1:0] hraw_history_q;
+  hraw_t [WindowRows-1:0][StripHalf-1:0] hraw_window;
 
   logic stage4_valid_q;
   fetch_tag_t stage4_tag_q;
-  dia_pair_t [FetchRows-1:0][HalfDim-1:0] stage4_dia_q;
+  dia_pair_t [FetchRows-1:0][StripHalf-1:0] stage4_dia_q;
 
   logic stage5_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the row shift is spent in stage 1
+  /* verilator lint_off UNUSEDSIGNAL */  // the row shift is spent in stage 1, the last flag in fme
   fetch_tag_t stage5_tag_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  draw_t [FetchRows-1:0][HalfDim-1:0] stage5_draw_q;
+  draw_t [FetchRows-1:0][StripHalf-1:0] stage5_draw_q;
 
   // Taps outside the filter length count as zero, all of them below length 2
   assign half_length = length_i >> 1;
@@ -218,7 +219,8 @@ module wme_fme_filter
     return pixel_t'(rounded);
   endfunction
 
-  // Stage 1: rows aligned to the requested rows after the row clamp
+  // Stage 1: rows aligned to the requested rows after the row clamp. The strip's
+  // filter input is the first 16 columns of the region.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage1_valid_q <= 1'b0;
     else if (flush_i) stage1_valid_q <= 1'b0;
@@ -233,7 +235,7 @@ module wme_fme_filter
         source = row - int'(read_tag_i.shift);
         if (source < 0) source = 0;
         if (source > FetchRows - 1) source = FetchRows - 1;
-        stage1_rows_q[row] <= read_data_i[source];
+        stage1_rows_q[row] <= read_data_i[source][StripInputCols-1:0];
       end
     end
   end
@@ -262,12 +264,12 @@ module wme_fme_filter
     if (stage1_valid_q) begin
       stage2_tag_q <= stage1_tag_q;
       for (int row = 0; row < FetchRows; row++) begin
-        for (int col = 0; col < HalfDim; col++) begin
+        for (int col = 0; col < StripHalf; col++) begin
           pixel_t [NumTaps-1:0] pixels;
           for (int tap = 0; tap < NumTaps; tap++) pixels[tap] = stage1_rows_q[row][col+tap];
           stage2_hor_q[row][col] <= pixel_sum(pixels, active_taps);
         end
-        for (int col = 0; col < IntDim; col++) begin
+        for (int col = 0; col < StripInt; col++) begin
           pixel_t [NumTaps-1:0] pixels;
           for (int tap = 0; tap < NumTaps; tap++) begin
             pixels[tap] = pixel_window[row+tap][col+FilterMargin-1];
@@ -291,10 +293,10 @@ module wme_fme_filter
       stage3_tag_q <= stage2_tag_q;
       stage3_int_q <= stage2_int_q;
       for (int row = 0; row < FetchRows; row++) begin
-        for (int col = 0; col < HalfDim; col++) begin
+        for (int col = 0; col < StripHalf; col++) begin
           stage3_hraw_q[row][col] <= stage2_hor_q[row][col].sum + stage2_hor_q[row][col].carry;
         end
-        for (int col = 0; col < IntDim; col++) begin
+        for (int col = 0; col < StripInt; col++) begin
           stage3_vraw_q[row][col] <= stage2_ver_q[row][col].sum + stage2_ver_q[row][col].carry;
         end
       end
@@ -318,6 +320,7 @@ module wme_fme_filter
   assign row_write_o  = stage3_valid_q;
   assign row_buffer_o = stage3_tag_q.buffer;
   assign row_part_o   = stage3_tag_q.part;
+  assign row_strip_o  = stage3_tag_q.strip;
 
   always_comb begin
     for (int row = 0; row < FetchRows; row++) begin
@@ -330,10 +333,10 @@ module wme_fme_filter
       ver_enable_o[row] = (ver_row >= 0) && (ver_row < HalfDim);
       ver_index_o[row] = row_index_t'(ver_row);
       int_rows_o[row] = stage3_int_q[row];
-      for (int col = 0; col < HalfDim; col++) begin
+      for (int col = 0; col < StripHalf; col++) begin
         hor_rows_o[row][col] = round_clip(draw_t'(stage3_hraw_q[row][col]), {1'b0, shift_i});
       end
-      for (int col = 0; col < IntDim; col++) begin
+      for (int col = 0; col < StripInt; col++) begin
         ver_rows_o[row][col] = round_clip(draw_t'(stage3_vraw_q[row][col]), {1'b0, shift_i});
       end
     end
@@ -350,7 +353,7 @@ module wme_fme_filter
     if (stage3_valid_q) begin
       stage4_tag_q <= stage3_tag_q;
       for (int row = 0; row < FetchRows; row++) begin
-        for (int col = 0; col < HalfDim; col++) begin
+        for (int col = 0; col < StripHalf; col++) begin
           hraw_t [NumTaps-1:0] samples;
           for (int tap = 0; tap < NumTaps; tap++) samples[tap] = hraw_window[row+tap][col];
           stage4_dia_q[row][col] <= sample_sum(samples, active_taps, negated_taps);
@@ -370,7 +373,7 @@ module wme_fme_filter
     if (stage4_valid_q) begin
       stage5_tag_q <= stage4_tag_q;
       for (int row = 0; row < FetchRows; row++) begin
-        for (int col = 0; col < HalfDim; col++) begin
+        for (int col = 0; col < StripHalf; col++) begin
           dia_sum_t sum;
           sum = stage4_dia_q[row][col].sum + stage4_dia_q[row][col].carry;
           stage5_draw_q[row][col] <= draw_t'(sum);
@@ -382,6 +385,7 @@ module wme_fme_filter
   assign dia_write_o  = stage5_valid_q;
   assign dia_buffer_o = stage5_tag_q.buffer;
   assign dia_part_o   = stage5_tag_q.part;
+  assign dia_strip_o  = stage5_tag_q.strip;
 
   always_comb begin
     for (int row = 0; row < FetchRows; row++) begin
@@ -389,14 +393,12 @@ module wme_fme_filter
       ver_row = FetchRows * int'(stage5_tag_q.read) + row - HistoryRows;
       dia_enable_o[row] = (ver_row >= 0) && (ver_row < HalfDim);
       dia_index_o[row] = row_index_t'(ver_row);
-      for (int col = 0; col < HalfDim; col++) begin
+      for (int col = 0; col < StripHalf; col++) begin
         dia_rows_o[row][col] = round_clip(stage5_draw_q[row][col], {shift_i, 1'b0});
       end
     end
   end
 
-  assign done_o = stage5_valid_q && stage5_tag_q.last;
-  assign done_buffer_o = stage5_tag_q.buffer;
   assign busy_o = stage1_valid_q || stage2_valid_q || stage3_valid_q || stage4_valid_q ||
       stage5_valid_q;
 

@@ -1,6 +1,7 @@
 // Fetch geometry of each accepted search: the window-area checks of the fractional
 // candidates, the ring column and window row each partition is fetched from, and the
-// cost-predictor offsets. The per-search bounds and origins are registered at accept
+// cost-predictor offsets. A 16-wide partition has a second ring column for its right
+// strip. The per-search bounds and origins are registered at accept
 // straight from the job table, so the cycle after accept holds only one add or
 // compare per partition field before the geometry of the buffer is stored.
 module wme_fme_geometry #(
@@ -52,7 +53,7 @@ module wme_fme_geometry #(
   logic buffer_q;
   limits_t limits_x_q;
   limits_t limits_y_q;
-  col_t col_origin_q;
+  col_t [1:0] col_origin_q;
   col_t col_mask_q;
   win_row_t row_origin_q;
   geometry_t geometry;
@@ -94,8 +95,10 @@ module wme_fme_geometry #(
       ring_mask = search_i.chained ? col_t'(2 * Cfg.WindowSlots - 1) :
           col_t'(Cfg.WindowSlots - 1);
       ring_base = col_t'(search_i.seq_left) & ring_mask;
-      col_origin_q <= col_t'(ring_base * SlotCols) + col_t'(search_i.bx * BlockSize) -
-          col_t'(search_i.win_x0) - col_t'(FilterMargin);
+      for (int strip = 0; strip < 2; strip++) begin
+        col_origin_q[strip] <= col_t'(ring_base * SlotCols) + col_t'(search_i.bx * BlockSize) -
+            col_t'(search_i.win_x0) + col_t'(strip * StripCols) - col_t'(FilterMargin);
+      end
       col_mask_q <= col_t'((32'(ring_mask) + 1) * SlotCols - 1);
       row_origin_q <= win_row_t'(search_i.by * BlockSize) - win_row_t'(search_i.win_y0) -
           win_row_t'(FilterMargin);
@@ -127,7 +130,9 @@ module wme_fme_geometry #(
           (last_y <= limits_y_q.high + bound_t'(1));
       geometry.area_ok[part].y_plus = (first_y >= limits_y_q.low - bound_t'(1)) &&
           (last_y <= limits_y_q.high);
-      geometry.col[part] = (col_origin_q + col_t'(first_x)) & col_mask_q;
+      for (int strip = 0; strip < 2; strip++) begin
+        geometry.col[part][strip] = (col_origin_q[strip] + col_t'(first_x)) & col_mask_q;
+      end
       geometry.row[part] = row_origin_q + win_row_t'(first_y);
       geometry.pred_diff[part].x = diff_t'(best.x) - diff_t'(cost_pred_i[buffer_q].x);
       geometry.pred_diff[part].y = diff_t'(best.y) - diff_t'(cost_pred_i[buffer_q].y);

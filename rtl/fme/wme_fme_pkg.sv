@@ -3,25 +3,35 @@ package wme_fme_pkg;
 
   import wme_pkg::*;
 
-  // Plane geometry of one partition, sized for 16x16
+  // Plane view of one partition, 16x16 at most
   localparam int unsigned IntDim = BlockSize + 2;
   localparam int unsigned HalfDim = BlockSize + 1;
-  localparam int unsigned FetchCols = FmeRegionCols;
   localparam int unsigned FetchRows = FmeRegionRows;
+  // Strip of eight partition columns and the filter input it needs
+  localparam int unsigned StripCols = 8;
+  localparam int unsigned StripInt = StripCols + 2;
+  localparam int unsigned StripHalf = StripCols + 1;
+  localparam int unsigned StripInputCols = StripHalf + NumTaps - 1;
   localparam int unsigned FilterMargin = NumTaps / 2;
   localparam int unsigned HistoryRows = NumTaps - 1;
   localparam int unsigned NumLevels = 4;
   localparam int unsigned LevelSlots = 4;
   localparam int unsigned NumNeighbours = 8;
   localparam int unsigned PassCycles = 2 * NumLevels * NumNeighbours;
-  // Window reads of one search, over all nine partitions
-  localparam int unsigned NumReads = 42;
+  // Window reads of one search, over the strips of all nine partitions
+  localparam int unsigned NumReads = 56;
+  localparam int unsigned NumSegments = 12;
   localparam int unsigned StepWidth = $clog2(NumReads);
   localparam int unsigned PartWidth = 4;
   localparam int unsigned HrawWidth = 19;
   localparam int unsigned DrawWidth = 32;
   localparam int unsigned SadWidth = 16;
   localparam int unsigned SelWidth = 3;
+  // Schedule of the shared planes (levels 2 and 3). A search is accepted once the
+  // previous pass has reached ShareFreeCount, and a pass starts once its fetch is
+  // ReadyStep reads in; both follow from the filter and lane latencies.
+  localparam int unsigned ShareFreeCount = 21;
+  localparam int unsigned ReadyStep = 37;
 
   typedef pixel_t [IntDim-1:0][IntDim-1:0] int_plane_t;
   typedef pixel_t [IntDim-1:0][HalfDim-1:0] hor_plane_t;
@@ -40,6 +50,7 @@ package wme_fme_pkg;
   typedef struct packed {
     logic buffer;
     part_t part;
+    logic strip;
     logic [2:0] read;
     logic signed [3:0] shift;
     logic last;
@@ -72,8 +83,8 @@ package wme_fme_pkg;
   // Fetch origins, window-area checks and cost-predictor offsets of each
   // partition of a held search
   typedef struct packed {
-    area_ok_t [NumPartitions-1:0]   area_ok;
-    fetch_col_t [NumPartitions-1:0] col;
+    area_ok_t [NumPartitions-1:0]        area_ok;
+    fetch_col_t [NumPartitions-1:0][1:0] col;
     win_row_t [NumPartitions-1:0]   row;
     mv_diff_t [NumPartitions-1:0]   pred_diff;
   } geometry_t;
@@ -100,15 +111,45 @@ package wme_fme_pkg;
     return (part == 0 || part == 3 || part == 4) ? 16 : 8;
   endfunction
 
-  // Four-row reads of one partition: its height plus the filter margins
+  function automatic int unsigned part_strips(int unsigned part);
+    return part_width(part) / StripCols;
+  endfunction
+
+  // Levels 0 and 1 keep a plane copy per held search, levels 2 and 3 share one
+  function automatic bit part_double(int unsigned part);
+    return part <= 2;
+  endfunction
+
+  // Four-row reads of one strip: its height plus the filter margins
   function automatic int unsigned part_reads(int unsigned part);
     return (part_height(part) + NumTaps) / FetchRows;
   endfunction
 
-  function automatic int unsigned part_first_step(int unsigned part);
+  // Segments are the strips in partition order
+  function automatic int unsigned seg_part(int unsigned seg);
+    int unsigned count;
+    count = 0;
+    for (int unsigned part = 0; part < NumPartitions; part++) begin
+      if (seg >= count && seg < count + part_strips(part)) return part;
+      count += part_strips(part);
+    end
+    return NumPartitions;
+  endfunction
+
+  function automatic int unsigned seg_strip(int unsigned seg);
+    int unsigned count;
+    count = 0;
+    for (int unsigned part = 0; part < NumPartitions; part++) begin
+      if (seg >= count && seg < count + part_strips(part)) return seg - count;
+      count += part_strips(part);
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned seg_first_step(int unsigned seg);
     int unsigned step;
     step = 0;
-    for (int unsigned index = 0; index < part; index++) step += part_reads(index);
+    for (int unsigned index = 0; index < seg; index++) step += part_reads(seg_part(index));
     return step;
   endfunction
 

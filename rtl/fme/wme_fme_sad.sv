@@ -1,5 +1,6 @@
-// Difference lanes of the half- and quarter-pel passes. The planes of both
-// buffers live here; every cycle the 256 lanes sample one candidate offset for
+// Difference lanes of the half- and quarter-pel passes. The planes live here, two
+// copies for levels 0 and 1 and one shared copy for levels 2 and 3; every cycle the
+// 256 lanes sample one candidate offset for
 // each partition of one level, average the two even positions it names, and
 // reduce the differences to the SADs of the level's partitions four cycles
 // later. A separate sampler forms the 16x16 prediction at the final vector.
@@ -12,22 +13,24 @@ module wme_fme_sad
     input logic flush_i,
 
     // Plane rows from the filter
-    input logic                                    row_write_i,
-    input logic                                    row_buffer_i,
-    input part_t                                   row_part_i,
-    input logic       [FetchRows-1:0]              row_enable_i,
-    input row_index_t [FetchRows-1:0]              row_index_i,
-    input pixel_t     [FetchRows-1:0][ IntDim-1:0] int_rows_i,
-    input pixel_t     [FetchRows-1:0][HalfDim-1:0] hor_rows_i,
-    input logic       [FetchRows-1:0]              ver_enable_i,
-    input row_index_t [FetchRows-1:0]              ver_index_i,
-    input pixel_t     [FetchRows-1:0][ IntDim-1:0] ver_rows_i,
-    input logic                                    dia_write_i,
-    input logic                                    dia_buffer_i,
-    input part_t                                   dia_part_i,
-    input logic       [FetchRows-1:0]              dia_enable_i,
-    input row_index_t [FetchRows-1:0]              dia_index_i,
-    input pixel_t     [FetchRows-1:0][HalfDim-1:0] dia_rows_i,
+    input logic                                      row_write_i,
+    input logic                                      row_buffer_i,
+    input part_t                                     row_part_i,
+    input logic                                      row_strip_i,
+    input logic       [FetchRows-1:0]                row_enable_i,
+    input row_index_t [FetchRows-1:0]                row_index_i,
+    input pixel_t     [FetchRows-1:0][ StripInt-1:0] int_rows_i,
+    input pixel_t     [FetchRows-1:0][StripHalf-1:0] hor_rows_i,
+    input logic       [FetchRows-1:0]                ver_enable_i,
+    input row_index_t [FetchRows-1:0]                ver_index_i,
+    input pixel_t     [FetchRows-1:0][ StripInt-1:0] ver_rows_i,
+    input logic                                      dia_write_i,
+    input logic                                      dia_buffer_i,
+    input part_t                                     dia_part_i,
+    input logic                                      dia_strip_i,
+    input logic       [FetchRows-1:0]                dia_enable_i,
+    input row_index_t [FetchRows-1:0]                dia_index_i,
+    input pixel_t     [FetchRows-1:0][StripHalf-1:0] dia_rows_i,
 
     // Candidate of one level
     input logic                         lane_valid_i,
@@ -70,19 +73,25 @@ module wme_fme_sad
   logic [LevelSlots-1:0][SadWidth-1:0] slot_sad_q;
   block_t pred_q;
 
-  // Plane storage
-  for (genvar buffer = 0; buffer < 2; buffer++) begin : gen_buffer
-    for (genvar part = 0; part < NumPartitions; part++) begin : gen_part
+  // Plane storage; a shared copy sits at index 0 and serves both buffers
+  for (genvar part = 0; part < NumPartitions; part++) begin : gen_part
+    localparam int unsigned Copies = part_double(part) ? 2 : 1;
+
+    for (genvar copy = 0; copy < Copies; copy++) begin : gen_copy
       logic selected_rows;
       logic selected_dia;
-      assign selected_rows = row_write_i && (row_buffer_i == buffer) &&
+      assign selected_rows = row_write_i && (Copies == 1 || row_buffer_i == copy) &&
           (row_part_i == part_t'(part));
-      assign selected_dia = dia_write_i && (dia_buffer_i == buffer) &&
+      assign selected_dia = dia_write_i && (Copies == 1 || dia_buffer_i == copy) &&
           (dia_part_i == part_t'(part));
 
-      wme_fme_planes u_planes (
+      wme_fme_planes #(
+          .Width (part_width(part)),
+          .Height(part_height(part))
+      ) u_planes (
           .clk_i       (clk_i),
           .row_write_i (selected_rows),
+          .row_strip_i (row_strip_i),
           .row_enable_i(row_enable_i),
           .row_index_i (row_index_i),
           .int_rows_i  (int_rows_i),
@@ -92,27 +101,37 @@ module wme_fme_sad
           .ver_index_i (ver_index_i),
           .ver_rows_i  (ver_rows_i),
           .dia_write_i (selected_dia),
+          .dia_strip_i (dia_strip_i),
           .dia_enable_i(dia_enable_i),
           .dia_index_i (dia_index_i),
           .dia_rows_i  (dia_rows_i),
-          .int_plane_o (int_plane[buffer][part]),
-          .hor_plane_o (hor_plane[buffer][part]),
-          .ver_plane_o (ver_plane[buffer][part]),
-          .dia_plane_o (dia_plane[buffer][part])
+          .int_plane_o (int_plane[copy][part]),
+          .hor_plane_o (hor_plane[copy][part]),
+          .ver_plane_o (ver_plane[copy][part]),
+          .dia_plane_o (dia_plane[copy][part])
       );
+    end
+
+    if (Copies == 1) begin : gen_shared
+      assign int_plane[1][part] = '0;
+      assign hor_plane[1][part] = '0;
+      assign ver_plane[1][part] = '0;
+      assign dia_plane[1][part] = '0;
     end
   end
 
   // Half-pel grid of a partition: even indices are integer samples, odd ones
   // the half samples between them
   function automatic pixel_t grid(logic buffer, part_t part, int unsigned row, int unsigned col);
+    logic copy;
+    copy = part_double(int'(part)) ? buffer : 1'b0;
     unique case ({
       row[0], col[0]
     })
-      2'b00:   return int_plane[buffer][part][row/2][col/2];
-      2'b01:   return hor_plane[buffer][part][row/2][col/2];
-      2'b10:   return ver_plane[buffer][part][row/2][col/2];
-      default: return dia_plane[buffer][part][row/2][col/2];
+      2'b00:   return int_plane[copy][part][row/2][col/2];
+      2'b01:   return hor_plane[copy][part][row/2][col/2];
+      2'b10:   return ver_plane[copy][part][row/2][col/2];
+      default: return dia_plane[copy][part][row/2][col/2];
     endcase
   endfunction
 

@@ -1,7 +1,8 @@
 // Candidate sequencing and winner selection of the fractional passes. A pass
 // runs 64 cycles: eight half-pel neighbours of each of the four levels, then
 // eight quarter-pel neighbours around each partition's half-pel best. The
-// candidates' vector costs are looked up alongside the lanes, and the running
+// candidates' vector costs are formed alongside the lanes from the cost table and
+// the lambda held with each search, and the running
 // minimum of every partition starts from its integer best and ends as the
 // reported vector.
 module wme_fme_select
@@ -23,7 +24,8 @@ module wme_fme_select
     input mv_diff_t      [1:0][NumPartitions-1:0] pred_diff_i,
     input area_ok_t      [1:0][NumPartitions-1:0] area_ok_i,
     input logic          [1:0]                    frac_enable_i,
-    input lambda_table_t                          cost_lut_i,
+    input logic          [1:0][LambdaWidth-1:0]   lambda_i,
+    input logic [CostTableEntries-1:0][TableWidth-1:0] cost_table_i,
 
     // Lanes
     output logic                                       lane_valid_o,
@@ -39,7 +41,8 @@ module wme_fme_select
     output mv_t   [LevelSlots-1:0] final_vec_o,
     output cost_t [LevelSlots-1:0] final_cost_o,
 
-    output logic table_busy_o,
+    // The pass no longer needs the shared planes from the next cycle's count on
+    output logic share_free_o,
     output logic busy_o
 );
 
@@ -65,8 +68,9 @@ module wme_fme_select
   cand_t [Stages:1] cand_q;
   sample_sel_t [LevelSlots-1:0] lane_sel_q;
   mv_diff_t [LevelSlots-1:0] diff_q;
-  lambda_cost_t [LevelSlots-1:0][1:0] lut_q;
-  cost_t [LevelSlots-1:0] mv_cost_q[3:5];
+  logic [LevelSlots-1:0][1:0][TableWidth-1:0] entry_q;
+  lambda_cost_t [LevelSlots-1:0][1:0] product_q;
+  cost_t [LevelSlots-1:0] mv_cost_q[4:5];
   cand_key_t [LevelSlots-1:0] key_q;
   cost_t [LevelSlots-1:0] cost_q;
 
@@ -162,14 +166,17 @@ module wme_fme_select
   assign lane_buffer_o = cand_q[1].buffer;
   assign lane_sel_o = lane_sel_q;
 
-  // Vector costs: table look-up, then the sum
+  // Vector costs: table entries, lambda products, then the sum
   always_ff @(posedge clk_i) begin
     for (int slot = 0; slot < LevelSlots; slot++) begin
-      lut_q[slot][0] <= cost_lut_i[diff_index(diff_q[slot].x)];
-      lut_q[slot][1] <= cost_lut_i[diff_index(diff_q[slot].y)];
-      mv_cost_q[3][slot] <= vector_cost(lut_q[slot][0], lut_q[slot][1]);
+      entry_q[slot][0] <= cost_table_i[diff_index(diff_q[slot].x)];
+      entry_q[slot][1] <= cost_table_i[diff_index(diff_q[slot].y)];
+      for (int axis = 0; axis < 2; axis++) begin
+        product_q[slot][axis] <= LambdaCostWidth'(lambda_i[cand_q[2].buffer]) *
+            LambdaCostWidth'(entry_q[slot][axis]);
+      end
+      mv_cost_q[4][slot] <= vector_cost(product_q[slot][0], product_q[slot][1]);
     end
-    mv_cost_q[4] <= mv_cost_q[3];
     mv_cost_q[5] <= mv_cost_q[4];
   end
 
@@ -244,7 +251,7 @@ module wme_fme_select
   assign final_vec_o = new_vec;
   assign final_cost_o = new_cost;
 
-  assign table_busy_o = pass_valid_q || valid_q[1];
+  assign share_free_o = pass_valid_q && (pass_count_q == CountWidth'(ShareFreeCount - 1));
   assign busy_o = pass_valid_q || (valid_q != '0);
 
 `ifndef SYNTHESIS

@@ -712,6 +712,38 @@ module tb_wme_fme;
     check(handshake_cycles.size() == searches, "rate: result count");
   endtask
 
+  // Back to back across job changes with a new lambda each time: no drain at the
+  // boundary, so results still leave every 64 cycles
+  task automatic run_rate_jobs(int jobs, int searches);
+    ready_percent = 100;
+    handshake_cycles.delete();
+    set_content(ContentSmooth);
+    for (int job = 0; job < jobs; job++) begin
+      if (job != 0) begin
+        job_table[slot_t'(job_slot+1)] = job_table[job_slot];
+        job_slot = slot_t'(job_slot + 1);
+        ref_model.lambda = (job % 2 == 0) ? $urandom_range(30) : 3000 + $urandom_range(1095);
+        job_table[job_slot].job.lambda = LambdaWidth'(ref_model.lambda);
+      end
+      for (int s = 0; s < searches; s++) begin
+        ime_result_t r;
+        ring_map_t   map;
+        r = make_search(VectorsNear, s == 0, s == searches - 1, map, ContentSmooth);
+        send(r, map, 0);
+      end
+    end
+    wait_drain("rate across jobs");
+    for (int i = 2; i < handshake_cycles.size(); i++) begin
+      check(handshake_cycles[i] - handshake_cycles[i-1] == 64, $sformatf(
+            "across jobs, results %0d and %0d are %0d cycles apart",
+            i - 1,
+            i,
+            handshake_cycles[i] - handshake_cycles[i-1]
+            ));
+    end
+    check(handshake_cycles.size() == jobs * searches, "rate across jobs: result count");
+  endtask
+
   // Abort in the middle of a stream, then a fresh job
   task automatic run_abort();
     set_content(ContentRandom);
@@ -847,6 +879,8 @@ module tb_wme_fme;
     set_filter(0, 1, -5, 20, 20, -5, 1, 0, 5, 6);
     new_job(1'b1, $urandom_range(30), 16, 8);
     run_rate(12);
+    new_job(1'b1, $urandom_range(30), 16, 8);
+    run_rate_jobs(4, 3);
 
     // Abort
     new_job(1'b1, $urandom_range(30), 16, 8);
