@@ -1,17 +1,23 @@
 #!/usr/bin/env bash
 # Line and branch coverage of rtl/ in Verilator over every test of dv/tests.list,
 # and the hits of the test plan's cover points printed by the top-level tests.
-# Usage: run_coverage.sh [FILTER]  (FILTER is an extended regex on test names)
+# Usage: run_coverage.sh [OUTDIR [FILTER]]  (OUTDIR defaults to build/coverage, FILTER is
+# an extended regex on test names)
+# Builds and runs go through one make file, so a run starts as soon as its build is done,
+# the longest tests first as in dv/run_tests.sh, and under make -j the jobs take their
+# slots from the calling make.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
-out=$root/build/coverage
 jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIMEOUT:-900}
 build_limit=${BUILD_TIMEOUT:-3600}
-filter=${1:-.}
+out=${1:-$root/build/coverage}
+filter=${2:-.}
 cd "$root" || exit 1
-rm -rf "$out/dat" "$out/log" "$out/annotated"
-mkdir -p "$out/obj" "$out/dat" "$out/log"
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+rm -rf "$out/dat" "$out/log" "$out/annotated" "$out/verdicts"
+mkdir -p "$out/obj" "$out/dat" "$out/log" "$out/verdicts"
 start=$(date +%s)
 
 # Test lines, then seed 1 of every unit testbench the list leaves out
@@ -34,13 +40,23 @@ build_name() {
   echo "${name//[^A-Za-z0-9_]/_}"
 }
 
+# Verilator writes the C++ and its make file, and the C++ is compiled by a make that
+# joins the calling make's slots, so the large testbench spreads over the idle cores
 build() {
   local name=$1 files=$2 top=$3
   shift 3
+  local log=$out/log/build_$name.log began=$SECONDS
   rm -f "$out/obj/$name/sim"
-  timeout "$build_limit" verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
-    -j 2 -f "$files" --top-module "$top" "$@" -Mdir "$out/obj/$name" -o sim \
-    >"$out/log/build_$name.log" 2>&1 || echo "FAIL build $name (see $out/log/build_$name.log)"
+  if timeout "$build_limit" verilator --cc --exe --main --timing --assert --coverage-line \
+    -Wno-fatal -Wno-lint -Wno-style -f "$files" --top-module "$top" "$@" -Mdir "$out/obj/$name" \
+    -o sim >"$log" 2>&1 &&
+    timeout "$build_limit" make -s -C "$out/obj/$name" -f "V$top.mk" >>"$log" 2>&1 &&
+    [ -x "$out/obj/$name/sim" ]; then
+    echo "built $name in $((SECONDS - began)) s" >"$out/verdicts/build_$name"
+  else
+    echo "FAIL build $name (see $log)" >"$out/verdicts/build_$name"
+  fi
+  echo "$name $(date +%s)" >>"$out/built.txt"
 }
 
 run() {
@@ -53,38 +69,75 @@ run() {
   done
   # Verilator cannot pick one module, so the whole testbench starts random
   [ "$init" = - ] || plusargs+=(+verilator+rand+reset+2)
-  [ -x "$binary" ] || { echo "FAIL $name (not built)"; return; }
+  local verdict=$out/verdicts/$name
+  [ -x "$binary" ] || { echo "FAIL $name (not built)" >"$verdict"; return; }
   local began=$SECONDS
   timeout "$limit" "$binary" "${plusargs[@]}" >"$log" 2>&1
   local rc=$?
   echo "$name $((SECONDS - began))" >>"$out/seconds.new"
   if [ $rc -eq 0 ] && grep -qE '(^|: )[1-9][0-9]* passed, 0 failed' "$log" && [ -s "$out/dat/$name.dat" ]; then
-    echo "PASS $name"
+    echo "PASS $name" >"$verdict"
+  elif [ $rc -eq 124 ]; then
+    echo "FAIL $name (wall-clock limit)" >"$verdict"
   else
-    echo "FAIL $name (exit $rc, see $log)"
+    echo "FAIL $name (exit $rc, see $log)" >"$verdict"
   fi
 }
 export -f build_name build run
 export out limit build_limit
 
-# Build, the testbench with the most tests first
-while read -r name files top seed init args; do
-  # shellcheck disable=SC2086
-  echo "$(build_name "$files" "$top" $args) $files $top $(printf '%s\n' $args | grep '^-G' | tr '\n' ' ')"
-done <"$out/tests.txt" | sed 's/[[:space:]]*$//' | sort | uniq -c | sort -rn | cut -c9- |
-  xargs -r -P "$jobs" -L 1 bash -c 'build "$@"' _ >"$out/builds.txt"
-built=$(date +%s)
-
-# Run, the longest tests of the previous run first
+# Longest tests first, by the last run in OUTDIR or else dv/test_seconds.txt, which
+# holds the simulator's seconds; a test in neither starts first
 touch "$out/seconds.txt"
-rm -f "$out/seconds.new"
-# The first file may be empty on a fresh checkout, so files are told apart by name
-awk 'FILENAME == ARGV[1] {seconds[$1] = $2; next} {print (seconds[$1] + 0) " " $0}' \
-  "$out/seconds.txt" "$out/tests.txt" | sort -rn -k1,1 | cut -d' ' -f2- |
-  xargs -r -P "$jobs" -L 1 bash -c 'run "$@"' _ | sort -k2 >"$out/results.txt"
-cat "$out/seconds.txt" "$out/seconds.new" | awk '{seconds[$1] = $2} END {for (name in seconds) print name, seconds[name]}' \
+rm -f "$out/seconds.new" "$out/built.txt"
+history=$out/seconds.txt
+[ -s "$history" ] || history=dv/test_seconds.txt
+[ -f "$history" ] || history=/dev/null
+awk 'FILENAME == ARGV[1] {seconds[$1] = $2; next}
+     {print ($1 in seconds ? seconds[$1] : 1000000) " " $0}' "$history" "$out/tests.txt" |
+  sort -s -rn -k1,1 | cut -d' ' -f2- >"$out/order.txt"
+
+# One rule per build and per run; a build comes ahead of the runs that need it
+{
+  echo "SHELL := /bin/bash"
+  echo ".PHONY: all"
+  printf 'all:'
+  cut -d' ' -f1 "$out/order.txt" | sed 's/^/ run_/' | tr -d '\n'
+  echo
+  declare -A built=()
+  while read -r name files top seed init args; do
+    # shellcheck disable=SC2086
+    build=$(build_name "$files" "$top" $args)
+    if [ -z "${built[$build]:-}" ]; then
+      built[$build]=1
+      # shellcheck disable=SC2086
+      printf '.PHONY: build_%s\nbuild_%s:\n\t@build %s %s %s %s\n' "$build" "$build" "$build" \
+        "$files" "$top" "$(printf '%s\n' $args | grep '^-G' | tr '\n' ' ')"
+    fi
+    printf '.PHONY: run_%s\nrun_%s: build_%s\n\t@run %s %s %s %s %s %s\n' "$name" "$name" "$build" \
+      "$name" "$files" "$top" "$seed" "$init" "$args"
+  done < <(sed 's/\$/$$/g' "$out/order.txt")
+} >"$out/coverage.mk"
+
+if [[ " ${MAKEFLAGS:-} " == *jobserver-auth* ]]; then
+  make -s -k --no-print-directory -f "$out/coverage.mk"
+else
+  make -s -k --no-print-directory -j "$jobs" -f "$out/coverage.mk"
+fi
+cat "$out/seconds.txt" "$out/seconds.new" 2>/dev/null |
+  awk '{seconds[$1] = $2} END {for (name in seconds) print name, seconds[name]}' | sort \
   >"$out/seconds.tmp" && mv "$out/seconds.tmp" "$out/seconds.txt"
+built=$(sort -n -k2,2 "$out/built.txt" 2>/dev/null | tail -1 | cut -d' ' -f2)
 ran=$(date +%s)
+
+# A build or test without a verdict did not run
+cat "$out"/verdicts/build_* >"$out/builds.txt" 2>/dev/null
+grep -q . "$out/builds.txt" || echo "FAIL build (no build ran)" >>"$out/builds.txt"
+while read -r name _; do
+  [ -s "$out/verdicts/$name" ] || echo "FAIL $name (no result)" >"$out/verdicts/$name"
+done <"$out/tests.txt"
+cut -d' ' -f1 "$out/tests.txt" | sed "s|^|$out/verdicts/|" | xargs -r cat | sort -k2 \
+  >"$out/results.txt"
 cat "$out/builds.txt" "$out/results.txt"
 # Tests in the failing-tests section of the known issues are reported, not counted
 known=$(sed -n '/^Failing tests/,/^[A-Z][a-z].*$/p' doc/known_issues.rst |
@@ -109,6 +162,6 @@ python3 dv/coverage/summarize.py "$out/merged.dat" dv/coverage/exclusions.txt \
   --logs "$out/log" --results "$out/results.txt" --plan doc/test_plan.rst
 goal=$?
 verilator_coverage --annotate "$out/annotated" --annotate-all --annotate-min 1 "$out/rtl.dat" >/dev/null
-echo "build $((built - start)) s, run $((ran - built)) s, total $(($(date +%s) - start)) s" |
+echo "last build done after $((${built:-$start} - start)) s, tests done after $((ran - start)) s, total $(($(date +%s) - start)) s" |
   tee -a "$out/summary.txt"
 [ "$failed" -eq 0 ] && [ $goal -eq 0 ]

@@ -2,12 +2,16 @@
 # Applies each mutant of the table to a copy of the RTL and runs its test, or the
 # equivalence proof of an eqy row.
 # Prints one line per mutant and the closing count; survivors not waived fail the run.
+# Under make -j the mutants take their slots from the calling make, alone JOBS run at once.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${1:-$root/build/mutants}
 jobs=${JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-600}
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
+rm -rf "$out/verdicts"
+mkdir -p "$out/verdicts"
 
 run_mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -49,13 +53,41 @@ run_mutant() {
     echo "SURVIVED $id"
   fi
 }
-export -f run_mutant
+
+# The row of the table with this id. Its fields are split at a byte that no field holds,
+# because an empty field between two tabs would vanish.
+run_row() {
+  local id=$1 file line old new test
+  IFS=$'\x1f' read -r _ file line old new test < <(awk -F'\t' -v id="$id" \
+    'NR > 1 && $1 == id {printf "%s\x1f%s\x1f%s\x1f%s\x1f%s\x1f%s\n", $1, $3, $4, $6, $7, $8}' \
+    "$root/dv/mutants/mutants.tsv")
+  run_mutant "$id" "$file" "$line" "$old" "$new" "$test" >"$out/verdicts/$id"
+}
+export -f run_mutant run_row
 export root out limit
 
-tail -n +2 "$root/dv/mutants/mutants.tsv" |
-  awk -F'\t' '{printf "%s\x1f%s\x1f%s\x1f%s\x1f%s\x1f%s\n", $1, $3, $4, $6, $7, $8}' |
-  xargs -P "$jobs" -d '\n' -I{} bash -c 'IFS=$'"'"'\x1f'"'"' read -r a b c d e f <<<"$1"; run_mutant "$a" "$b" "$c" "$d" "$e" "$f"' _ {} |
-  sort -k2 >"$out/results.txt"
+# One make rule per mutant
+ids=$(tail -n +2 "$root/dv/mutants/mutants.tsv" | cut -f1)
+{
+  echo "SHELL := /bin/bash"
+  echo ".PHONY: all"
+  echo "all: $(sed 's/^/mutant_/' <<<"$ids" | tr '\n' ' ')"
+  for id in $ids; do
+    printf 'mutant_%s:\n\t@run_row %s\n' "$id" "$id"
+  done
+} >"$out/mutants.mk"
+if [[ " ${MAKEFLAGS:-} " == *jobserver-auth* ]]; then
+  make -s -k --no-print-directory -f "$out/mutants.mk"
+else
+  make -s -k --no-print-directory -j "$jobs" -f "$out/mutants.mk"
+fi
+# A mutant without a verdict did not run, and counts as a survivor
+for id in $ids; do
+  [ -s "$out/verdicts/$id" ] || echo "SURVIVED $id (no result)" >"$out/verdicts/$id"
+done
+for id in $ids; do
+  cat "$out/verdicts/$id"
+done | sort -k2 >"$out/results.txt"
 cat "$out/results.txt"
 
 # Survivors that are waived, or listed in the failing-tests section of the known
