@@ -968,6 +968,7 @@ package wme_test_pkg;
       longint unsigned ref_bytes;
       longint unsigned pred_bytes;
       longint unsigned model_pred;
+      longint unsigned ar_start;
       env.bring_up(16, 64);
       frames = load_clips(widths, heights, pics);
       if (frames < 2) begin
@@ -976,6 +977,7 @@ package wme_test_pkg;
       end
       env.clear_counters();
       start = vif.cycle;
+      ar_start = env.slave.ar_count;
       blocks = 0;
       model_pred = 0;
       for (int f = 1; f < frames; f++) begin
@@ -1028,6 +1030,7 @@ package wme_test_pkg;
       $display("ladder: array busy %0d, stripe active %0d, ratio %0.3f", busy, stripe,
                stripe == 0 ? 0.0 : real'(busy) / stripe);
       $display("ladder: reference bytes %0d", ref_bytes);
+      print_port_bound("ladder", 64 * (env.slave.ar_count - ar_start), int'(blocks), busy);
       if (!report_only) env.check_counters();
     endtask
 
@@ -1038,6 +1041,8 @@ package wme_test_pkg;
       longint unsigned start;
       longint unsigned busy;
       longint unsigned stripe;
+      longint unsigned ar_start;
+      longint unsigned port_bytes;
       env.bring_up();
       env.slave.read_latency = 300;
       for (int mode = 0; mode < 3; mode++) begin
@@ -1050,7 +1055,9 @@ package wme_test_pkg;
         d.level_cplus = mode >= 1;
         d.pairing = mode == 2;
         start = vif.cycle;
+        ar_start = env.slave.ar_count;
         run_one(d);
+        port_bytes = 64 * (env.slave.ar_count - ar_start);
         env.read_counter(RegRdRef, bytes[mode]);
         env.read_counter(RegBusyCyc, busy);
         env.read_counter(RegStripeCyc, stripe);
@@ -1059,6 +1066,8 @@ package wme_test_pkg;
             mode, vif.cycle - start, 2 * d.blocks_x() * d.blocks_y(), busy, stripe,
             stripe == 0 ? 0.0 : real'(busy) / stripe, bytes[mode],
             env.model.results[env.model.ring(env.desc_prod-1)].ref_bytes);
+        print_port_bound($sformatf("occupancy: mode %0d", mode), port_bytes,
+                         2 * d.blocks_x() * d.blocks_y(), busy);
       end
       $display("occupancy: Level C+ saves %0.1f%%, pairing saves %0.1f%% more",
                bytes[0] == 0 ? 0.0 : 100.0 * (1.0 - real'(bytes[1]) / bytes[0]),
@@ -1120,6 +1129,28 @@ package wme_test_pkg;
     endfunction
 
     // Performance measurement on GOP-8 pair jobs
+
+    // Read port rate measured by unit_rdma_s1: 64 bursts at 300 cycles of latency
+    localparam real PortBytesPerCycle = 13.1;
+
+    // The read port bounds occupancy when a search needs more port cycles than array
+    // cycles. Bytes are every read burst accepted at the port during the run.
+    function void print_port_bound(string prefix, longint unsigned port_bytes, int searches,
+                                   longint unsigned busy);
+      real bytes_per_search;
+      real port_cycles;
+      real array_cycles;
+      real bound;
+      bytes_per_search = searches == 0 ? 0.0 : real'(port_bytes) / searches;
+      port_cycles = bytes_per_search / PortBytesPerCycle;
+      array_cycles = searches == 0 ? 0.0 : real'(busy) / searches;
+      bound = port_cycles <= array_cycles ? 1.0 : array_cycles / port_cycles;
+      $display("%s: port bytes per search: %0.1f", prefix, bytes_per_search);
+      $display("%s: port cycles per search: %0.2f at %0.1f bytes per cycle (unit_rdma_s1)",
+               prefix, port_cycles, PortBytesPerCycle);
+      $display("%s: array cycles per search: %0.2f", prefix, array_cycles);
+      $display("%s: occupancy bound of the read port: %0.1f%%", prefix, 100.0 * bound);
+    endfunction
 
     // Record write addresses and cycles seen at the AXI port
     longint unsigned perf_aw_cycle[$];
@@ -1242,6 +1273,9 @@ package wme_test_pkg;
       int job_boundaries;
       int step_x;
       int step_y;
+      longint unsigned ar_start;
+      longint unsigned port_bytes;
+      string boundary_gaps;
       step_x = 2;
       step_y = 1;
       void'($value$plusargs("perf_width=%d", width));
@@ -1269,7 +1303,9 @@ package wme_test_pkg;
         perf_watch_writes();
       join_none
       start = vif.cycle;
+      ar_start = env.slave.ar_count;
       run_jobs(jobs);
+      port_bytes = 64 * (env.slave.ar_count - ar_start);
       env.check_counters();
       env.read_counter(RegBusyCyc, busy);
       env.read_counter(RegStripeCyc, stripe_cycles);
@@ -1330,6 +1366,7 @@ package wme_test_pkg;
       job_overhead = 0.0;
       stripe_boundaries = 0;
       job_boundaries = 0;
+      boundary_gaps = "";
       for (int k = 0; k + 1 < count.size(); k++) begin
         if (count[k] == 0 || count[k+1] == 0) continue;
         if (stripe_job[k] == stripe_job[k+1]) begin
@@ -1338,6 +1375,9 @@ package wme_test_pkg;
         end else begin
           job_overhead += real'(first_cycle[k+1] - last_cycle[k]) - steady;
           job_boundaries++;
+          boundary_gaps = {
+            boundary_gaps, $sformatf(" %0d", longint'(first_cycle[k+1]) - longint'(last_cycle[k]))
+          };
         end
       end
       if (stripe_boundaries > 0) stripe_overhead /= stripe_boundaries;
@@ -1368,6 +1408,8 @@ package wme_test_pkg;
       $display("perf: stripe cycles: %0d", stripe_cycles);
       $display("perf: busy ratio: %0.3f", stripe_cycles == 0 ? 0.0 : real'(busy) / stripe_cycles);
       $display("perf: reference bytes: %0d", ref_bytes);
+      $display("perf: job boundaries, last record to next first record:%s cycles", boundary_gaps);
+      print_port_bound("perf", port_bytes, searches, busy);
     endtask
 
     // Test groups kept in files of their own
@@ -1375,6 +1417,7 @@ package wme_test_pkg;
     `include "wme_tests_range.svh"
     `include "wme_tests_order.svh"
     `include "wme_tests_cover.svh"
+    `include "wme_tests_fill.svh"
 
     task run(string name);
       int count;
@@ -1424,6 +1467,7 @@ package wme_test_pkg;
           if (!found) run_range(name, found);
           if (!found) run_order(name, found);
           if (!found) run_cover(name, found);
+          if (!found) run_fill(name, found);
           env.check(found, {"unknown test ", name});
         end
       endcase

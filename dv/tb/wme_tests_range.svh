@@ -73,6 +73,8 @@ task t_range_perf(string name, int width, int height, int refs, int range_x, int
   int searches;
   int expected_searches;
   int write_ready;
+  longint unsigned ar_start;
+  longint unsigned port_bytes;
   write_ready = 50;
   void'($value$plusargs("perf_width=%d", width));
   void'($value$plusargs("perf_height=%d", height));
@@ -97,8 +99,10 @@ task t_range_perf(string name, int width, int height, int refs, int range_x, int
     perf_watch_writes();
   join_none
   start = vif.cycle;
+  ar_start = env.slave.ar_count;
   run_one(d);
   cycles = vif.cycle - start;
+  port_bytes = 64 * (env.slave.ar_count - ar_start);
   env.check(env.model.results[env.model.ring(env.desc_prod-1)].reason == 0,
             "model rejects the measurement job");
   env.check_counters();
@@ -168,6 +172,7 @@ task t_range_perf(string name, int width, int height, int refs, int range_x, int
   $display("range: read bytes: %0d, %0.1f per search, %0.2f per stripe cycle", read_bytes,
            real'(read_bytes) / searches,
            stripe_cycles == 0 ? 0.0 : real'(read_bytes) / stripe_cycles);
+  print_port_bound("range", port_bytes, searches, busy);
   env.check(ratio >= RangeBusyMin, $sformatf(
             "%s: array busy %0.1f%% of stripe cycles, below %0.0f%%",
             name,
