@@ -87,7 +87,7 @@ Every unit flushes its work while ``abort`` is high, accepts nothing new, and ra
    * - sched to swm, window command
      - One per stripe and ring: reference, picture geometry, first tile column (may be
        negative), tile column count, first window row in picture rows (may be
-       negative), row count and a 6-bit stripe number that counts stripes modulo 64
+       negative), row count and a 7-bit stripe number that counts stripes modulo 128
        from zero after reset or abort. swm fetches the in-picture tiles and writes
        replicated pixels for the rest. A command for a ring whose windows were used by
        a ring of another layout starts filling only after that ring has issued its last
@@ -131,21 +131,22 @@ A stripe can start without waiting for its first columns only if they were fille
 while the stripe before it was searched. sched sends the window commands of a stripe
 as soon as its centres are back, up to two stripes ahead of the walker and across job
 boundaries, so the commands are there early. What limits the fills ahead is window
-space. A ring holds 8 or 16 columns and the current stripe's last block column holds
-``span + 1`` of them, so only the rest can take the next stripe's first columns of the
-same ring. With a merged ±96 window (span 12 in a 16-column ring) that leaves three
-columns, and the next stripe's first search waits for ten more column fills after the
-current stripe's last release.
+space, and the read port. A ring holds 8 or 16 columns and the current stripe's last
+block column holds ``span + 1`` of them, so only the rest can take the next stripe's
+first columns of the same ring. With a merged ±96 window (span 12 in a 16-column
+ring) that leaves three columns, and the next stripe's first search waits for ten
+more column fills after the current stripe's last release.
 
 We use the space that a stripe leaves unused in two ways:
 
 * A walk with at most two windows uses only half the window memory, so consecutive
   stripes alternate between window sets (see Walk order). Stripe t+1 fills its own
   rings while stripe t is searched and can hold its first 8 columns (16 chained)
-  before stripe t ends.
+  before stripe t ends, as far as the read port has room for them.
 * A walk that uses all four windows keeps its rings from stripe to stripe. Stripe t+1
   continues the ring's sequence numbers and takes each slot as soon as stripe t
-  releases it, which is what swm already did for same-ring commands.
+  releases it, which is what swm already did for same-ring commands. These walks
+  (three or four windows, or two chained windows) keep the stripe-start wait they had.
 
 The set bit belongs to the window stage of sched, not to the job. It flips on every
 stripe of an alternating walk, whatever job it belongs to, so the first stripe of the
@@ -156,15 +157,17 @@ Reset and abort clear it together with the fill counters.
 Fill priority
 ~~~~~~~~~~~~~
 
-Fills ahead must not slow the stripe being searched, so swm ranks its rings by age.
-An age matrix records, for every pair of ring registers, which command was loaded
-first. The oldest active ring and every active ring with the same stripe number are
-urgent, and the other active rings are ahead. Every stripe with a command in swm
-holds at least one slot until the stripes before it are searched, so at most 32
-stripes are in swm at once and the 6-bit stripe number never wraps onto the oldest.
-Note that once the searched stripe has started all of its fills, the next stripe
-becomes the oldest and its fills urgent, which is what we want, because they are the
-next to be read.
+Fills ahead must not slow the stripe being searched, so swm ranks its rings by the
+stripe numbers of their commands. An active ring is urgent when no other active ring
+holds an earlier stripe, and ahead otherwise. Note that once the searched stripe has
+started all of its fills, the next stripe becomes the oldest and its fills urgent,
+which is what we want, because they are the next to be read.
+
+Stripe numbers are compared modulo 128, which is exact while the stripes in swm span
+fewer than 64 numbers. Commands load in stripe order, and a stripe leaves swm only
+when its fills are released, which happens in search order. So every stripe between
+the oldest and the newest one in swm either holds a slot (at most 32) or sits in a
+ring register without a started fill (at most four), and the span stays below 40.
 
 The ring choice is round robin among urgent rings that can start a fill and, only
 when none can, among ahead rings. Tile rows of started fills wait in two queues with
@@ -172,40 +175,56 @@ a request generator each, one for urgent and one for ahead fills. The urgent
 generator's read goes to rdma first. The ahead generator's read goes only when the
 urgent one has none and fewer than half of the read bursts (``Cfg.ReadBursts / 2``,
 32 of 64) are ahead reads in flight, so at least half of the read IDs are always left
-for urgent fills, current blocks and source records. Once a read is presented it is
-held until rdma takes it, as the link requires. swm counts its ahead bursts itself
-from a tag bit on the request and the last beat of the burst, so rdma stays a plain
-round robin and its proofs are unchanged.
+for urgent fills, current blocks and source records. The cap limits read IDs, not
+bandwidth. Once a read is presented it is held until rdma takes it, as the link
+requires, except during abort (see below). swm counts its ahead bursts itself from a
+tag bit on the request and the last beat of the burst, so rdma stays a plain round
+robin and its proofs are unchanged.
+
+A fill in the ahead queue can outlive the reason it was put there. When no active
+ring holds an earlier stripe than the fill in the ahead generator, the fill is
+promoted: its reads are no longer marked or counted, and it goes before the urgent
+generator unless the urgent one works on an earlier stripe. Without this the first
+columns of the next stripe, started early, would wait behind its later columns, which
+were started after the promotion and went to the urgent queue, and with one-block-wide
+pictures the stripe after next could be read before the next one.
 
 Sequence numbers, filled pointers and releases are per ring and need no change. A
-ring shared by two stripes runs one sequence, fills are started and complete in
-number order, and the current stripe's last search releases everything below its
-last column, so the next stripe's fills in the same ring wait only for slot state.
-Alternating stripes each use their own rings, so a ring sees every other stripe of
-the walk and its sequence numbers simply skip the stripes in between.
+ring shared by two stripes runs one sequence and starts its fills in number order.
+Fills can complete out of order across the two queues, and the filled pointer moves
+only over complete fills. The last search of a stripe on a ring releases every fill
+up to and including the stripe's last column (``release_seq = seq_right + 1``), so the
+next stripe's fills in the same ring wait only for slot state, and swm holds no slot
+once it is idle. Alternating stripes each use their own rings, so a ring sees every
+other stripe of the walk and its sequence numbers simply skip the stripes in between.
 
 Special cases
 ~~~~~~~~~~~~~
 
-* Abort flushes both queues, the ring registers, the age matrix and the ahead burst
-  count, and sched clears its set bit and stripe number with the fill counters. Beats of fills ahead
-  are discarded by rdma like any other.
+* Abort flushes both queues, the generators, the ring registers and the ahead burst
+  count, and sched clears its set bit and stripe number with the fill counters. A
+  read presented when abort rises is withdrawn, because rdma takes no request during
+  abort. Beats of fills ahead are discarded by rdma like any other.
 * A fill carries the job slot of its command. A read error on a fill ahead is
   reported by rdma with that slot, so it marks the job the stripe belongs to (the
   next job when the fill crosses a job boundary) and never the job being searched.
-  The fill still completes with the data that arrived.
+  The next job has started before any of its commands exist, because its stripe
+  request follows its start. The fill still completes with the data that arrived.
 * A change of layout between jobs (for example a merged P job on ring 2 followed
   directly by a paired B job on rings 0 and 1, then a merged job again) keeps the
   rules of the window command link. A command whose windows overlap an active ring
   of the other layout waits for that ring's last fill start, and every fill waits
   until its own slot is free, so a ring's slots stay with it until its last fill is
-  released.
+  released. The wait at such a boundary is the same as before the change.
 * The last stripe of the last job has nothing after it. Its fills are urgent, and
   swm goes idle after its last release as before. The next job started later uses
   whichever set the bit names.
 * A one-block-wide picture has ``span + 1`` columns per stripe, which always fits a
-  ring, so with alternation the whole next stripe is filled ahead. A one-block-high
-  picture has one stripe per job, so the overlap happens between jobs.
+  ring, so with alternation the whole next stripe can be filled ahead.
+* A one-block-high picture has one stripe per job, so the overlap can only happen
+  between jobs. It does not when the next job's producer is the job before it, as in
+  the ladder's lowest-layer-first order, because the consumer's stripe request waits
+  for the producer's row writes. Alternation gains nothing there.
 
 Example
 ~~~~~~~
@@ -215,13 +234,23 @@ A merged P job at ±96 by ±24 on a picture 20 blocks wide, Level C+, has
 column). Stripe 0 uses ring 0 (windows 0 and 1) with sequence numbers 0 to 31,
 stripe 1 uses ring 2 with numbers 0 to 31, and stripe 2 uses ring 0 again with
 numbers 32 to 63. While stripe 0 is searched, stripe 1 fills ring 2 with its
-columns 0 to 15 as ahead reads (320 bursts, at most 32 in flight). When stripe 0's
-fills have all started, stripe 1's remaining fills become urgent and stripe 2's
-command loads into ring 0, where its fills wait for the slots that stripe 0 releases.
-Stripe 1's first search needs columns 0 to 12 and finds them filled. Before the
-change stripe 1 shared ring 0, only three of its columns fitted behind stripe 0's
-last block column, and the other ten (200 bursts, 12.8 KB) were read after stripe 0's
-last release, about 1,000 cycles at 13 bytes per cycle plus the 300-cycle latency.
+columns 0 to 15 as ahead reads, as far as the port has room. When stripe 0's fills
+have all started, stripe 1's fills become urgent (the queued ones are promoted) and
+stripe 2's command loads into ring 0, where its fills wait for the slots that stripe
+0 releases.
+
+The read port decides how much of stripe 1 is ready when stripe 0 ends. A stripe
+reads 32 columns of 1,280 bytes and 40 current blocks of 256 bytes, 51,200 bytes or
+3,908 cycles at the port's 13.1 bytes per cycle (64 bursts, 300-cycle latency). With
+searches of 64 cycles the stripe's 40 searches take 2,560 cycles, so this job is
+port-bound at about 65% busy, and stripe 0 leaves room for only about two of stripe
+1's columns. Stripe 1 then waits for about 11 columns (about 1,075 + 300 cycles),
+against ten columns after stripe 0's last release before the change (200 bursts,
+12.8 KB, about 985 + 300 cycles), so for this job the change removes little. The
+wait is gone only when a search takes at least 98 cycles, and the same budget limits
+one reference at ±48 by ±24 (17 bytes per cycle needed, 77% at most) and Level C at
+±48. The shapes that gain are those whose reads fit the port but whose rings were
+full at the stripe start, such as jobs with one or two unchained windows.
 
 Units
 -----
