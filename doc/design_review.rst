@@ -6,7 +6,7 @@ requirements and the plan. Each row is a failing case they worked through, the f
 plan now carries, and the test or run that covers it. "Not yet covered" means no test
 in the suite shows the case yet. Rows 14 and 15 came from a second reading of the
 plan, and rows 16 to 18 from a reading of the specification and the RTL after the
-units were built.
+units were built. Rows 19 to 24 come from the review of next-stripe window fills.
 
 .. list-table::
    :header-rows: 1
@@ -156,3 +156,59 @@ units were built.
      - medium
      - The consumer's entry waits until every such producer has finished.
      - ``top_order_late_error_105`` and ``_106``, ``unit_ctl_*``
+   * - 19
+     - Urgent or ahead was fixed when a fill started. Fills of the next stripe queued
+       as ahead kept the 32-burst cap and the low priority after that stripe became the
+       oldest, so its first columns waited behind its later columns (merged ±96, 20
+       blocks wide). With one-block-wide pictures the stripe after next was read before
+       the next one.
+     - medium
+     - A fill in the ahead generator is promoted once no active ring holds an earlier
+       stripe. Its reads are no longer marked or counted, and it goes before the urgent
+       generator unless that one works on an earlier stripe.
+     - ``unit_swm_*`` (no marked read of the newer stripe after the older stripe's last
+       read; older stripe's reads all first); assertions ``promotion_kept`` and
+       ``urgent_reads_first`` in every swm test; ``top_range_merged96_65`` measures
+   * - 20
+     - The worked example claimed stripe 1's first 13 columns are filled when stripe 0
+       ends. At 64-cycle searches a merged ±96 stripe needs 20 bytes per cycle against
+       13.1, so only about two columns come in early. One reference at ±48 by ±24 and
+       Level C at ±48 are port-bound and never had a window-space wait.
+     - medium
+     - The example carries the port budget and the search length it assumes, and the
+       plan claims the gain only for shapes whose reads fit the port. The port-bound
+       shapes stay on the known-issues list for the occupancy target.
+     - ``top_range_p48_61``, ``_p40_63``, ``_p33_64``, ``top_range_merged96_65``,
+       ``top_perf_top_*`` measure before and after
+   * - 21
+     - A one-block-high job whose producer is the job before it (ladder order) cannot
+       overlap its fills with that job's stripe, because its stripe request waits for
+       the producer's row writes. The plan said the overlap happens between jobs.
+     - low
+     - None in the design. The plan states the limit.
+     - ``top_one_block_4`` runs the case; the boundary gap is not measured
+   * - 22
+     - A read presented by either generator when abort rises would be held until rdma
+       takes it, but rdma takes nothing during abort, so swm never went idle and the
+       abort never ended.
+     - low
+     - A presented read is withdrawn while abort is high, and the generators are
+       flushed with the queues.
+     - ``unit_swm_*`` (abort with reads in flight, ``quiet_in_abort``),
+       ``top_stage_abort_fill_55`` and ``_56``, ``top_abort_inflight_19``
+   * - 23
+     - The reason given for the stripe number never wrapping was false: a command
+       loaded into a ring register holds no slot until its first fill starts.
+     - low
+     - The bound is argued from load order and release order: every stripe between the
+       oldest and the newest holds a slot or sits in a ring register, so the span stays
+       below 40. Stripe numbers are 7 bits and compared modulo 128.
+     - Assertion ``stripe_span_small`` in every swm test
+   * - 24
+     - Read literally, the last search of a stripe released only the fills below its
+       last column. The leftover slot would block a later layout on the same windows
+       for ever (two unchained windows, then a merged job on the same set).
+     - low
+     - The plan states that the last search releases up to and including the last
+       column (``release_seq = seq_right + 1``), as sched does.
+     - ``unit_sched_*`` (release number of every search), ``top_layout_change_25``
