@@ -33,6 +33,7 @@ package wme_pkg;
   localparam int unsigned LambdaCostWidth = LambdaWidth + TableWidth;
   localparam int unsigned TapWidth = 8;
   localparam int unsigned SeqWidth = 16;
+  localparam int unsigned StripeNumberWidth = 7;
   localparam int unsigned PelWidth = 14;
   localparam int unsigned BlockCoordWidth = 8;
   localparam int unsigned RingIndexWidth = 16;
@@ -89,6 +90,7 @@ package wme_pkg;
   typedef logic [1:0] search_id_t;
   typedef logic [1:0] window_id_t;
   typedef logic [SeqWidth-1:0] seq_t;
+  typedef logic [StripeNumberWidth-1:0] stripe_number_t;
   typedef logic [BlockCoordWidth-1:0] block_coord_t;
   typedef logic signed [PelWidth-1:0] pel_coord_t;
   typedef logic [RingIndexWidth-1:0] ring_index_t;
@@ -277,6 +279,7 @@ package wme_pkg;
     logic [8:0] num_cols;
     pel_coord_t row0;
     logic [6:0] num_rows;
+    stripe_number_t stripe;
   } window_cmd_t;
 
   // Current block fetch, sched to cur

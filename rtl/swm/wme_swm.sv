@@ -67,6 +67,11 @@ module wme_swm #(
   logic event_valid;
   logic complete;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // only the ahead flag is read here
+  tile_tag_t beat_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic ahead_return;
+
   logic fill_busy;
   logic write_busy;
   logic filling;
@@ -96,8 +101,15 @@ module wme_swm #(
 
   assign window_cmd_ready_o = cmd_push_ready && !abort_i;
 
+  // Last beats of ahead reads
+  assign beat_tag = tile_tag_t'(fill_beat_i.tag);
+  assign ahead_return = fill_beat_valid_i && !abort_i && fill_beat_i.beat == 2'd3 &&
+      beat_tag.ahead;
+
   // Fill sequencing and tile reads
-  wme_swm_fill u_fill (
+  wme_swm_fill #(
+      .AheadBursts(Cfg.ReadBursts / 2)
+  ) u_fill (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(abort_i),
@@ -116,6 +128,7 @@ module wme_swm #(
       .fill_req_valid_o(fill_req_valid_o),
       .fill_req_ready_i(fill_req_ready_i),
       .fill_req_o(fill_req_o),
+      .ahead_return_i(ahead_return),
       .busy_o(fill_busy)
   );
 

@@ -1,8 +1,13 @@
 // Fill sequencer of the window memory. A command is decoded once into its tile row
 // range and first address, then parked in the register of its ring; the rings with
 // a free next slot take turns, one fill a cycle, and every in-picture fill hands its
-// tile rows to the request generator, which sends one read a cycle.
-module wme_swm_fill (
+// tile rows to a request generator, which sends one read a cycle. Rings of the oldest
+// stripe are urgent and go first; fills of later stripes use what is left, with their
+// own queue and generator and at most AheadBursts reads in flight. A queued ahead fill
+// whose stripe has become the oldest counts as urgent again.
+module wme_swm_fill #(
+    parameter int unsigned AheadBursts = wme_pkg::WmeDefaultCfg.ReadBursts / 2
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
@@ -30,6 +35,9 @@ module wme_swm_fill (
     input  logic               fill_req_ready_i,
     output wme_pkg::read_req_t fill_req_o,
 
+    // Last beat of an ahead read
+    input logic ahead_return_i,
+
     output logic busy_o
 );
 
@@ -39,9 +47,14 @@ module wme_swm_fill (
   localparam int unsigned TileRowWidth = 12;
   localparam int unsigned ProductWidth = TileRowWidth + 16;
   localparam int unsigned JobDepth = 2;
+  localparam int unsigned NumClasses = 2;
+  localparam int unsigned ClassUrgent = 0;
+  localparam int unsigned ClassAhead = 1;
+  localparam int unsigned AheadCountWidth = $clog2(AheadBursts + 1);
 
   typedef logic [TileRowWidth-1:0] tile_row_t;
   typedef logic [7:0] tile_col_t;
+  typedef logic [AheadCountWidth-1:0] ahead_count_t;
 
   typedef enum logic [2:0] {
     SetupIdle,
@@ -60,6 +73,7 @@ module wme_swm_fill (
     event_count_t tile_events;
     tile_col_t last_column;
     fill_rows_t geometry;
+    stripe_number_t stripe;
   } ring_cmd_t;
 
   // Tile rows of one fill
@@ -69,6 +83,7 @@ module wme_swm_fill (
     tile_index_t tiles;
     slot_id_t slot;
     slot_t job_slot;
+    stripe_number_t stripe;
   } tile_job_t;
 
   setup_state_e setup_state_q;
@@ -115,23 +130,41 @@ module wme_swm_fill (
   logic grant_valid;
   window_id_t ring;
 
-  logic job_push;
-  logic job_push_ready;
-  tile_job_t job_push_data;
-  logic job_pop_valid;
-  logic job_pop;
-  tile_job_t job_pop_data;
-  logic [$clog2(JobDepth+1)-1:0] job_count;
+  logic [NumRings-1:0] urgent;
+  logic [NumRings-1:0] urgent_q;
+  logic [NumRings-1:0] can_start_urgent;
+  logic [NumRings-1:0] arbiter_request;
+  logic start_class;
 
-  logic request_valid_q;
-  addr_t request_addr_q;
-  logic [15:0] request_stride_q;
-  tile_index_t request_left_q;
-  tile_index_t request_tile_q;
-  slot_id_t request_slot_q;
-  slot_t request_job_slot_q;
-  logic request_done;
-  logic request_load;
+  logic [NumClasses-1:0] job_push;
+  logic [NumClasses-1:0] job_push_ready;
+  tile_job_t job_push_data;
+  logic [NumClasses-1:0] job_pop_valid;
+  logic [NumClasses-1:0] job_pop;
+  tile_job_t [NumClasses-1:0] job_pop_data;
+  logic [NumClasses-1:0][$clog2(JobDepth+1)-1:0] job_count;
+
+  logic [NumClasses-1:0] request_valid_q;
+  addr_t [NumClasses-1:0] request_addr_q;
+  logic [NumClasses-1:0][15:0] request_stride_q;
+  tile_index_t [NumClasses-1:0] request_left_q;
+  tile_index_t [NumClasses-1:0] request_tile_q;
+  slot_id_t [NumClasses-1:0] request_slot_q;
+  slot_t [NumClasses-1:0] request_job_slot_q;
+  stripe_number_t [NumClasses-1:0] request_stripe_q;
+  logic promoted;
+  logic promoted_q;
+  logic ahead_first;
+  logic request_marked;
+  logic held_marked_q;
+  logic [NumClasses-1:0] request_done;
+  logic [NumClasses-1:0] request_load;
+  logic [NumClasses-1:0] request_offer;
+  logic request_ahead;
+  logic held_q;
+  logic held_ahead_q;
+  ahead_count_t ahead_flight_q;
+  logic ahead_room;
   tile_tag_t request_tag;
 
   // Windows a command touches, and windows held by rings still starting fills
@@ -246,7 +279,8 @@ module wme_swm_fill (
     assign right_edge[index] = ring_column_q[index] == pel_coord_t'(ring_cmd_q[index].last_column);
     assign repeats = 2'(ring_cmd_q[index].geometry.top_repeat) +
         2'(ring_cmd_q[index].geometry.bottom_repeat);
-    assign tiles_ready[index] = job_push_ready && repeat_credits_i >= credit_t'(repeats) &&
+    assign tiles_ready[index] = job_push_ready[urgent_q[index] ? ClassUrgent : ClassAhead] &&
+        repeat_credits_i >= credit_t'(repeats) &&
         (!left_edge[index] || edge_ready_i[index][SideLeft]) &&
         (!right_edge[index] || edge_ready_i[index][SideRight]);
     assign can_start[index] = ring_active_q[index] && slot_free_q[index] &&
@@ -254,12 +288,56 @@ module wme_swm_fill (
     assign ring_chained_o[index] = ring_active_q[index] && ring_cmd_q[index].chained;
   end
 
+  // Stripe order. Fewer than 64 stripes are in swm at once (each holds a slot until the
+  // stripes before it are searched), so the modular compare never wraps.
+  function automatic logic stripe_before(stripe_number_t earlier, stripe_number_t later);
+    stripe_number_t difference;
+    difference = later - earlier;
+    return difference != '0 && !difference[StripeNumberWidth-1];
+  endfunction
+
+  // Whether an active ring holds a stripe before the given one
+  function automatic logic behind_active(stripe_number_t stripe, logic [NumRings-1:0] active,
+                                         ring_cmd_t [NumRings-1:0] cmds);
+    for (int index = 0; index < NumRings; index++) begin
+      if (active[index] && stripe_before(cmds[index].stripe, stripe)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always_comb begin
+    for (int index = 0; index < NumRings; index++) begin
+      urgent[index] = ring_active_q[index] &&
+          !behind_active(ring_cmd_q[index].stripe, ring_active_q, ring_cmd_q);
+    end
+    promoted = !behind_active(request_stripe_q[ClassAhead], ring_active_q, ring_cmd_q);
+  end
+
+  // The flags are registered to keep the stripe compares out of the cycle that starts a
+  // fill or a read. A lag of one cycle only delays a change of priority.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_q <= '0;
+      promoted_q <= 1'b0;
+    end else if (flush_i) begin
+      urgent_q <= '0;
+      promoted_q <= 1'b0;
+    end else begin
+      urgent_q <= urgent;
+      promoted_q <= promoted && !job_pop[ClassAhead];
+    end
+  end
+
+  // Urgent rings first, ahead rings only when no urgent ring can start
+  assign can_start_urgent = can_start & urgent_q;
+  assign arbiter_request = (can_start_urgent != '0) ? can_start_urgent : can_start;
+
   wme_rr_arbiter #(
       .Count(NumRings)
   ) u_ring_arbiter (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .request_i(can_start),
+      .request_i(arbiter_request),
       .accept_i(!flush_i),
       .grant_o(grant),
       .grant_index_o(grant_index),
@@ -309,6 +387,7 @@ module wme_swm_fill (
           event_count_t'(top_rows_q) + event_count_t'(bottom_rows_q);
       ring_cmd_q[cmd_q.window].last_column <= last_column_q;
       ring_cmd_q[cmd_q.window].geometry <= load_geometry;
+      ring_cmd_q[cmd_q.window].stripe <= cmd_q.stripe;
       ring_column_q[cmd_q.window] <= cmd_q.tile_col0;
       ring_columns_left_q[cmd_q.window] <= cmd_q.num_cols;
       ring_addr_q[cmd_q.window] <= first_addr_q;
@@ -322,71 +401,134 @@ module wme_swm_fill (
     end
   end
 
-  // Tile row jobs
-  assign job_push = start_valid_o && start_o.kind == FillTiles;
+  // Tile row jobs, queued by class
+  assign start_class = !urgent_q[ring];
+  assign job_push[ClassUrgent] = start_valid_o && start_o.kind == FillTiles && !start_class;
+  assign job_push[ClassAhead] = start_valid_o && start_o.kind == FillTiles && start_class;
   assign job_push_data.addr = ring_addr_q[ring];
   assign job_push_data.stride = ring_cmd_q[ring].stride;
   assign job_push_data.tiles = ring_cmd_q[ring].tiles;
   assign job_push_data.slot = start_o.slot;
   assign job_push_data.job_slot = ring_cmd_q[ring].job_slot;
+  assign job_push_data.stripe = ring_cmd_q[ring].stripe;
 
-  wme_fifo #(
-      .data_t(tile_job_t),
-      .Depth (JobDepth)
-  ) u_job_fifo (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .flush_i(flush_i),
-      .push_valid_i(job_push),
-      .push_ready_o(job_push_ready),
-      .push_data_i(job_push_data),
-      .pop_valid_o(job_pop_valid),
-      .pop_ready_i(job_pop),
-      .pop_data_o(job_pop_data),
-      .count_o(job_count)
-  );
-
-  // Request generator, one tile read a cycle
-  assign request_done = fill_req_valid_o && fill_req_ready_i;
-  assign request_load = !request_valid_q || (request_done && request_left_q == tile_index_t'(1));
-  assign job_pop = request_load && job_pop_valid && !flush_i;
+  // Ahead reads in flight
+  assign ahead_room = ahead_flight_q < ahead_count_t'(AheadBursts);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      request_valid_q <= 1'b0;
+      ahead_flight_q <= '0;
     end else if (flush_i) begin
-      request_valid_q <= 1'b0;
-    end else if (request_load) begin
-      request_valid_q <= job_pop_valid;
+      ahead_flight_q <= '0;
+    end else begin
+      ahead_flight_q <= ahead_flight_q +
+          ahead_count_t'(request_done[ClassAhead] && request_marked) -
+          ahead_count_t'(ahead_return_i);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (job_pop) begin
-      request_addr_q <= job_pop_data.addr;
-      request_stride_q <= job_pop_data.stride;
-      request_left_q <= job_pop_data.tiles;
-      request_tile_q <= '0;
-      request_slot_q <= job_pop_data.slot;
-      request_job_slot_q <= job_pop_data.job_slot;
-    end else if (request_done) begin
-      request_addr_q <= request_addr_q + (addr_t'(request_stride_q) << 6);
-      request_left_q <= request_left_q - 1'b1;
-      request_tile_q <= request_tile_q + 1'b1;
+  // One request generator per class, one tile read a cycle
+  for (genvar class_index = 0; class_index < NumClasses; class_index++) begin : gen_class
+    wme_fifo #(
+        .data_t(tile_job_t),
+        .Depth (JobDepth)
+    ) u_job_fifo (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .flush_i(flush_i),
+        .push_valid_i(job_push[class_index]),
+        .push_ready_o(job_push_ready[class_index]),
+        .push_data_i(job_push_data),
+        .pop_valid_o(job_pop_valid[class_index]),
+        .pop_ready_i(job_pop[class_index]),
+        .pop_data_o(job_pop_data[class_index]),
+        .count_o(job_count[class_index])
+    );
+
+    assign request_done[class_index] = request_offer[class_index] && fill_req_ready_i;
+    assign request_load[class_index] = !request_valid_q[class_index] ||
+        (request_done[class_index] && request_left_q[class_index] == tile_index_t'(1));
+    assign job_pop[class_index] = request_load[class_index] && job_pop_valid[class_index] &&
+        !flush_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        request_valid_q[class_index] <= 1'b0;
+      end else if (flush_i) begin
+        request_valid_q[class_index] <= 1'b0;
+      end else if (request_load[class_index]) begin
+        request_valid_q[class_index] <= job_pop_valid[class_index];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (job_pop[class_index]) begin
+        request_addr_q[class_index] <= job_pop_data[class_index].addr;
+        request_stride_q[class_index] <= job_pop_data[class_index].stride;
+        request_left_q[class_index] <= job_pop_data[class_index].tiles;
+        request_tile_q[class_index] <= '0;
+        request_slot_q[class_index] <= job_pop_data[class_index].slot;
+        request_job_slot_q[class_index] <= job_pop_data[class_index].job_slot;
+        request_stripe_q[class_index] <= job_pop_data[class_index].stripe;
+      end else if (request_done[class_index]) begin
+        request_addr_q[class_index] <=
+            request_addr_q[class_index] + (addr_t'(request_stride_q[class_index]) << 6);
+        request_left_q[class_index] <= request_left_q[class_index] - 1'b1;
+        request_tile_q[class_index] <= request_tile_q[class_index] + 1'b1;
+      end
+    end
+  end
+
+  // Read choice. A presented read is held until rdma takes it. Otherwise the urgent
+  // generator goes first, except that a promoted ahead fill of the same or an older stripe
+  // goes before it, because it holds earlier columns. An ahead read that is still ahead
+  // goes only when the urgent generator has none, and only with room.
+  assign ahead_first = request_valid_q[ClassAhead] && promoted_q &&
+      (!request_valid_q[ClassUrgent] ||
+       !stripe_before(request_stripe_q[ClassUrgent], request_stripe_q[ClassAhead]));
+
+  always_comb begin
+    if (held_q) begin
+      request_ahead  = held_ahead_q;
+      request_marked = held_marked_q;
+    end else begin
+      request_ahead  = ahead_first || !request_valid_q[ClassUrgent];
+      request_marked = request_ahead && !promoted_q;
+    end
+    request_offer = '0;
+    request_offer[ClassUrgent] = !request_ahead && request_valid_q[ClassUrgent] && !flush_i;
+    request_offer[ClassAhead] = request_ahead && request_valid_q[ClassAhead] &&
+        (!request_marked || ahead_room) && !flush_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+      held_ahead_q <= 1'b0;
+      held_marked_q <= 1'b0;
+    end else if (flush_i) begin
+      held_q <= 1'b0;
+      held_ahead_q <= 1'b0;
+      held_marked_q <= 1'b0;
+    end else begin
+      held_q <= fill_req_valid_o && !fill_req_ready_i;
+      held_ahead_q <= request_ahead;
+      held_marked_q <= request_marked;
     end
   end
 
   assign request_tag.unused = '0;
-  assign request_tag.slot = request_slot_q;
-  assign request_tag.tile = request_tile_q;
+  assign request_tag.ahead = request_marked;
+  assign request_tag.slot = request_slot_q[request_ahead];
+  assign request_tag.tile = request_tile_q[request_ahead];
 
-  assign fill_req_valid_o = request_valid_q && !flush_i;
-  assign fill_req_o.addr = request_addr_q;
-  assign fill_req_o.slot = request_job_slot_q;
+  assign fill_req_valid_o = request_offer != '0;
+  assign fill_req_o.addr = request_addr_q[request_ahead];
+  assign fill_req_o.slot = request_job_slot_q[request_ahead];
   assign fill_req_o.tag = request_tag;
 
   assign busy_o = setup_state_q != SetupIdle || ring_active_q != '0 || job_count != '0 ||
-      request_valid_q;
+      request_valid_q != '0;
 
 `ifndef SYNTHESIS
   request_stable :
@@ -395,7 +537,40 @@ module wme_swm_fill (
       fill_req_o
   )));
   job_pushed_with_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (job_push & ~job_push_ready) == '0);
+  // Some ring is urgent while any is active
+  urgent_ring_exists :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_active_q != '0 |-> urgent != '0);
+  // An ahead fill starts only when no urgent ring can
+  urgent_fills_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      start_valid_o && !urgent_q[ring] |-> can_start_urgent == '0);
+  // A read that is still ahead goes only when the urgent generator has none
+  urgent_reads_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      request_offer[ClassAhead] && request_marked && !held_q |-> !request_valid_q[ClassUrgent]);
+  // Promotion of a fill in the ahead generator is final
+  promotion_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      request_valid_q[ClassAhead] && promoted_q && !job_pop[ClassAhead] |=> promoted_q);
+  // Stripes of the active rings lie within 40 numbers, so the modular order is exact
+  for (genvar first = 0; first < NumRings; first++) begin : gen_span_check
+    for (genvar second = 0; second < NumRings; second++) begin : gen_span_pair
+      stripe_span_small :
+      assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+          ring_active_q[first] && ring_active_q[second] |->
+          stripe_number_t'(ring_cmd_q[first].stripe - ring_cmd_q[second].stripe) < 40 ||
+          stripe_number_t'(ring_cmd_q[second].stripe - ring_cmd_q[first].stripe) < 40);
+    end
+  end
+  ahead_reads_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ahead_flight_q <= ahead_count_t'(AheadBursts));
+  ahead_count_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      ahead_return_i |-> ahead_flight_q != '0 || request_done[ClassAhead]);
   command_rows_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       cmd_valid_i && cmd_ready_o |-> cmd_i.num_rows != '0 &&

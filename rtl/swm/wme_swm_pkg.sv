@@ -69,7 +69,8 @@ package wme_swm_pkg;
 
   // Read tag of a tile request
   typedef struct packed {
-    logic [wme_pkg::ReadTagWidth-SlotWidth-TileIndexWidth-1:0] unused;
+    logic [wme_pkg::ReadTagWidth-SlotWidth-TileIndexWidth-2:0] unused;
+    logic ahead;
     slot_id_t slot;
     tile_index_t tile;
   } tile_tag_t;

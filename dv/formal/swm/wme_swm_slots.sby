@@ -1,6 +1,7 @@
 # Slot reuse of the window memory: task bmc is a bounded model check of 20 cycles,
-# task cover shows within 14 cycles that a released slot is refilled and that a
-# filled pointer moves. Task prove is the k-induction over the harness's
+# task cover shows within 14 cycles that a released slot is refilled, that a
+# filled pointer moves and that a chained fill of ring 2 starts while ring 0's pair
+# holds one, as alternating window sets do. Task prove is the k-induction over the harness's
 # invariants. It has not finished yet (see the README), so it is not a default task.
 [tasks]
 bmc default

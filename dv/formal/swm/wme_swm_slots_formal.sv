@@ -150,6 +150,10 @@ module wme_swm_slots_formal (
       !held_q[start_slot]);
   filled_moves :
   cover property (@(posedge clk_i) rst_ni && filled_seq[2] == seq_t'(3));
+  // Alternating window sets: a chained fill of ring 2 starts while ring 0's pair holds one
+  alternate_sets_seen :
+  cover property (@(posedge clk_i) rst_ni && start_valid_i && start_ring_i == 2'd2 &&
+      ring_chained_i[2] && held_q[RingCapacity-1:0] != '0);
 
   // Fill k of a ring lands in slot k mod capacity
   slot_by_number :

@@ -237,6 +237,9 @@ module wme_swm_slots_sva #(
   cover property (start_valid_i && used_q[start_slot] && !held_q[start_slot]);
   filled_moves :
   cover property (filled_seq_o[2] == seq_t'(3));
+  alternate_sets_seen :
+  cover property (start_valid_i && start_ring_i == 2'd2 && ring_chained_i[2] &&
+      held_q[RingCapacity-1:0] != '0);
 
 endmodule
 

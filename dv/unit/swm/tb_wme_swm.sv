@@ -8,6 +8,7 @@ module tb_wme_swm;
   localparam int MaxCycles = 2000000;
   localparam int MaxLatency = 300;
   localparam int ReadDelay = SwmImeLatency + 1;
+  localparam int AheadBursts = WmeDefaultCfg.ReadBursts / 2;
 
   typedef struct {
     int ring;
@@ -17,6 +18,7 @@ module tb_wme_swm;
     int num_cols;
     int row0;
     int num_rows;
+    int stripe;
   } command_t;
 
   typedef struct {
@@ -29,6 +31,7 @@ module tb_wme_swm;
     int tag;
     longint unsigned due;
     int beat;
+    bit ahead;
   } burst_t;
 
   typedef struct packed {
@@ -122,8 +125,16 @@ module tb_wme_swm;
   bit running;
   bit aborting;
   bit always_ready;
+  bit hold_releases;
+  bit release_everything;
   longint unsigned first_read_cycle;
   longint unsigned last_read_cycle;
+  int ahead_flight;
+  int ahead_flight_max;
+  int ahead_reads;
+  int read_cols[$];
+  int read_rings[$];
+  bit read_marked[$];
 
   function automatic int clamp(int value, int low, int high);
     if (value < low) return low;
@@ -217,19 +228,24 @@ module tb_wme_swm;
     return command;
   endfunction
 
-  // Jobs of one to three stripes; ring layouts change from job to job
+  // Jobs of one to three stripes; ring layouts change from job to job. Layouts 4 to 6
+  // use half the windows and move to the other half on every stripe.
   task automatic make_program(int jobs);
+    int stripe_number;
+    bit second_set;
     program_cmds.delete();
     program_next = 0;
+    stripe_number = 0;
+    second_set = 0;
     for (int job = 0; job < jobs; job++) begin
       int layout;
       int stripes;
       int rings[$];
       bit chained[$];
       int pictures[$];
-      // The first two jobs chain both pairs and then split them
-      if (job < 2) layout = (job == 0) ? 0 : 3;
-      else layout = $urandom % 4;
+      // The first jobs chain both pairs, split them, then alternate one chained pair
+      if (job < 3) layout = (job == 0) ? 0 : ((job == 1) ? 3 : 5);
+      else layout = $urandom % 7;
       stripes = 1 + $urandom % 3;
       rings.delete();
       chained.delete();
@@ -246,6 +262,18 @@ module tb_wme_swm;
           rings   = '{0, 2, 3};
           chained = '{1, 0, 0};
         end
+        4: begin
+          rings   = '{0, 1};
+          chained = '{0, 0};
+        end
+        5: begin
+          rings   = '{0};
+          chained = '{1};
+        end
+        6: begin
+          rings   = '{0};
+          chained = '{0};
+        end
         default: begin
           rings   = '{0, 1, 2, 3};
           chained = '{0, 0, 0, 0};
@@ -255,8 +283,15 @@ module tb_wme_swm;
       foreach (rings[index]) pictures.push_back($urandom % NumPictures);
       for (int stripe = 0; stripe < stripes; stripe++) begin
         foreach (rings[index]) begin
-          program_cmds.push_back(random_command(rings[index], chained[index], pictures[index]));
+          command_t command;
+          int ring;
+          ring = rings[index] + ((layout >= 4 && second_set) ? 2 : 0);
+          command = random_command(ring, chained[index], pictures[index]);
+          command.stripe = stripe_number;
+          program_cmds.push_back(command);
         end
+        if (layout >= 4) second_set = !second_set;
+        stripe_number++;
       end
     end
   endtask
@@ -274,6 +309,7 @@ module tb_wme_swm;
     result.num_cols = 9'(command.num_cols);
     result.row0 = pel_coord_t'(command.row0);
     result.num_rows = 7'(command.num_rows);
+    result.stripe = stripe_number_t'(command.stripe);
     return result;
   endfunction
 
@@ -339,6 +375,18 @@ module tb_wme_swm;
     check(expected_reads.exists(addr) && expected_reads[addr] > 0, $sformatf(
           "tile %h read more often than its fills need", addr));
     if (expected_reads.exists(addr) && expected_reads[addr] > 0) expected_reads[addr]--;
+    read_cols.push_back(tile_col);
+    read_rings.push_back(int'(wme_swm_pkg::tile_tag_t'(request.tag).slot) / 8);
+
+    // Reads of later stripes are marked and at most half the bursts are in flight
+    burst.ahead = wme_swm_pkg::tile_tag_t'(request.tag).ahead;
+    read_marked.push_back(burst.ahead);
+    if (burst.ahead) begin
+      ahead_reads++;
+      ahead_flight++;
+      if (ahead_flight > ahead_flight_max) ahead_flight_max = ahead_flight;
+      check(ahead_flight <= AheadBursts, $sformatf("%0d ahead reads in flight", ahead_flight));
+    end
     burst.addr = addr;
     burst.tag  = int'(request.tag);
     burst.due  = cycle + 1 + $urandom % MaxLatency;
@@ -506,7 +554,7 @@ module tb_wme_swm;
     release_valid <= 1'b0;
     release_window <= window_id_t'($urandom);
     release_seq <= seq_t'($urandom);
-    if (!all && $urandom % 6 != 0) return;
+    if (!all && ($urandom % 6 != 0 || hold_releases)) return;
     ring = $urandom % NumRings;
     if (filled[ring] == released[ring]) return;
     if (all) released[ring] = filled[ring];
@@ -533,7 +581,10 @@ module tb_wme_swm;
         fill_beat <= make_beat(bursts[pick]);
       end
       bursts[pick].beat++;
-      if (bursts[pick].beat == 4) bursts.delete(pick);
+      if (bursts[pick].beat == 4) begin
+        if (bursts[pick].ahead && !aborting) ahead_flight--;
+        bursts.delete(pick);
+      end
     end
   endtask
 
@@ -580,7 +631,7 @@ module tb_wme_swm;
         fme_read_valid <= 1'b0;
       end else begin
         follow_filled();
-        issue_release(0);
+        issue_release(release_everything);
         issue_reads();
       end
     end
@@ -614,6 +665,8 @@ module tb_wme_swm;
   task automatic reset_model();
     sent_cmds.delete();
     expected_reads.delete();
+    read_cols.delete();
+    ahead_flight = 0;
     for (int ring = 0; ring < NumRings; ring++) begin
       fills[ring].delete();
       filled[ring]   = 0;
@@ -664,8 +717,12 @@ module tb_wme_swm;
     running = 0;
     aborting = 0;
     always_ready = 0;
+    hold_releases = 0;
+    release_everything = 0;
     first_read_cycle = 0;
     last_read_cycle = 0;
+    ahead_flight_max = 0;
+    ahead_reads = 0;
     beat_percent = 100;
     make_pictures();
     reset_model();
@@ -677,7 +734,7 @@ module tb_wme_swm;
     program_cmds.delete();
     program_next = 0;
     program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 8,
-                           row0: 0, num_rows: 80});
+                           row0: 0, num_rows: 80, stripe: 0});
     always_ready = 1;
     running = 1;
     finish_program();
@@ -686,6 +743,117 @@ module tb_wme_swm;
              last_read_cycle - first_read_cycle + 1);
     check(tile_reads == 160 && last_read_cycle - first_read_cycle == 159, $sformatf(
           "%0d tile reads took %0d cycles", tile_reads, last_read_cycle - first_read_cycle + 1));
+
+    // Priority: stripe 1 fills ring 2 while stripe 0 still has fills for ring 0, and every
+    // read of stripe 0 (tile columns 0 to 7) leaves before any of stripe 1 (8 to 15)
+    read_cols.delete();
+    program_cmds.delete();
+    program_next = 0;
+    program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 8,
+                           row0: 0, num_rows: 80, stripe: 1});
+    program_cmds.push_back('{ring: 2, chained: 0, picture: 1, tile_col0: 8, num_cols: 8,
+                           row0: 0, num_rows: 80, stripe: 2});
+    always_ready = 1;
+    running = 1;
+    finish_program();
+    always_ready = 0;
+    begin
+      int first_late;
+      int last_early;
+      first_late = -1;
+      last_early = -1;
+      foreach (read_cols[index]) begin
+        if (read_cols[index] >= 8 && first_late < 0) first_late = index;
+        if (read_cols[index] < 8) last_early = index;
+      end
+      $display("phase 0b: %0d reads, last of stripe 0 at %0d, first of stripe 1 at %0d",
+               read_cols.size(), last_early, first_late);
+      check(read_cols.size() == 320 && last_early == 159 && first_late == 160,
+            "reads of the older stripe did not all go first");
+    end
+
+    // Ahead cap: ring 0 is full and waits for releases, so its stripe stays the oldest
+    // while stripe 1 fills ring 2 with 160 ahead reads
+    release_everything = 1;
+    forever begin
+      bit done;
+      done = 1;
+      for (int ring = 0; ring < NumRings; ring++) begin
+        if (released[ring] != filled[ring]) done = 0;
+      end
+      if (done) break;
+      wait_cycles(1);
+    end
+    release_everything = 0;
+    hold_releases = 1;
+    wait_cycles(4);
+    program_cmds.delete();
+    program_next = 0;
+    program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 12,
+                           row0: 0, num_rows: 80, stripe: 3});
+    program_cmds.push_back('{ring: 2, chained: 0, picture: 1, tile_col0: 8, num_cols: 8,
+                           row0: 0, num_rows: 80, stripe: 4});
+    ahead_flight_max = 0;
+    ahead_reads = 0;
+    running = 1;
+    while (program_next < program_cmds.size() || filled[2] < fills[2].size()) wait_cycles(1);
+    hold_releases = 0;
+    finish_program();
+    $display("phase 0c: %0d ahead reads, at most %0d in flight", ahead_reads, ahead_flight_max);
+    check(ahead_reads == 160 && ahead_flight_max == AheadBursts, $sformatf(
+          "%0d ahead reads with at most %0d in flight, expected 160 and %0d",
+          ahead_reads, ahead_flight_max, AheadBursts));
+
+    // Promotion: stripe 6 fills ring 2 ahead while stripe 5 waits for ring 0's slots. Once
+    // the releases let stripe 5 start its last fills, stripe 6 is the oldest and its reads
+    // after stripe 5's last one are no longer marked (one presented read may be held).
+    release_everything = 1;
+    forever begin
+      bit done;
+      done = 1;
+      for (int ring = 0; ring < NumRings; ring++) begin
+        if (released[ring] != filled[ring]) done = 0;
+      end
+      if (done) break;
+      wait_cycles(1);
+    end
+    release_everything = 0;
+    hold_releases = 1;
+    wait_cycles(4);
+    read_rings.delete();
+    read_marked.delete();
+    program_cmds.delete();
+    program_next = 0;
+    program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 12,
+                           row0: 0, num_rows: 80, stripe: 5});
+    program_cmds.push_back('{ring: 2, chained: 0, picture: 1, tile_col0: 4, num_cols: 8,
+                           row0: 0, num_rows: 80, stripe: 6});
+    running = 1;
+    while (program_next < program_cmds.size() || read_rings.size() < 160 + 40) wait_cycles(1);
+    hold_releases = 0;
+    release_everything = 1;
+    finish_program();
+    release_everything = 0;
+    begin
+      int last_older;
+      int marked_before;
+      int marked_after;
+      last_older = -1;
+      marked_before = 0;
+      marked_after = 0;
+      foreach (read_rings[index]) if (read_rings[index] == 0) last_older = index;
+      foreach (read_rings[index]) begin
+        if (read_rings[index] == 2 && read_marked[index]) begin
+          if (index < last_older) marked_before++;
+          else marked_after++;
+        end
+      end
+      $display("phase 0d: %0d reads, last of stripe 5 at %0d, %0d marked before, %0d after",
+               read_rings.size(), last_older, marked_before, marked_after);
+      check(read_rings.size() == 400 && marked_before > 0 && marked_after <= 1, $sformatf(
+            "promotion: %0d marked reads of stripe 6 before and %0d after stripe 5's last",
+            marked_before, marked_after));
+    end
 
     // Full program with the beat bus saturated
     make_program(jobs);
