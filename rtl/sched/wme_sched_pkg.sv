@@ -21,6 +21,7 @@ package wme_sched_pkg;
     logic [NumSearches-1:0] mask;
     logic picture;
     logic chained;
+    logic alternate;
     logic [2:0] num_windows;
     search_id_t [NumSearches-1:0] window_search;
     logic [NumSearches-1:0] window_shared;
@@ -158,6 +159,7 @@ package wme_sched_pkg;
     end
     plan.num_windows = windows;
     plan.chained = wide && (windows <= 3'd2);
+    plan.alternate = plan.chained ? (windows == 3'd1) : (windows <= 3'd2);
 
     // Per-search flags
     for (int s = 0; s < NumSearches; s++) begin
@@ -186,9 +188,11 @@ package wme_sched_pkg;
     return plan;
   endfunction
 
-  // Ring of window k of a walk
-  function automatic window_id_t ring_of(logic chained, window_index_t window);
-    return chained ? window_id_t'({window[0], 1'b0}) : window_id_t'(window);
+  // Ring of window k of a walk, on the second window set when set is high
+  function automatic window_id_t ring_of(logic chained, logic set, window_index_t window);
+    window_id_t ring;
+    ring = chained ? window_id_t'({window[0], 1'b0}) : window_id_t'(window);
+    return set ? ring + 2'd2 : ring;
   endfunction
 
 endpackage

@@ -1,7 +1,9 @@
 // Window stage. Takes the centres of each stripe from mvp, forms the shared centre of paired
 // searches, and sends one fill command per window to swm. The ring fill counters run exactly
 // like swm's, so the count before a command is the sequence number of the stripe's first
-// column. The stripe then goes to the walker with the window of every search.
+// column. A walk of at most two windows takes the window set that the previous such stripe
+// left free, so swm can fill it while that stripe is searched. The stripe then goes to the
+// walker with the window of every search.
 module wme_sched_window (
     input logic clk_i,
     input logic rst_ni,
@@ -56,6 +58,9 @@ module wme_sched_window (
   seq_t [NumSearches-1:0] base_q;
   window_index_t window_q;
   seq_t [NumWindows-1:0] fill_count_q;
+  logic set_q;
+  logic stripe_set_q;
+  stripe_number_t stripe_number_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job and plan
   job_ctx_t ctx;
@@ -74,7 +79,7 @@ module wme_sched_window (
 
   assign ctx = ctx_i[info_q.ctx_id];
   assign plan = ctx.walk[info_q.walk];
-  assign ring = ring_of(plan.chained, window_q);
+  assign ring = ring_of(plan.chained, stripe_set_q, window_q);
 
   // Space in the walker queue is held from here on, only this stage pushes
   assign accept = (state_q == WinIdle) && info_valid_i && stripe_center_valid_i && stripe_push_ready;
@@ -121,14 +126,24 @@ module wme_sched_window (
       state_q <= WinIdle;
       window_q <= '0;
       fill_count_q <= '0;
+      set_q <= 1'b0;
+      stripe_set_q <= 1'b0;
+      stripe_number_q <= '0;
     end else if (abort_i) begin
       state_q <= WinIdle;
       window_q <= '0;
       fill_count_q <= '0;
+      set_q <= 1'b0;
+      stripe_set_q <= 1'b0;
+      stripe_number_q <= '0;
     end else begin
       unique case (state_q)
         WinIdle: if (accept) state_q <= WinPair;
-        WinPair: state_q <= WinPlace;
+        WinPair: begin
+          state_q <= WinPlace;
+          stripe_set_q <= plan.alternate && set_q;
+          if (plan.alternate) set_q <= !set_q;
+        end
         WinPlace: begin
           state_q  <= WinIssue;
           window_q <= '0;
@@ -143,7 +158,12 @@ module wme_sched_window (
             end
           end
         end
-        WinPush: if (push) state_q <= WinIdle;
+        WinPush: begin
+          if (push) begin
+            state_q <= WinIdle;
+            stripe_number_q <= stripe_number_q + 1'b1;
+          end
+        end
         default: state_q <= WinIdle;
       endcase
     end
@@ -177,6 +197,7 @@ module wme_sched_window (
     entry.cmd.num_cols = ctx.num_cols;
     entry.cmd.row0 = row0_q[window_q];
     entry.cmd.num_rows = info_q.two_rows ? ctx.rows_two : ctx.rows_one;
+    entry.cmd.stripe = stripe_number_q;
     entry.stripe_first = (window_q == '0);
     entry.searches = info_q.two_rows ? {plan.row_searches[StripeSearchWidth-2:0], 1'b0} :
         plan.row_searches;
@@ -189,7 +210,7 @@ module wme_sched_window (
     for (int s = 0; s < NumSearches; s++) begin
       window_index_t k;
       k = plan.search_window[s];
-      stripe.search[s].ring = ring_of(plan.chained, k);
+      stripe.search[s].ring = ring_of(plan.chained, stripe_set_q, k);
       stripe.search[s].base = base_q[k];
       stripe.search[s].tile_col0 = tile_col0_q[k];
       stripe.search[s].row0 = row0_q[k];
@@ -260,6 +281,16 @@ module wme_sched_window (
   windows_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == WinIssue |-> 3'(window_q) < plan.num_windows);
+
+  // The second set holds at most two windows, or one chained pair
+  second_set_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == WinIssue && stripe_set_q |-> plan.alternate && ring[1]);
+
+  // Consecutive alternating stripes use opposite sets
+  sets_alternate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+      state_q == WinPair && plan.alternate |=> stripe_set_q != set_q);
 `endif
 
 endmodule

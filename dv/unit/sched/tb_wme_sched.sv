@@ -495,6 +495,12 @@ module tb_wme_sched;
   search_expect_t expect_search[$];
   int ring_fill[NumWindows];
   int stripe_serial;
+  int window_number;
+  bit window_set;
+  int last_set_job;
+  int second_set_stripes;
+  int cross_job_alternations;
+  int four_ring_stripes;
   int open_stripes;
   int walked_job;
   int stripes_requested;
@@ -598,6 +604,8 @@ module tb_wme_sched;
     int last_search;
     int serial;
     bit stripe_first;
+    bit alternate;
+    bit set;
 
     job = jobs[plan.job];
     bw = blocks_x(job);
@@ -632,11 +640,24 @@ module tb_wme_sched;
     end
     chained = (windows <= 2) && (job.merged || job.range_x > 32);
 
+    // A walk of at most two windows, or one chained pair, takes the other set than the
+    // previous such stripe
+    alternate = chained ? (windows == 1) : (windows <= 2);
+    set = alternate && window_set;
+    if (alternate) begin
+      if (last_set_job >= 0 && last_set_job != plan.job) cross_job_alternations++;
+      last_set_job = plan.job;
+      window_set = !window_set;
+    end else begin
+      four_ring_stripes++;
+    end
+    if (set) second_set_stripes++;
+
     for (int k = 0; k < windows; k++) begin
       window_expect_t item;
       int a;
       a = first_search[k];
-      ring[k] = chained ? 2 * k : k;
+      ring[k] = (chained ? 2 * k : k) + (set ? 2 : 0);
       cx[k] = int'(centre[a].x);
       cy[k] = int'(centre[a].y);
       if (partner[k] >= 0) begin
@@ -660,10 +681,12 @@ module tb_wme_sched;
       item.cmd.num_cols = 9'(num_cols);
       item.cmd.row0 = pel_coord_t'(row0[k]);
       item.cmd.num_rows = 7'(16 * plan.rows + 2 * int'(job.range_y));
+      item.cmd.stripe = stripe_number_t'(window_number);
       item.first = (k == 0);
       item.stripe = serial;
       expect_window.push_back(item);
     end
+    window_number++;
 
     stripe_first = 1'b1;
     for (int bx = 0; bx < bw; bx++) begin
@@ -801,6 +824,9 @@ module tb_wme_sched;
     wm_job.delete();
     centre_busy = 1'b0;
     for (int r = 0; r < NumWindows; r++) ring_fill[r] = 0;
+    window_number = 0;
+    window_set = 1'b0;
+    last_set_job = -1;
     for (int i = 0; i < JobSlots; i++) begin
       tbl[i] = '0;
       wm[i]  = '0;
@@ -1240,6 +1266,9 @@ module tb_wme_sched;
     started_two_refs = 0;
     started_one_ref = 0;
     stripe_serial = 0;
+    second_set_stripes = 0;
+    cross_job_alternations = 0;
+    four_ring_stripes = 0;
     fetch_seq = 0;
     fetch_wait = 5;
     abort_left = 0;
@@ -1282,12 +1311,17 @@ module tb_wme_sched;
     check(started_paired > 0 && started_two_walks > 0, "pair jobs were exercised");
     check(started_one_ref > 0 && started_two_refs > 0, "reference counts were exercised");
     check(chained_stripes > 0, "chained windows were exercised");
+    check(second_set_stripes > 0, "the second window set was exercised");
+    check(cross_job_alternations > 0, "window sets alternating across a job boundary were exercised");
+    check(four_ring_stripes > 0, "stripes on all four rings were exercised");
     check(aborts_done == 1, "abort was exercised");
     check(overlapped_starts > 0, "starts during the previous job's walk were exercised");
     $display(
         "coverage: %0d starts, %0d during a walk, %0d reordered, %0d stall cycles, %0d stripes with producers in flight, %0d paired stripes, %0d chained stripes, ring size %0d",
         starts, overlapped_starts, reordered_starts, stall_cycles, in_flight_stripes, shared_windows, chained_stripes,
         ring_size);
+    $display("window sets: %0d stripes on the second set, %0d alternations across jobs, %0d stripes on four rings",
+             second_set_stripes, cross_job_alternations, four_ring_stripes);
     $display(
         "jobs: %0d Level C, %0d Level C+, %0d one-block, %0d ragged, %0d paired, %0d walked twice, %0d one reference, %0d two references",
         started_level_c, started_level_cplus, started_one_block, started_ragged, started_paired,
