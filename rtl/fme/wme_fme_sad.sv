@@ -358,6 +358,51 @@ module wme_fme_sad
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pred_valid_q |-> !$isunknown(pred_q));
 
+  // Plane fills: a fill of a copy starts with plane row 0 of its first strip and ends
+  // with the last diagonal row of its last strip. Lanes and the prediction read only
+  // complete copies, and a shared copy only for the buffer that filled it.
+  logic [NumPartitions-1:0][1:0] plane_done_q;
+  logic [NumPartitions-1:0] plane_owner_q;
+
+  for (genvar part = 0; part < NumPartitions; part++) begin : gen_fill_track
+    for (genvar copy = 0; copy < 2; copy++) begin : gen_copy_track
+      logic starts;
+      logic ends;
+      assign starts = row_write_i && row_part_i == part_t'(part) && !row_strip_i &&
+          (!part_double(part) || row_buffer_i == copy) &&
+          row_enable_i[FetchRows-1] && row_index_i[FetchRows-1] == 0;
+      assign ends = dia_write_i && dia_part_i == part_t'(part) &&
+          dia_strip_i == 1'(part_strips(part) - 1) &&
+          (!part_double(part) || dia_buffer_i == copy) &&
+          dia_enable_i[FetchRows-1] && dia_index_i[FetchRows-1] == row_index_t'(part_height(part));
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) plane_done_q[part][copy] <= 1'b0;
+        else if (starts) plane_done_q[part][copy] <= 1'b0;
+        else if (ends) plane_done_q[part][copy] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) plane_owner_q[part] <= 1'b0;
+      else if (row_write_i && row_part_i == part_t'(part)) plane_owner_q[part] <= row_buffer_i;
+    end
+  end
+
+  for (genvar slot = 0; slot < LevelSlots; slot++) begin : gen_read_checks
+    lanes_read_filled_planes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      lane_valid_i && slot_exists(lane_level_i, slot) |->
+        plane_done_q[level_part(lane_level_i, slot)][
+            part_double(level_part(lane_level_i, slot)) ? lane_buffer_i : 1'b0] &&
+        (part_double(level_part(lane_level_i, slot)) ||
+         plane_owner_q[level_part(lane_level_i, slot)] == lane_buffer_i));
+  end
+
+  prediction_reads_filled_plane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    pred_valid_i |-> plane_done_q[Part16x16][pred_buffer_i]);
+
   lane_level_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lane_valid_i |-> !$isunknown({lane_level_i, lane_buffer_i}));
