@@ -49,11 +49,6 @@ module wme_ime #(
   localparam int unsigned InfoDepth = OutstandingSearches + 1;
   localparam int unsigned CommandDepth = 2;
 
-  typedef enum logic [1:0] {
-    TableIdle,
-    TableWait
-  } table_state_e;
-
   function automatic logic region_filled(seq_t filled_count, seq_t right);
     seq_t ahead;
     ahead = filled_count - right;
@@ -136,48 +131,79 @@ module wme_ime #(
     prep_d.last_lanes = refine_x[0] ? 4'b0111 : 4'b0001;
   end
 
-  // Lambda table, reloaded for the first search of a job once the pipe is empty
-  table_state_e table_state_q;
-  logic table_loaded_q;
+  // Lambda tables in two banks. The next job's table is loaded into the bank that
+  // the current job does not use as soon as its first search is in the command FIFO
+  // or prepared, so the first search of a job starts right behind the previous job.
+  // A bank is only reloaded once every search that used it has left as a result.
+  typedef logic [$clog2(OutstandingSearches+1)-1:0] bank_count_t;
+
+  logic current_bank_q;
+  logic next_loaded_q;
+  bank_count_t [1:0] bank_users_q;
+  logic [1:0] table_ready;
+  lambda_table_t [1:0] lambda_tables;
+  logic next_bank;
+  logic prep_first;
+  logic command_first;
+  slot_t load_slot;
   logic table_load;
-  logic table_ready;
-  lambda_table_t lambda_table;
+  logic next_ready;
+  logic start_bank;
+  info_t info_head;
+  logic result_pop;
   logic pipe_empty;
 
-  assign table_load = (table_state_q == TableIdle) && !abort_i && prep_valid_q &&
-      prep_q.cmd.search.first && !table_loaded_q && pipe_empty;
+  assign next_bank = !current_bank_q;
+  assign prep_first = prep_valid_q && prep_q.cmd.search.first;
+  assign command_first = command_valid && command.search.first;
+  assign load_slot = prep_first ? prep_q.cmd.search.slot : command.search.slot;
+  assign table_load = !abort_i && !next_loaded_q && (prep_first || command_first) &&
+      (bank_users_q[next_bank] == '0);
+  assign next_ready = next_loaded_q && table_ready[next_bank];
+  assign start_bank = prep_q.cmd.search.first ? next_bank : current_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_state_q  <= TableIdle;
-      table_loaded_q <= 1'b0;
+      current_bank_q <= 1'b0;
+      next_loaded_q  <= 1'b0;
     end else if (abort_i) begin
-      table_state_q  <= TableIdle;
-      table_loaded_q <= 1'b0;
-    end else begin
-      case (table_state_q)
-        TableIdle: if (table_load) table_state_q <= TableWait;
-        TableWait: begin
-          if (table_ready) begin
-            table_state_q  <= TableIdle;
-            table_loaded_q <= 1'b1;
-          end
-        end
-        default:   table_state_q <= TableIdle;
-      endcase
-      if (start && prep_q.cmd.search.first) table_loaded_q <= 1'b0;
+      next_loaded_q <= 1'b0;
+    end else if (start && prep_q.cmd.search.first) begin
+      current_bank_q <= next_bank;
+      next_loaded_q  <= 1'b0;
+    end else if (table_load) begin
+      next_loaded_q <= 1'b1;
     end
   end
 
-  wme_lambda_table u_lambda_table (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .load_i(table_load),
-      .lambda_i(job_table_i[prep_q.cmd.search.slot].job.lambda),
-      .cost_table_i(engine_cfg_i.cost_table),
-      .ready_o(table_ready),
-      .table_o(lambda_table)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_users_q <= '0;
+    end else if (abort_i) begin
+      bank_users_q <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        logic add;
+        logic remove;
+        add = start && start_bank == 1'(bank);
+        remove = result_pop && info_head.bank == 1'(bank);
+        if (add && !remove) bank_users_q[bank] <= bank_users_q[bank] + 1'b1;
+        else if (remove && !add) bank_users_q[bank] <= bank_users_q[bank] - 1'b1;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : gen_table
+    wme_lambda_table u_lambda_table (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .load_i(table_load && next_bank == 1'(bank)),
+        .lambda_i(job_table_i[load_slot].job.lambda),
+        .cost_table_i(engine_cfg_i.cost_table),
+        .ready_o(table_ready[bank]),
+        .table_o(lambda_tables[bank])
+    );
+  end
 
   // Current blocks
   block_t [BlockBuffers-1:0] block_buffer_q;
@@ -186,8 +212,6 @@ module wme_ime #(
   block_index_t block_free;
   logic block_free_valid;
   block_index_t start_block;
-  info_t info_head;
-  logic result_pop;
 
   always_comb begin
     block_free = '0;
@@ -254,7 +278,7 @@ module wme_ime #(
   );
   assign start = prep_valid_q && !abort_i && context_free && outstanding_room && info_ready &&
       filled && (!prep_q.cmd.search.cur_new || block_valid_i) &&
-      (!prep_q.cmd.search.first || table_loaded_q);
+      (!prep_q.cmd.search.first || next_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,7 +300,12 @@ module wme_ime #(
       .push_valid_i(start),
       .push_ready_o(info_ready),
       .push_data_i(
-      '{search: prep_q.cmd.search, cost_pred: prep_q.cmd.cost_pred, block: start_block}
+      '{
+          search: prep_q.cmd.search,
+          cost_pred: prep_q.cmd.cost_pred,
+          block: start_block,
+          bank: start_bank
+      }
       ),
       .pop_valid_o(info_valid),
       .pop_ready_i(result_pop),
@@ -302,6 +331,7 @@ module wme_ime #(
       .start_data_i(prep_q),
       .start_set_i(set_q),
       .start_block_i(start_block),
+      .start_bank_i(start_bank),
       .context_free_o(context_free),
       .pass_done_i(pass_done),
       .pass_done_context_i(pass_done_context),
@@ -360,7 +390,8 @@ module wme_ime #(
       .rst_ni(rst_ni),
       .valid_i(tag_q[0].valid),
       .candidate_i(candidate),
-      .table_i(lambda_table),
+      .tables_i(lambda_tables),
+      .bank_i(tag_q[0].bank),
       .sad_i(sad),
       .cost_o(cost),
       .key_tail_o(key_tail)
@@ -430,7 +461,7 @@ module wme_ime #(
   end
 
   assign idle_o = (command_count == '0) && !prep_valid_q && (info_count == '0) && pipe_empty &&
-      !minima_busy && !result_valid_q && (table_state_q == TableIdle);
+      !minima_busy && !result_valid_q && !(next_loaded_q && !table_ready[next_bank]);
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the lint counts disable iff as a synchronous reset use
@@ -442,7 +473,8 @@ module wme_ime #(
     if (!rst_ni) begin
       progress_wait_q <= '0;
     end else if (abort_i || start || !prep_valid_q || !filled || !outstanding_room ||
-                 (prep_q.cmd.search.cur_new && !block_valid_i)) begin
+                 (prep_q.cmd.search.cur_new && !block_valid_i) ||
+                 (prep_first && !next_loaded_q && bank_users_q[next_bank] != '0)) begin
       progress_wait_q <= '0;
     end else begin
       progress_wait_q <= progress_wait_q + 1'b1;
@@ -495,8 +527,40 @@ module wme_ime #(
   result_has_search :
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_q |-> info_valid);
 
-  table_ready_for_reads :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_q[0].valid |-> table_ready);
+  // Lambda table banks
+  slot_t [1:0] bank_slot_q;
+  logic [1:0][LambdaWidth-1:0] bank_lambda_q;
+
+  always_ff @(posedge clk_i) begin
+    if (table_load) begin
+      bank_slot_q[next_bank]   <= load_slot;
+      bank_lambda_q[next_bank] <= job_table_i[load_slot].job.lambda;
+    end
+  end
+
+  for (genvar stage = 0; stage <= TableStage; stage++) begin : gen_bank_checks
+    // verilog_format: off
+    read_bank_loaded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tag_q[stage].valid |->
+        table_ready[tag_q[stage].bank] && !(table_load && next_bank == tag_q[stage].bank));
+    // verilog_format: on
+  end
+
+  load_into_unused_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    table_load |-> bank_users_q[next_bank] == '0);
+
+  // verilog_format: off
+  search_uses_own_job_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start |-> table_ready[start_bank] && bank_slot_q[start_bank] == prep_q.cmd.search.slot &&
+      bank_lambda_q[start_bank] == job_table_i[prep_q.cmd.search.slot].job.lambda);
+  // verilog_format: on
+
+  bank_users_match_starts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(bank_users_q[0]) + 32'(bank_users_q[1]) == 32'(info_count));
 
   read_row_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

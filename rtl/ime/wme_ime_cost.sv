@@ -11,7 +11,9 @@ module wme_ime_cost (
     input logic                    valid_i,
     input wme_ime_pkg::candidate_t candidate_i,
 
-    input wme_pkg::lambda_table_t table_i,
+    // Both lambda table banks, and the bank of the candidate's job
+    input wme_pkg::lambda_table_t [1:0] tables_i,
+    input logic                         bank_i,
 
     // SADs of the same candidate, wme_ime_pkg::SadStage cycles after the read
     input wme_ime_pkg::partition_sads_t [wme_ime_pkg::Lanes-1:0] sad_i,
@@ -100,14 +102,24 @@ module wme_ime_cost (
     end
   end
 
+  // Bank of the candidate, delayed to the lookup
+  logic [TableStage-1:0] bank_q;
+
+  always_ff @(posedge clk_i) begin
+    bank_q <= {bank_q[TableStage-2:0], bank_i};
+  end
+
   // Table lookup
+  lambda_table_t table_bank;
   lambda_cost_t [Lanes-1:0] table_x_q;
   lambda_cost_t [Lanes-1:0] table_y_q;
 
+  assign table_bank = tables_i[bank_q[TableStage-1]];
+
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      table_x_q[lane] <= table_i[index_x_q[lane]];
-      table_y_q[lane] <= table_i[index_y_q[lane]];
+      table_x_q[lane] <= table_bank[index_x_q[lane]];
+      table_y_q[lane] <= table_bank[index_y_q[lane]];
     end
   end
 
@@ -180,8 +192,8 @@ module wme_ime_cost (
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane_checks
-    mv_t vector;
-    mv_t lane0_vector;
+    mv_t   vector;
+    mv_t   lane0_vector;
     cost_t added;
     assign vector = tail_vector(key_tail_o[lane]);
     assign lane0_vector = tail_vector(key_tail_o[0]);

@@ -15,6 +15,7 @@ module wme_ime_issue #(
     input  wme_ime_pkg::prep_t        start_data_i,
     input  logic                      start_set_i,
     input  wme_ime_pkg::block_index_t start_block_i,
+    input  logic                      start_bank_i,
     output logic                      context_free_o,
 
     // Best predictor of a finished predictor pass
@@ -57,6 +58,7 @@ module wme_ime_issue #(
     prep_t prep;
     logic set;
     block_index_t block;
+    logic bank;
     mv_comp_t region_x;
     mv_comp_t region_y;
   } context_t;
@@ -89,6 +91,7 @@ module wme_ime_issue #(
   logic engine_context_q;
   logic engine_set_q;
   block_index_t engine_block_q;
+  logic engine_bank_q;
   mv_t engine_cost_pred_q;
   window_id_t engine_window_q;
   logic engine_chained_q;
@@ -237,6 +240,7 @@ module wme_ime_issue #(
       context_q[free_index].prep <= start_data_i;
       context_q[free_index].set <= start_set_i;
       context_q[free_index].block <= start_block_i;
+      context_q[free_index].bank <= start_bank_i;
       context_q[free_index].region_x <= start_data_i.origin_x;
       context_q[free_index].region_y <= start_data_i.origin_y;
     end
@@ -282,6 +286,7 @@ module wme_ime_issue #(
       engine_context_q <= load_index;
       engine_set_q <= load_context.set;
       engine_block_q <= load_context.block;
+      engine_bank_q <= load_context.bank;
       engine_cost_pred_q <= load_context.prep.cmd.cost_pred;
       engine_window_q <= load_context.prep.cmd.search.window;
       engine_chained_q <= load_context.prep.cmd.search.chained;
@@ -331,6 +336,7 @@ module wme_ime_issue #(
       tag_o.set <= engine_set_q;
       tag_o.context_index <= engine_context_q;
       tag_o.block <= engine_block_q;
+      tag_o.bank <= engine_bank_q;
       tag_o.lanes <= item_valid ? item_lanes : '0;
       tag_o.first <= engine_first_q;
       tag_o.last <= item_valid && item_last;

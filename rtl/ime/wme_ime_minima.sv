@@ -38,9 +38,9 @@ module wme_ime_minima (
   } minima_tag_t;
 
   minima_tag_t tag_in;
-  logic unused_tag_block;
+  logic unused_tag_fields;
 
-  assign unused_tag_block = ^tag_i.block;
+  assign unused_tag_fields = ^{tag_i.block, tag_i.bank};
 
   assign tag_in = '{
           valid: tag_i.valid,

@@ -18,6 +18,8 @@ package wme_ime_pkg;
   localparam int unsigned SadStage = DataStage + 5;
   localparam int unsigned KeyStage = SadStage + 1;
   localparam int unsigned TagStages = KeyStage + 1;
+  // Cycles from the window read to the lambda table lookup of its candidates
+  localparam int unsigned TableStage = 3;
 
   typedef logic [$clog2(BlockBuffers)-1:0] block_index_t;
   typedef logic [SadWidth-1:0] sad_t;
@@ -51,6 +53,7 @@ package wme_ime_pkg;
     logic set;
     logic context_index;
     block_index_t block;
+    logic bank;
     lane_mask_t lanes;
     logic first;
     logic last;
@@ -69,6 +72,7 @@ package wme_ime_pkg;
     search_t search;
     mv_t cost_pred;
     block_index_t block;
+    logic bank;
   } info_t;
 
   // Vector held in the low bits of a key

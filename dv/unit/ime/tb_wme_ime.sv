@@ -59,11 +59,13 @@ module tb_wme_ime;
     int          refine_x;
     int          refine_y;
     int          lambda;              // fixed lambda when not negative
+    bit          distinct_lambda;     // each job's random lambda differs from the last
     int          center_limit;
     int          cur_new_percent;
     int          cmd_percent;
     int          block_percent;
     int          ready_percent;
+    int          hold_cycles;         // no result ready in the first cycles of the phase
     int          fill_percent;
     bit          prefill;
     bit          back_to_back;
@@ -183,6 +185,8 @@ module tb_wme_ime;
   int edge_bests;
   int saturated_indices;
   int wrapped_reads;
+  int bank_waits;
+  longint hold_end;
 
   function automatic void check(bit condition, string what);
     if (condition) begin
@@ -471,6 +475,9 @@ module tb_wme_ime;
       if (jobs[job].refine_x > jobs[job].range_x) jobs[job].refine_x = jobs[job].range_x;
       if (jobs[job].refine_y > jobs[job].range_y) jobs[job].refine_y = jobs[job].range_y;
       jobs[job].lambda = (phase.lambda >= 0) ? phase.lambda : random_range(0, 4095);
+      while (phase.distinct_lambda && job > 0 && jobs[job].lambda == jobs[job-1].lambda) begin
+        jobs[job].lambda = random_range(0, 4095);
+      end
       job_table[job] = job_entry_t'(random_bits());
       job_table[job].valid = 1'b1;
       job_table[job].job.range_x = 7'(jobs[job].range_x);
@@ -725,6 +732,14 @@ module tb_wme_ime;
 
   assign window_read_data = read_stage[SwmImeLatency-1];
 
+  // A new job's first search held back because its table bank is still in use
+  always @(posedge clk) begin
+    if (rst_n && !abort && dut.prep_first && !dut.next_loaded_q &&
+        dut.bank_users_q[dut.next_bank] != '0) begin
+      bank_waits++;
+    end
+  end
+
   // Command, block and result handshakes
   always @(posedge clk) begin
     if (!rst_n || abort || !phase_active) begin
@@ -734,6 +749,7 @@ module tb_wme_ime;
     end else begin
       bit cmd_free;
       bit block_free;
+      bit ready_draw;
       cmd_free   = !cmd_valid || cmd_ready;
       block_free = !block_valid || block_ready;
       if (cmd_free) begin
@@ -752,7 +768,8 @@ module tb_wme_ime;
           block_next <= block_next + 1;
         end
       end
-      result_ready <= random_range(0, 99) < phase.ready_percent;
+      ready_draw = random_range(0, 99) < phase.ready_percent;
+      result_ready <= ready_draw && cycle >= hold_end;
     end
   end
 
@@ -890,6 +907,7 @@ module tb_wme_ime;
     read_log.delete();
     read_cycle_log.delete();
     phase_start = cycle;
+    hold_end = cycle + longint'(phase.hold_cycles);
     @(posedge clk);
     phase_active = 1'b1;
 
@@ -954,11 +972,13 @@ module tb_wme_ime;
     setup.refine_x = -1;
     setup.refine_y = -1;
     setup.lambda = -1;
+    setup.distinct_lambda = 1'b0;
     setup.center_limit = 40;
     setup.cur_new_percent = 70;
     setup.cmd_percent = 60;
     setup.block_percent = 60;
     setup.ready_percent = 70;
+    setup.hold_cycles = 0;
     setup.fill_percent = 30;
     setup.prefill = 1'b0;
     setup.back_to_back = 1'b0;
@@ -991,6 +1011,7 @@ module tb_wme_ime;
     edge_bests = 0;
     saturated_indices = 0;
     wrapped_reads = 0;
+    bank_waits = 0;
     reset_dut();
 
     // Random content, refinement inside a larger range, several jobs and two rings
@@ -1146,6 +1167,44 @@ module tb_wme_ime;
     setup.searches = 5;
     start_phase(setup);
 
+    // Two jobs with different lambda back to back: the second job's table is loaded
+    // while the first job still searches, so the read stream has no gap at the boundary
+    setup = default_phase("back-to-back jobs");
+    setup.range_x = 16;
+    setup.range_y = 8;
+    setup.refine_x = 6;
+    setup.refine_y = 6;
+    setup.fills = 8;
+    setup.x0_tiles = 2;
+    setup.center_limit = 4;
+    setup.pred_mode = PredSome;
+    setup.prefill = 1'b1;
+    setup.back_to_back = 1'b1;
+    setup.cmd_percent = 100;
+    setup.block_percent = 100;
+    setup.ready_percent = 100;
+    setup.searches = 10;
+    setup.jobs = 2;
+    setup.distinct_lambda = 1'b1;
+    start_phase(setup);
+    check(jobs[0].lambda != jobs[1].lambda, "back-to-back jobs differ in lambda");
+
+    // Jobs of one search each with the results held back for a while, so the first
+    // search of job 2 waits for the bank of job 0 until that result has left
+    setup = default_phase("short jobs");
+    setup.jobs = 4;
+    setup.searches = 4;
+    setup.refine_x = 0;
+    setup.refine_y = 0;
+    setup.pred_mode = PredNone;
+    setup.cur_new_percent = 0;
+    setup.fill_percent = 100;
+    setup.distinct_lambda = 1'b1;
+    setup.cmd_percent = 100;
+    setup.block_percent = 100;
+    setup.hold_cycles = 600;
+    start_phase(setup);
+
     // Abort in mid-search, then a fresh job
     setup = default_phase("abort");
     setup.searches = 30;
@@ -1159,13 +1218,15 @@ module tb_wme_ime;
     // Coverage of the key levels and corner cases
     $display("coverage: %0d cost ties, %0d magnitude ties, %0d vertical ties, %0d edge bests,",
              cost_ties, magnitude_ties, vertical_ties, edge_bests);
-    $display("  %0d saturated indices, %0d wrapped reads", saturated_indices, wrapped_reads);
+    $display("  %0d saturated indices, %0d wrapped reads, %0d cycles of table bank wait",
+             saturated_indices, wrapped_reads, bank_waits);
     check(cost_ties > 0, "cost ties covered");
     check(magnitude_ties > 0, "magnitude ties covered");
     check(vertical_ties > 0, "vertical ties covered");
     check(edge_bests > 0, "bests on the range edge covered");
     check(saturated_indices > 0, "saturated table indices covered");
     check(wrapped_reads > 0, "reads across the ring end covered");
+    check(bank_waits > 0, "wait for a table bank still in use covered");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
