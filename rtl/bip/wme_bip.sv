@@ -3,7 +3,8 @@
 // the held prediction, scored against the current block with both vector costs, and
 // every result is packed into a 64-byte record for wdma. The pipeline has three stages
 // that move together whenever the record register is free, so one result a cycle can
-// pass.
+// pass. Vector costs are scaled by the lambda of each result's own job, so no table
+// is loaded and a new job's first result is accepted like any other.
 module wme_bip #(
     /* verilator lint_off UNUSEDPARAM */  // common parameter of the search units
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg
@@ -43,12 +44,24 @@ module wme_bip #(
   localparam int unsigned BiValidBit = BiCostBase + CostWidth;
   localparam int unsigned FracBit = BiValidBit + 1;
   localparam int unsigned BlockIndexShift = 6;
+  localparam int unsigned EntrySumWidth = TableWidth + 1;
+  localparam int unsigned ScaledWidth = LambdaCostWidth + 1;
 
-  typedef enum logic [1:0] {
-    TableIdle,
-    TableLoad,
-    TableWait
-  } table_state_e;
+  typedef logic [EntrySumWidth-1:0] entry_sum_t;
+
+  // (lambda * entry_x + lambda * entry_y + 8) >> 4, with one multiply. The sum of two
+  // products fits ScaledWidth bits, so this equals vector_cost of the two products.
+  function automatic cost_t scaled_cost(logic [LambdaWidth-1:0] lambda, entry_sum_t entries);
+    logic [ScaledWidth-1:0] scaled;
+    scaled = ScaledWidth'(lambda) * ScaledWidth'(entries) + ScaledWidth'(8);
+    return CostWidth'(scaled >> 4);
+  endfunction
+
+  function automatic entry_sum_t entry_sum(
+      logic [CostTableEntries-1:0][TableWidth-1:0] table_entries, mv_t vector, mv_t pred);
+    return EntrySumWidth'(table_entries[cost_index(vector.x, pred.x)]) +
+        EntrySumWidth'(table_entries[cost_index(vector.y, pred.y)]);
+  endfunction
 
   // Held list-0 prediction
   typedef struct packed {
@@ -73,12 +86,6 @@ module wme_bip #(
     logic last;
   } info_t;
 
-  logic table_ready;
-  lambda_table_t cost_lut;
-  table_state_e table_state_q;
-  logic table_load;
-  logic table_current_q;
-
   logic advance;
   logic accept;
   logic pipe_empty;
@@ -91,7 +98,8 @@ module wme_bip #(
   logic stage1_valid_q;
   info_t stage1_info_q;
   pixel_t [BlockSize-1:0][BlockSize-1:0] stage1_diff_q;
-  lambda_cost_t [3:0] stage1_lut_q;
+  entry_sum_t [1:0] stage1_entries_q;
+  logic [LambdaWidth-1:0] stage1_lambda_q;
   addr_t stage1_base_q;
   addr_t stage1_offset_q;
 
@@ -104,53 +112,10 @@ module wme_bip #(
   logic record_valid_q;
   record_t record_q;
 
-  // Lambda table, loaded when a new job's first result is at the input
-  wme_lambda_table u_lambda_table (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .load_i      (table_load),
-      .lambda_i    (job_table_i[fme_result_i.search.slot].job.lambda),
-      .cost_table_i(engine_cfg_i.cost_table),
-      .ready_o     (table_ready),
-      .table_o     (cost_lut)
-  );
-
   assign pipe_empty = !stage1_valid_q && !stage2_valid_q && !record_valid_q;
   assign advance = !record_valid_q || record_ready_i;
 
-  // Look-ups happen at the input, so the table can be reloaded as soon as the
-  // previous job's last result has been accepted.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_state_q   <= TableIdle;
-      table_current_q <= 1'b0;
-    end else if (abort_i) begin
-      table_state_q   <= TableIdle;
-      table_current_q <= 1'b0;
-    end else begin
-      unique case (table_state_q)
-        TableIdle: begin
-          if (fme_result_valid_i && fme_result_i.search.first && !table_current_q)
-            table_state_q <= TableLoad;
-        end
-        TableLoad: table_state_q <= TableWait;
-        TableWait: begin
-          if (table_ready) begin
-            table_state_q   <= TableIdle;
-            table_current_q <= 1'b1;
-          end
-        end
-        default:   table_state_q <= TableIdle;
-      endcase
-      if (accept && fme_result_i.search.first) table_current_q <= 1'b0;
-    end
-  end
-
-  assign table_load = (table_state_q == TableLoad);
-
-  // A first result waits for its own table; later results of the job flow freely
-  assign fme_result_ready_o = !abort_i && advance && (table_state_q == TableIdle) &&
-      (!fme_result_i.search.first || table_current_q);
+  assign fme_result_ready_o = !abort_i && advance;
   assign accept = fme_result_valid_i && fme_result_ready_o;
   assign bi_now = fme_result_i.search.bi_pair && held_valid_q;
   assign hold_now = !fme_result_i.search.search[0] &&
@@ -210,14 +175,11 @@ module wme_bip #(
           stage1_diff_q[row][col] <= (current > average) ? current - average : average - current;
         end
       end
-      stage1_lut_q[0] <= cost_lut[cost_index(held_q.vector.x, held_q.cost_pred.x)];
-      stage1_lut_q[1] <= cost_lut[cost_index(held_q.vector.y, held_q.cost_pred.y)];
-      stage1_lut_q[2] <= cost_lut[cost_index(
-          fme_result_i.best[Part16x16].x, fme_result_i.cost_pred.x
-      )];
-      stage1_lut_q[3] <= cost_lut[cost_index(
-          fme_result_i.best[Part16x16].y, fme_result_i.cost_pred.y
-      )];
+      stage1_entries_q[0] <= entry_sum(engine_cfg_i.cost_table, held_q.vector, held_q.cost_pred);
+      stage1_entries_q[1] <= entry_sum(
+          engine_cfg_i.cost_table, fme_result_i.best[Part16x16], fme_result_i.cost_pred
+      );
+      stage1_lambda_q <= job_table_i[fme_result_i.search.slot].job.lambda;
       stage1_base_q <= addr_t'(job_table_i[fme_result_i.search.slot].job.record_addr[
           fme_result_i.search.search]) << BlockIndexShift;
       stage1_offset_q <= addr_t'(fme_result_i.search.block_index) << BlockIndexShift;
@@ -246,8 +208,8 @@ module wme_bip #(
         end
         stage2_row_sum_q[row] <= row_sum;
       end
-      stage2_mv_cost_q[0] <= vector_cost(stage1_lut_q[0], stage1_lut_q[1]);
-      stage2_mv_cost_q[1] <= vector_cost(stage1_lut_q[2], stage1_lut_q[3]);
+      stage2_mv_cost_q[0] <= scaled_cost(stage1_lambda_q, stage1_entries_q[0]);
+      stage2_mv_cost_q[1] <= scaled_cost(stage1_lambda_q, stage1_entries_q[1]);
       stage2_addr_q <= stage1_base_q + stage1_offset_q;
     end
   end
@@ -300,7 +262,7 @@ module wme_bip #(
 
   assign record_valid_o = record_valid_q;
   assign record_o = record_q;
-  assign idle_o = pipe_empty && !held_valid_q && (table_state_q == TableIdle);
+  assign idle_o = pipe_empty && !held_valid_q;
 
 `ifndef SYNTHESIS
   record_held :

@@ -155,8 +155,11 @@ module tb_wme_bip;
   endfunction
 
   // Inputs are driven at the falling edge and counted here at the rising one
+  int stalled;
+
   always @(posedge clk) begin
     if (armed && !abort && in_valid && in_ready) accepted++;
+    if (armed && !abort && in_valid && !in_ready) stalled++;
   end
 
   // Record monitor
@@ -293,6 +296,33 @@ module tb_wme_bip;
     wait_drain();
   endtask
 
+  // Two jobs with different lambda back to back at full rate. The first result of the
+  // second job must be accepted at once, without a wait for its job's cost scaling.
+  task automatic run_jobs_back_to_back(slot_t first_slot, slot_t second_slot);
+    int stalled_before;
+    slot_t slot;
+    new_job(first_slot);
+    new_job(second_slot);
+    while (job_table[second_slot].job.lambda == job_table[first_slot].job.lambda) begin
+      job_table[second_slot].job.lambda = LambdaWidth'($urandom());
+    end
+    job_table[first_slot].job.refs_a = 2'd2;
+    job_table[second_slot].job.refs_a = 2'd2;
+    ready_percent = 100;
+    @(negedge clk);
+    stalled_before = stalled;
+    for (int job = 0; job < 2; job++) begin
+      slot = (job == 0) ? first_slot : second_slot;
+      for (int b = 0; b < 8; b++) begin
+        send(random_result(slot, 2'd0, 1'b0, b, 0, b == 0, 1'b0), 0);
+        send(random_result(slot, 2'd1, 1'b1, b, 0, 1'b0, b == 7), 0);
+      end
+    end
+    check(stalled == stalled_before, $sformatf(
+          "%0d input stalls across the job boundary", stalled - stalled_before));
+    wait_drain();
+  endtask
+
   // Abort after a list-0 result; the next pair must not see the dropped prediction
   task automatic run_abort(slot_t slot);
     fme_result_t first_list0;
@@ -322,6 +352,7 @@ module tb_wme_bip;
   initial begin
     passed = 0;
     accepted = 0;
+    stalled = 0;
     armed = 1'b0;
     failed = 0;
     cycle = 0;
@@ -351,6 +382,7 @@ module tb_wme_bip;
       run_job(slot_t'(j % 4), 24, (j % 3) * 30);
     end
     run_rate(2'd1);
+    run_jobs_back_to_back(2'd0, 2'd3);
     run_abort(2'd2);
     ready_percent = 60;
     run_job(2'd3, 16, 10);
