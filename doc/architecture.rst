@@ -341,6 +341,17 @@ is issued before the current refinement only when its region is already filled, 
 ime holds two current blocks and two sets of minima. The current blocks are flops,
 not RAM, because the SAD stage reads all 2,048 bits of a block every cycle.
 
+The vector cost looks up a per-job table of lambda times the 64 vector-cost entries
+(``wme_lambda_table``), which takes 66 cycles to load. ime keeps two banks of it. When
+the first search of a new job reaches the head of the command FIFO or the prepared
+register, its job's table is loaded into the bank the current job does not use. Each
+search carries its bank through the issue context and the evaluation tag to the table
+lookup three cycles after its read, so the first search of a job is issued right
+behind the last search of the previous one and the pipe never drains at a job start.
+A bank is reloaded only once every search that used it has left ime as a result. A
+job of one or two searches can therefore still wait for its bank while the job before
+it finishes.
+
 wme_fme
 ~~~~~~~
 
@@ -398,6 +409,12 @@ wme_bip
 
 bip holds the list-0 prediction of a block until its list-1 search arrives, averages
 the two, adds the two vector costs, and packs every search's record.
+
+The vector costs are computed per result, with no table to load. Stage 1 looks up the
+two vector-cost entries of each vector and adds them, and stage 2 multiplies the sum
+by the lambda of the result's own job, adds 8 and shifts right by four. The products
+are exact, so this equals ``(LT[dx] + LT[dy] + 8) >> 4`` of the specification, and
+the first result of a job is accepted like any other.
 
 wme_wdma
 ~~~~~~~~

@@ -263,6 +263,10 @@ ones expected to hit the row's points; other tests may hit them as well.
    * - Throughput projected to the ladder, cycles per search, stripe and job overhead
      - none
      - perf_top, perf_small, throughput
+   * - Job boundary between jobs of different lambda: the next job's first search
+       issued right behind the previous job in ime, and accepted without a stall in bip
+     - none
+     - unit_ime (back-to-back jobs, short jobs), unit_bip (back-to-back jobs), perf_top
    * - Occupancy with write backpressure
      - none
      - perf_occupancy
