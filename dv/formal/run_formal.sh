@@ -1,11 +1,16 @@
 #!/usr/bin/env bash
 # Runs the default tasks of every dv/formal/*/*.sby in SymbiYosys, one line per task.
+# Usage: run_formal.sh [OUTDIR]  (build/formal by default)
+# Under make -j the tasks take their slots from the calling make, alone JOBS run at once.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
-out=$root/build/formal
+out=${1:-$root/build/formal}
 jobs=${JOBS:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-3600}
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
+rm -rf "$out/verdicts"
+mkdir -p "$out/verdicts"
 
 # [files] paths are taken from the directory sby starts in. A job whose paths do
 # not resolve from its own folder is started from the repository root.
@@ -47,19 +52,41 @@ run_task() {
     detail=" (${verdict:-no status}, exit $rc, see $work.log)"
     verdict=FAIL
   fi
-  echo "$verdict $name mode $mode, $bound, engine $engine$detail"
+  echo "$verdict $name mode $mode, $bound, engine $engine$detail" >"$out/verdicts/${name//[\/:]/_}"
 }
 export -f start_dir run_task
 export root out limit
 
+# One make rule per task
 for config in "$root"/dv/formal/*/*.sby; do
   tasks=$(sby --dumpdefaults "$config")
   for task in ${tasks:--}; do
     echo "$config $task"
   done
-done | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _ | sort -k2 | tee "$out/results.txt"
+done >"$out/tasks.txt"
+{
+  echo "SHELL := /bin/bash"
+  echo ".PHONY: all"
+  printf 'all:'
+  seq 1 "$(wc -l <"$out/tasks.txt")" | sed 's/^/ task_/' | tr -d '\n'
+  echo
+  number=0
+  while read -r config task; do
+    number=$((number + 1))
+    printf 'task_%s:\n\t@run_task %s %s\n' "$number" "$config" "$task"
+  done <"$out/tasks.txt"
+} >"$out/formal.mk"
+if [[ " ${MAKEFLAGS:-} " == *jobserver-auth* ]]; then
+  make -s -k --no-print-directory -f "$out/formal.mk"
+else
+  make -s -k --no-print-directory -j "$jobs" -f "$out/formal.mk"
+fi
+cat "$out"/verdicts/* 2>/dev/null | sort -k2 | tee "$out/results.txt"
 
 passed=$(grep -c '^PASS' "$out/results.txt")
 total=$(wc -l <"$out/results.txt")
+# A task without a verdict did not run
+[ "$total" -eq "$(wc -l <"$out/tasks.txt")" ] || echo "FAIL: $(wc -l <"$out/tasks.txt") tasks, $total verdicts"
+total=$(wc -l <"$out/tasks.txt")
 echo "formal: $passed passed, $((total - passed)) failed"
 [ "$total" -gt 0 ] && [ "$passed" -eq "$total" ]
