@@ -267,6 +267,11 @@ ones expected to hit the row's points; other tests may hit them as well.
        issued right behind the previous job in ime, and accepted without a stall in bip
      - none
      - unit_ime (back-to-back jobs, short jobs), unit_bip (back-to-back jobs), perf_top
+   * - Fractional search back to back, results 64 cycles apart within a job and across
+       job changes of different lambda; lanes read only plane copies their own search
+       has filled (assertion in ``wme_fme_sad``)
+     - none
+     - unit_fme (rate, rate across jobs)
    * - Occupancy with write backpressure
      - none
      - perf_occupancy
