@@ -374,7 +374,9 @@ samples, which covers the quarter pass around any half-pel best. The planes of l
 and 1 (16x16 and 16x8) have two copies, one per held search. Levels 2 and 3 (8x16 and
 8x8) have one copy, because a pass is done with them early enough for the next
 search's fetch to refill them in time. The table gives the steady state in cycles
-after pass N starts (the read cycle is when the region request leaves fme).
+after pass N starts. A fetch step's region request leaves fme one cycle later, and
+its planes are written six (integer, horizontal, vertical) and eight (diagonal) cycles
+after the step.
 
 .. list-table::
    :header-rows: 1
@@ -384,20 +386,26 @@ after pass N starts (the read cycle is when the region request leaves fme).
      - Fetch of search N+1
    * - 0 to 31
      - half-pel, levels 0 to 3
-     - accepted at cycle 21, reads of level 0 from 23
+     - accepted at 21, level 0 steps from 23
    * - 32 to 63
      - quarter-pel, levels 0 to 3
-     - level 1 from 35, level 2 from 51 (pass N last reads it at 56)
-   * - 64 to 79
+     - level 1 steps from 35, level 2 from 51 (first write 57, after pass N's last
+       read at 56)
+   * - 64 to 78
      - pass N+1 starts at 64
-     - level 3 from 63 (pass N last reads it at 64, pass N+1 first at 89)
+     - level 3 steps from 63 (first write 69, after pass N's last read at 64; last
+       write read from 87, before pass N+1's first read at 89)
 
-Two rules keep this exact. A search is accepted only once the pass of the search
-before it has reached cycle 21, so no shared plane is overwritten early. A pass starts
-only once its own fetch is at least 37 reads in, so every plane a pass reads has been
-written by then; the last diagonal row of level 3 arrives with zero cycles to spare.
-The two rules leave the fetch of a search from 21 to 23 cycles of slack to arrive, and
-back-to-back searches still run every 64 cycles.
+Two rules keep this exact. A search is accepted only once the pass before it has
+reached cycle 21 (``ShareFreeCount``), so a shared plane is never overwritten while
+the previous pass can still read it. A pass starts only once its own fetch is 37
+steps in (``ReadyStep``), so every plane a pass reads is complete by then. A
+simulation check in ``wme_fme_sad`` fails any lane or prediction read of a copy that
+its own search has not completely filled. On copies of the RTL, accepting from cycle
+19 or starting the pass at step 36 fails that check in ``unit_fme_s1``, while cycle
+20 still passes, so the accept rule has one cycle of margin and the start rule none.
+A search that arrives at fme up to two cycles after its earliest accept keeps the
+64-cycle spacing, and a later one delays the next pass by the difference.
 
 The vector cost of each candidate is computed per search. Each slot looks up the two
 vector-cost table entries, multiplies them by the lambda held with the search and adds
