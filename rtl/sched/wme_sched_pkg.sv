@@ -21,7 +21,6 @@ package wme_sched_pkg;
     logic [NumSearches-1:0] mask;
     logic picture;
     logic chained;
-    logic alternate;
     logic [2:0] num_windows;
     search_id_t [NumSearches-1:0] window_search;
     logic [NumSearches-1:0] window_shared;
@@ -159,7 +158,6 @@ package wme_sched_pkg;
     end
     plan.num_windows = windows;
     plan.chained = wide && (windows <= 3'd2);
-    plan.alternate = plan.chained ? (windows == 3'd1) : (windows <= 3'd2);
 
     // Per-search flags
     for (int s = 0; s < NumSearches; s++) begin
@@ -188,11 +186,21 @@ package wme_sched_pkg;
     return plan;
   endfunction
 
-  // Ring of window k of a walk, on the second window set when set is high
-  function automatic window_id_t ring_of(logic chained, logic set, window_index_t window);
-    window_id_t ring;
-    ring = chained ? window_id_t'({window[0], 1'b0}) : window_id_t'(window);
-    return set ? ring + 2'd2 : ring;
+  // First ring of a stripe: the ring after the previous stripe's last one, rounded up to
+  // an even ring for a chained walk
+  function automatic window_id_t first_ring(logic chained, window_id_t next_ring);
+    return chained ? window_id_t'({next_ring[1] ^ next_ring[0], 1'b0}) : next_ring;
+  endfunction
+
+  // Ring of window k of a walk whose first window is on ring first
+  function automatic window_id_t ring_of(logic chained, window_id_t first, window_index_t window);
+    return chained ? first + window_id_t'({window[0], 1'b0}) : first + window_id_t'(window);
+  endfunction
+
+  // Ring after the last one of a stripe; four windows wrap onto the first
+  function automatic window_id_t ring_after(logic chained, window_id_t first,
+                                            logic [1:0] num_windows);
+    return chained ? first + window_id_t'({num_windows[0], 1'b0}) : first + num_windows;
   endfunction
 
 endpackage

@@ -1,9 +1,9 @@
 // Window stage. Takes the centres of each stripe from mvp, forms the shared centre of paired
 // searches, and sends one fill command per window to swm. The ring fill counters run exactly
 // like swm's, so the count before a command is the sequence number of the stripe's first
-// column. A walk of at most two windows takes the window set that the previous such stripe
-// left free, so swm can fill it while that stripe is searched. The stripe then goes to the
-// walker with the window of every search.
+// column. Each stripe starts on the ring after the previous stripe's last one, so the rings
+// that a stripe leaves unused are the first its successor fills while it is searched. The
+// stripe then goes to the walker with the window of every search.
 module wme_sched_window (
     input logic clk_i,
     input logic rst_ni,
@@ -58,8 +58,8 @@ module wme_sched_window (
   seq_t [NumSearches-1:0] base_q;
   window_index_t window_q;
   seq_t [NumWindows-1:0] fill_count_q;
-  logic set_q;
-  logic stripe_set_q;
+  window_id_t next_ring_q;
+  window_id_t first_ring_q;
   stripe_number_t stripe_number_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job and plan
@@ -79,7 +79,7 @@ module wme_sched_window (
 
   assign ctx = ctx_i[info_q.ctx_id];
   assign plan = ctx.walk[info_q.walk];
-  assign ring = ring_of(plan.chained, stripe_set_q, window_q);
+  assign ring = ring_of(plan.chained, first_ring_q, window_q);
 
   // Space in the walker queue is held from here on, only this stage pushes
   assign accept = (state_q == WinIdle) && info_valid_i && stripe_center_valid_i && stripe_push_ready;
@@ -126,23 +126,25 @@ module wme_sched_window (
       state_q <= WinIdle;
       window_q <= '0;
       fill_count_q <= '0;
-      set_q <= 1'b0;
-      stripe_set_q <= 1'b0;
+      next_ring_q <= '0;
+      first_ring_q <= '0;
       stripe_number_q <= '0;
     end else if (abort_i) begin
       state_q <= WinIdle;
       window_q <= '0;
       fill_count_q <= '0;
-      set_q <= 1'b0;
-      stripe_set_q <= 1'b0;
+      next_ring_q <= '0;
+      first_ring_q <= '0;
       stripe_number_q <= '0;
     end else begin
       unique case (state_q)
         WinIdle: if (accept) state_q <= WinPair;
         WinPair: begin
           state_q <= WinPlace;
-          stripe_set_q <= plan.alternate && set_q;
-          if (plan.alternate) set_q <= !set_q;
+          first_ring_q <= first_ring(plan.chained, next_ring_q);
+          next_ring_q <= ring_after(
+              plan.chained, first_ring(plan.chained, next_ring_q), plan.num_windows[1:0]
+          );
         end
         WinPlace: begin
           state_q  <= WinIssue;
@@ -210,7 +212,7 @@ module wme_sched_window (
     for (int s = 0; s < NumSearches; s++) begin
       window_index_t k;
       k = plan.search_window[s];
-      stripe.search[s].ring = ring_of(plan.chained, stripe_set_q, k);
+      stripe.search[s].ring = ring_of(plan.chained, first_ring_q, k);
       stripe.search[s].base = base_q[k];
       stripe.search[s].tile_col0 = tile_col0_q[k];
       stripe.search[s].row0 = row0_q[k];
@@ -282,15 +284,17 @@ module wme_sched_window (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == WinIssue |-> 3'(window_q) < plan.num_windows);
 
-  // The second set holds at most two windows, or one chained pair
-  second_set_half :
+  // A chained pair starts on an even ring
+  chained_on_even_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == WinIssue && stripe_set_q |-> plan.alternate && ring[1]);
+      state_q == WinIssue && plan.chained |-> !ring[0]);
 
-  // Consecutive alternating stripes use opposite sets
-  sets_alternate :
+  // The next stripe starts where this one ends
+  rings_rotate :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
-      state_q == WinPair && plan.alternate |=> stripe_set_q != set_q);
+      state_q == WinPair |=> next_ring_q == ring_after(
+      plan.chained, first_ring_q, plan.num_windows[1:0]
+  ));
 `endif
 
 endmodule

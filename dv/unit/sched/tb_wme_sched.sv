@@ -496,11 +496,13 @@ module tb_wme_sched;
   int ring_fill[NumWindows];
   int stripe_serial;
   int window_number;
-  bit window_set;
-  int last_set_job;
-  int second_set_stripes;
-  int cross_job_alternations;
-  int four_ring_stripes;
+  int next_ring;
+  int last_window_job;
+  int rotated_stripes;
+  int rotated_job_starts;
+  int three_window_rotations;
+  int wide_walk_stripes;
+  int chained_rounded;
   int open_stripes;
   int walked_job;
   int stripes_requested;
@@ -604,8 +606,7 @@ module tb_wme_sched;
     int last_search;
     int serial;
     bit stripe_first;
-    bit alternate;
-    bit set;
+    int first;
 
     job = jobs[plan.job];
     bw = blocks_x(job);
@@ -640,24 +641,27 @@ module tb_wme_sched;
     end
     chained = (windows <= 2) && (job.merged || job.range_x > 32);
 
-    // A walk of at most two windows, or one chained pair, takes the other set than the
-    // previous such stripe
-    alternate = chained ? (windows == 1) : (windows <= 2);
-    set = alternate && window_set;
-    if (alternate) begin
-      if (last_set_job >= 0 && last_set_job != plan.job) cross_job_alternations++;
-      last_set_job = plan.job;
-      window_set = !window_set;
-    end else begin
-      four_ring_stripes++;
+    // Each stripe starts on the ring after the previous stripe's last one, a chained
+    // pair on the next even ring
+    first = next_ring;
+    if (chained && first % 2 == 1) begin
+      first = (first + 1) % 4;
+      chained_rounded++;
     end
-    if (set) second_set_stripes++;
+    next_ring = (first + (chained ? 2 * windows : windows)) % 4;
+    if (windows >= 3) wide_walk_stripes++;
+    if (first != 0) begin
+      rotated_stripes++;
+      if (windows >= 3) three_window_rotations++;
+      if (last_window_job >= 0 && last_window_job != plan.job) rotated_job_starts++;
+    end
+    last_window_job = plan.job;
 
     for (int k = 0; k < windows; k++) begin
       window_expect_t item;
       int a;
       a = first_search[k];
-      ring[k] = (chained ? 2 * k : k) + (set ? 2 : 0);
+      ring[k] = (first + (chained ? 2 * k : k)) % 4;
       cx[k] = int'(centre[a].x);
       cy[k] = int'(centre[a].y);
       if (partner[k] >= 0) begin
@@ -825,8 +829,8 @@ module tb_wme_sched;
     centre_busy = 1'b0;
     for (int r = 0; r < NumWindows; r++) ring_fill[r] = 0;
     window_number = 0;
-    window_set = 1'b0;
-    last_set_job = -1;
+    next_ring = 0;
+    last_window_job = -1;
     for (int i = 0; i < JobSlots; i++) begin
       tbl[i] = '0;
       wm[i]  = '0;
@@ -1266,9 +1270,11 @@ module tb_wme_sched;
     started_two_refs = 0;
     started_one_ref = 0;
     stripe_serial = 0;
-    second_set_stripes = 0;
-    cross_job_alternations = 0;
-    four_ring_stripes = 0;
+    rotated_stripes = 0;
+    rotated_job_starts = 0;
+    three_window_rotations = 0;
+    wide_walk_stripes = 0;
+    chained_rounded = 0;
     fetch_seq = 0;
     fetch_wait = 5;
     abort_left = 0;
@@ -1311,17 +1317,18 @@ module tb_wme_sched;
     check(started_paired > 0 && started_two_walks > 0, "pair jobs were exercised");
     check(started_one_ref > 0 && started_two_refs > 0, "reference counts were exercised");
     check(chained_stripes > 0, "chained windows were exercised");
-    check(second_set_stripes > 0, "the second window set was exercised");
-    check(cross_job_alternations > 0, "window sets alternating across a job boundary were exercised");
-    check(four_ring_stripes > 0, "stripes on all four rings were exercised");
+    check(rotated_stripes > 0, "stripes on rotated rings were exercised");
+    check(rotated_job_starts > 0, "rotated rings at a job start were exercised");
+    check(chained_rounded > 0, "chained stripes after an odd ring were exercised");
     check(aborts_done == 1, "abort was exercised");
     check(overlapped_starts > 0, "starts during the previous job's walk were exercised");
     $display(
         "coverage: %0d starts, %0d during a walk, %0d reordered, %0d stall cycles, %0d stripes with producers in flight, %0d paired stripes, %0d chained stripes, ring size %0d",
         starts, overlapped_starts, reordered_starts, stall_cycles, in_flight_stripes, shared_windows, chained_stripes,
         ring_size);
-    $display("window sets: %0d stripes on the second set, %0d alternations across jobs, %0d stripes on four rings",
-             second_set_stripes, cross_job_alternations, four_ring_stripes);
+    $display("rings: %0d rotated stripes, %0d at a job start, %0d of three or four windows (of %0d), %0d chained after an odd ring",
+             rotated_stripes, rotated_job_starts, three_window_rotations, wide_walk_stripes,
+             chained_rounded);
     $display(
         "jobs: %0d Level C, %0d Level C+, %0d one-block, %0d ragged, %0d paired, %0d walked twice, %0d one reference, %0d two references",
         started_level_c, started_level_cplus, started_one_block, started_ragged, started_paired,
