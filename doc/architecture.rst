@@ -39,12 +39,13 @@ zero after reset or abort. Fill k of a ring goes to slot ``k mod capacity``. sch
 keeps the same count, so it can give every search the sequence numbers of the
 leftmost and rightmost tile columns of its range.
 
-A walk that needs at most two of the four windows (one or two windows unchained, or
-one chained window) uses one of two window sets, rings 0 and 1 (chained, ring 0) or
-rings 2 and 3 (chained, ring 2), and consecutive stripes of such walks alternate
-between the sets. A walk with three or four windows, or with two chained windows,
-uses rings 0 to 3 as before. Window k of a walk goes to ring ``k`` (unchained) or
-``2k`` (chained), plus two on the second set.
+The rings of a stripe rotate. Each stripe starts on the ring after the previous
+stripe's last one (modulo 4), a chained walk on the next even ring, and window k goes
+to ring ``first + k`` (unchained) or ``first + 2k`` (chained). For example, a walk of one
+window uses rings 0, 1, 2, 3, 0 in turn, a walk of two windows or one chained window
+alternates between rings 0 and 1 and rings 2 and 3 (chained, ring 0 and ring 2), and
+a walk of three windows uses rings 0 to 2, then 3, 0 and 1. A walk of four windows,
+or of two chained windows, stays on the same rings.
 
 Link rules
 ----------
@@ -137,22 +138,22 @@ first columns of the same ring. With a merged ±96 window (span 12 in a 16-colum
 ring) that leaves three columns, and the next stripe's first search waits for ten
 more column fills after the current stripe's last release.
 
-We use the space that a stripe leaves unused in two ways:
+We use the space that a stripe leaves unused by rotating the rings (see Walk order):
 
-* A walk with at most two windows uses only half the window memory, so consecutive
-  stripes alternate between window sets (see Walk order). Stripe t+1 fills its own
-  rings while stripe t is searched and can hold its first 8 columns (16 chained)
-  before stripe t ends, as far as the read port has room for them.
-* A walk that uses all four windows keeps its rings from stripe to stripe. Stripe t+1
-  continues the ring's sequence numbers and takes each slot as soon as stripe t
-  releases it, which is what swm already did for same-ring commands. These walks
-  (three or four windows, or two chained windows) keep the stripe-start wait they had.
+* The next stripe's first windows go to the rings the current stripe does not use.
+  A walk of at most two windows uses half the window memory, so stripe t+1 fills its
+  own rings while stripe t is searched and can hold its first 8 columns (16 chained)
+  before stripe t ends, as far as the read port has room for them. A walk of three
+  windows leaves one ring free, which takes the next stripe's first window.
+* Where the next stripe's window lands on a ring the current stripe uses, it
+  continues that ring's sequence numbers and takes each slot as soon as the current
+  stripe releases it, which is what swm already did for same-ring commands. Walks of
+  four windows, or of two chained windows, work this way only and keep the
+  stripe-start wait they had.
 
-The set bit belongs to the window stage of sched, not to the job. It flips on every
-stripe of an alternating walk, whatever job it belongs to, so the first stripe of the
-next job fills the other set during the previous job's last stripe when both jobs
-use at most two windows. A stripe that uses all four rings leaves the bit as it is.
-Reset and abort clear it together with the fill counters.
+The next ring belongs to the window stage of sched, not to the job, so the first
+stripe of the next job starts on the rings the previous job's last stripe leaves
+free. Reset and abort set it to ring 0 together with the fill counters.
 
 Fill priority
 ~~~~~~~~~~~~~
@@ -202,7 +203,7 @@ Special cases
 ~~~~~~~~~~~~~
 
 * Abort flushes both queues, the generators, the ring registers and the ahead burst
-  count, and sched clears its set bit and stripe number with the fill counters. A
+  count, and sched clears its next ring and stripe number with the fill counters. A
   read presented when abort rises is withdrawn, because rdma takes no request during
   abort. Beats of fills ahead are discarded by rdma like any other.
 * A fill carries the job slot of its command. A read error on a fill ahead is
@@ -217,10 +218,10 @@ Special cases
   until its own slot is free, so a ring's slots stay with it until its last fill is
   released. The wait at such a boundary is the same as before the change.
 * The last stripe of the last job has nothing after it. Its fills are urgent, and
-  swm goes idle after its last release as before. The next job started later uses
-  whichever set the bit names.
+  swm goes idle after its last release as before. The next job started later starts
+  on the ring after that stripe's last one.
 * A one-block-wide picture has ``span + 1`` columns per stripe, which always fits a
-  ring, so with alternation the whole next stripe can be filled ahead.
+  ring, so on free rings the whole next stripe can be filled ahead.
 * A one-block-high picture has one stripe per job, so the overlap can only happen
   between jobs. It does not when the next job's producer is the job before it, as in
   the ladder's lowest-layer-first order, because the consumer's stripe request waits
@@ -285,9 +286,8 @@ wme_sched
 sched picks the next job by the start rule, assigns windows (one per search, except
 that a search of picture B shares the window of a search of picture A on the same
 reference when pairing is on; chained when a walk has at most two windows and a
-range above 32 or is merged), places a walk of at most two windows on the window set
-of the stripe, requests stripe centres from mvp up to two stripes
-ahead, sends window and block commands, and issues searches. A producer that has
+range above 32 or is merged), rotates the rings from stripe to stripe, requests
+stripe centres from mvp up to two stripes ahead, sends window and block commands, and issues searches. A producer that has
 left the job table counts as started, because ctl retires an entry only after its
 completion. The next job starts once the previous job's last stripe request has been
 accepted. Two job contexts hold the jobs in flight, each stage reads the context of

@@ -6,7 +6,8 @@ requirements and the plan. Each row is a failing case they worked through, the f
 plan now carries, and the test or run that covers it. "Not yet covered" means no test
 in the suite shows the case yet. Rows 14 and 15 came from a second reading of the
 plan, and rows 16 to 18 from a reading of the specification and the RTL after the
-units were built. Rows 19 to 24 come from the review of next-stripe window fills.
+units were built. Rows 19 to 24 come from the review of next-stripe window fills, and
+row 25 from a measurement after it; the rotation of row 25 has not been reviewed.
 
 .. list-table::
    :header-rows: 1
@@ -212,3 +213,14 @@ units were built. Rows 19 to 24 come from the review of next-stripe window fills
      - The plan states that the last search releases up to and including the last
        column (``release_seq = seq_right + 1``), as sched does.
      - ``unit_sched_*`` (release number of every search), ``top_layout_change_25``
+   * - 25
+     - Alternating window sets help only walks of at most two windows. Most jobs of the
+       ladder's top rungs pair three windows (``top_perf_top_c_42``, Level C, stayed at
+       72.6 cycles per search with alternation), so the next stripe still shared every
+       ring with the current one.
+     - medium
+     - The rings rotate: each stripe starts on the ring after the previous stripe's
+       last one, so a three-window walk leaves one ring to the next stripe's first
+       window, and one- and two-window walks get the free rings as before.
+     - ``unit_sched_*`` (ring of every window command), ``top_perf_top_c_42`` and
+       ``top_perf_top_41`` measure
