@@ -54,19 +54,24 @@ build_one() {
 run_one() {
   local name=$1 build=$2 files=$3 top=$4 seed=$5 init=$6
   shift 6
-  local log=$out/$name.log verdict=$out/verdicts/$name cache=
+  local log=$out/$name.log verdict=$out/verdicts/$name cache= waited=0
   if [ "$build" != - ]; then
+    while [ ! -s "$out/builds/$build.rc" ] && [ $waited -lt $((build_limit * 5 + 300)) ]; do
+      sleep 0.2
+      waited=$((waited + 1))
+    done
     if [ "$(cat "$out/builds/$build.rc" 2>/dev/null)" != 0 ]; then
       echo "FAIL $name (not built, see $out/builds/$build.log)" >"$verdict"
       return
     fi
     cache=$out/builds/$build
   fi
-  local began=$SECONDS
-  (cd "$root" && SIM_CACHE=$cache timeout "$limit" "$sim" "$files" "$top" "$seed" "$init" "$@") \
-    >"$log" 2>&1
-  local rc=$?
-  echo "$name $((SECONDS - began))" >>"$out/seconds.new"
+  # CPU seconds order the next run, because wall-clock time on a shared machine varies
+  local TIMEFORMAT='%U %S' rc
+  { time (cd "$root" && SIM_CACHE=$cache timeout "$limit" "$sim" "$files" "$top" "$seed" "$init" \
+    "$@" >"$log" 2>&1); } 2>"$out/verdicts/$name.cpu"
+  rc=$?
+  echo "$name $(awk '{printf "%d", $1 + $2 + 0.5}' "$out/verdicts/$name.cpu")" >>"$out/seconds.new"
   if [ $rc -eq 0 ] && grep -qE '(^|: )[1-9][0-9]* passed, 0 failed' "$log"; then
     echo "PASS $name" >"$verdict"
   elif [ $rc -eq 124 ]; then
@@ -78,7 +83,7 @@ run_one() {
 export -f build_one run_one
 export out root sim sim_build limit build_limit
 
-# Test lines, longest first
+# Test lines, longest first (in CPU seconds)
 grep -vE '^\s*(#|$)' "$list" | grep -E "^\S*($filter)" | sed 's/[[:space:]]*$//' >"$out/tests.txt"
 touch "$out/seconds.txt"
 history=$out/seconds.txt
@@ -88,11 +93,18 @@ awk 'FILENAME == ARGV[1] {seconds[$1] = $2; next}
      {print ($1 in seconds ? seconds[$1] : 1000000) " " $0}' "$history" "$out/tests.txt" |
   sort -s -rn -k1,1 | cut -d' ' -f2- >"$out/order.txt"
 
-# One make rule per compile and per test, so that a calling make -j shares its slots
+# One make rule per compile and per test, so that a calling make -j shares its slots.
+# The compiles come first. A test waits for its compile itself rather than through a
+# make prerequisite, because make would put off a test whose prerequisite is still
+# running behind every later test and so break the longest-first order.
 {
   echo "SHELL := /bin/bash"
   echo ".PHONY: all"
   printf 'all:'
+  while read -r name files top seed init args; do
+    # shellcheck disable=SC2086
+    [ "$init" != - ] || echo " build_$(build_name "$files" "$top" $args)"
+  done <"$out/order.txt" | awk '!seen[$0]++' | tr -d '\n'
   cut -d' ' -f1 "$out/order.txt" | sed 's/^/ test_/' | tr -d '\n'
   echo
   declare -A built=()
@@ -108,10 +120,8 @@ awk 'FILENAME == ARGV[1] {seconds[$1] = $2; next}
           "$build" "$files" "$top" "$(printf '%s\n' $args | grep -v '^+' | tr '\n' ' ')"
       fi
     fi
-    printf '.PHONY: test_%s\ntest_%s:' "$name" "$name"
-    [ "$build" = - ] || printf ' build_%s' "$build"
-    printf '\n\t@run_one %s %s %s %s %s %s %s\n' "$name" "$build" "$files" "$top" "$seed" \
-      "$init" "$args"
+    printf '.PHONY: test_%s\ntest_%s:\n\t@run_one %s %s %s %s %s %s %s\n' "$name" "$name" "$name" \
+      "$build" "$files" "$top" "$seed" "$init" "$args"
   done < <(sed 's/\$/$$/g' "$out/order.txt")
 } >"$out/tests.mk"
 
