@@ -5,5 +5,7 @@ TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 SIM_RUN := $(TOOLS_DIR)sim.sh
 ELAB_RUN := $(TOOLS_DIR)elab.sh
 SYNTH_RUN := $(TOOLS_DIR)synth.sh
+EQ_RUN := $(TOOLS_DIR)eqcheck.sh
+GL_RUN := $(TOOLS_DIR)gl_sim.sh
 
 TOOL_VERSIONS := poppy gatesyn laypnr eqcheck

@@ -1,0 +1,137 @@
+#!/usr/bin/env bash
+# Equivalence of one unit netlist, synthesized or routed, with the RTL of the unit.
+# Usage: eqcheck.sh UNIT NETLIST OUTDIR [RTL_COMMIT|-] [SYNTH_NETLIST]
+# The reference is written from the RTL of RTL_COMMIT, or of the working tree
+# with "-". The unit is synthesized again from that RTL with the flags of
+# synth.sh and the unit constraints, to give the checker the inner stages as
+# hints; SYNTH_NETLIST, the netlist that layout started from, should come out
+# byte for byte the same, which source.txt records. Only a proof passes: exit
+# 1 is a difference, 2 no answer, and every other code a run that could not be
+# made.
+set -euo pipefail
+unit=$1
+netlist=$2
+out=$3
+commit=${4:--}
+synth_netlist=${5:-}
+root=$(cd "$(dirname "$0")/.." && pwd -P)
+lib=$FLOW_HOME/platforms/asap7/lib/NLDM
+sdc=${EQ_SDC:-$root/syn/layout/wme_unit.sdc}
+budget=${EQ_BUDGET_S:-3600}
+threads=${EQ_THREADS:-2}
+
+[ -s "$netlist" ] || { echo "eqcheck.sh: no netlist at $netlist" >&2; exit 5; }
+grep -q "^module $unit *(" "$netlist" || { echo "eqcheck.sh: no module $unit in $netlist" >&2; exit 5; }
+
+# The checker refuses links and inputs beside its job, so it runs in the real
+# folder with every input copied one folder below.
+mkdir -p "$out"
+out=$(cd "$out" && pwd -P)
+rm -rf "$out/in" "$out/src" "$out/synth"
+mkdir -p "$out/in" "$out/src" "$out/synth"
+cp -L "$netlist" "$out/in/net.v"
+
+# RTL of the commit, or of the working tree as it stands
+if [ "$commit" = "-" ]; then
+  cp -r "$root/rtl" "$out/src/rtl"
+  described="working tree on $(git -C "$root" rev-parse HEAD)"
+  if ! git -C "$root" diff --quiet HEAD -- rtl; then
+    git -C "$root" diff HEAD -- rtl > "$out/rtl.diff"
+    described="$described with uncommitted RTL (rtl.diff, sha1 $(sha1sum < "$out/rtl.diff" | cut -c1-12))"
+  fi
+else
+  git -C "$root" archive "$commit" rtl | tar -x -C "$out/src"
+  described="commit $(git -C "$root" rev-parse "$commit")"
+fi
+
+# Synthesis again, for the stages; same flags as synth.sh
+libs=()
+for name in SIMPLE AO OA INVBUF; do
+  libs+=(--lib "$(ls "$lib"/asap7sc7p5t_${name}_RVT_SS_nldm_*.lib.gz)")
+done
+libs+=(--lib "$lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
+libs+=(--lib "$lib/fakeregfile_128x64.lib" --lib "$lib/fakeram7_256x32.lib")
+(cd "$out/src" && WME_UNIT=$unit gatesyn --top "$unit" "${libs[@]}" --sdc "$sdc" --same-polarity \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  --threads "$threads" -D WME_ASAP7_MACROS --stages "$out/in/st" \
+  -o "$out/synth/$unit.v" -f rtl/wme.f) > "$out/synth/synth.log" 2>&1 || {
+  echo "eqcheck.sh: synthesis of $unit for the stages failed, see $out/synth/synth.log" >&2
+  exit 5
+}
+rebuilt="not compared"
+if [ -n "$synth_netlist" ]; then
+  if cmp -s "$synth_netlist" "$out/synth/$unit.v"; then
+    rebuilt="rebuilt byte for byte from this RTL"
+  else
+    rebuilt="differs from the netlist rebuilt from this RTL"
+  fi
+fi
+
+{
+  echo "unit: $unit"
+  echo "netlist: $(realpath "$netlist") ($(date -u -r "$netlist" '+%F %T') UTC, sha1 $(sha1sum < "$out/in/net.v" | cut -c1-12))"
+  echo "rtl: $described"
+  echo "synthesized netlist of layout: ${synth_netlist:--} ($rebuilt)"
+} > "$out/source.txt"
+
+# Reference with the macros as boxes
+macros=(--lib "$lib/fakeregfile_128x64.lib" --lib "$lib/fakeram7_256x32.lib")
+(cd "$out/src" && gatesyn ref --top "$unit" "${macros[@]}" -D WME_ASAP7_MACROS \
+  --findings "$out/in/ref.findings" -o "$out/in/ref.v" -f rtl/wme.f) > "$out/ref.log" 2>&1 || {
+  echo "eqcheck.sh: no reference for $unit, see $out/ref.log" >&2
+  exit 4
+}
+if grep -q '^stop' "$out/in/ref.findings"; then
+  echo "eqcheck.sh: the reference of $unit was stopped, see $out/in/ref.findings" >&2
+  exit 4
+fi
+
+# Values that the RTL leaves open (reads past an end, x) may take any value in
+# the netlist. The pass line of the checker then names dont_care.
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case|z) ' "$out/in/ref.findings"; then
+  golden_x=dont_care
+fi
+quoted=()
+for ((index = 1; index < ${#libs[@]}; index += 2)); do
+  quoted+=("'${libs[index]}'")
+done
+
+# One clock and one asynchronous reset in every unit
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: '$unit'"
+  echo "verilog_design2_top: '$unit'"
+  echo "liberty_files: [$(IFS=,; echo "${quoted[*]}" | sed 's/,/, /g')]"
+  echo "mode: replace"
+  echo "golden_x: $golden_x"
+  echo "coarse_cells: true"
+  echo "clock: ['clk_i']"
+  echo "reset: {rst_ni: 0}"
+  echo "reset_cycles: 2"
+  echo "hints: ['in/st']"
+  echo "budget_wall_s: $budget"
+  echo "threads: $threads"
+  echo "report_json: 'report.json'"
+  echo "log_file: 'eqcheck.log'"
+} > "$out/job.yaml"
+
+start=$(date +%s)
+set +e
+(cd "$out" && eqcheck --config job.yaml) > "$out/run.log" 2>&1
+rc=$?
+set -e
+seconds=$(($(date +%s) - start))
+
+case $rc in
+  0) verdict="proved" ;;
+  1) verdict="failed: not equivalent" ;;
+  2) verdict="failed: no answer" ;;
+  *) verdict="failed: the checker could not run (exit $rc)" ;;
+esac
+grep -h 'Verdict' "$out/run.log" | tail -1 || true
+echo "$unit: $verdict in $seconds s, golden_x $golden_x ($described; layout netlist $rebuilt)" |
+  tee "$out/verdict.txt"
+exit $rc
