@@ -45,5 +45,22 @@ elab:
 synth:
 	$(SYNTH_RUN) $(TOP) $(FILES) syn/wme_top.sdc $(BUILD)/synth
 
+# Equivalence of each routed unit with its RTL (UNIT=wme_cur for one, RTL_COMMIT
+# for the RTL of a commit instead of the working tree)
+PNR_BUILD ?= build/pnr
+RTL_COMMIT ?= -
+.PHONY: eqcheck gl
+eqcheck:
+	@[ -n "$(UNIT)" ] || { echo "eqcheck: name the units in UNIT"; exit 1; }
+	status=0; for unit in $(UNIT); do \
+	  $(EQ_RUN) $$unit $(PNR_BUILD)/$$unit/final.v $(BUILD)/eqcheck/$$unit $(RTL_COMMIT) \
+	    $(PNR_BUILD)/$$unit/synth/$$unit.v || status=1; \
+	done; exit $$status
+
+# Gate-level runs of the full-size netlist of make synth
+NETLIST ?= $(BUILD)/synth/$(TOP).v
+gl:
+	GL_RUN=$(GL_RUN) SIM_RUN=$(SIM_RUN) dv/gl/run_gl.sh $(NETLIST) $(BUILD)/gl $(FILTER)
+
 clean:
 	rm -rf $(BUILD)

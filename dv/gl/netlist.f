@@ -1,0 +1,4 @@
+rtl/wme_pkg.sv
+dv/gl/fakeregfile_128x64.sv
+dv/gl/fakeram7_256x32.sv
+dv/gl/wme_top.sv

@@ -1,0 +1,2 @@
+-f dv/gl/netlist.f
+dv/gl/tb_wme_reset_x.sv
