@@ -32,11 +32,12 @@ mkdir -p "$out/in" "$out/src" "$out/synth"
 cp -L "$netlist" "$out/in/net.v"
 
 # RTL of the commit, or of the working tree as it stands
+head=$(git -C "$root" rev-parse HEAD)
 if [ "$commit" = "-" ]; then
   cp -r "$root/rtl" "$out/src/rtl"
-  described="working tree on $(git -C "$root" rev-parse HEAD)"
+  described="working tree on $head"
   if ! git -C "$root" diff --quiet HEAD -- rtl; then
-    git -C "$root" diff HEAD -- rtl > "$out/rtl.diff"
+    git -C "$root" diff "$head" -- rtl > "$out/rtl.diff"
     described="$described with uncommitted RTL (rtl.diff, sha1 $(sha1sum < "$out/rtl.diff" | cut -c1-12))"
   fi
 else
@@ -67,13 +68,6 @@ if [ -n "$synth_netlist" ]; then
   fi
 fi
 
-{
-  echo "unit: $unit"
-  echo "netlist: $(realpath "$netlist") ($(date -u -r "$netlist" '+%F %T') UTC, sha1 $(sha1sum < "$out/in/net.v" | cut -c1-12))"
-  echo "rtl: $described"
-  echo "synthesized netlist of layout: ${synth_netlist:--} ($rebuilt)"
-} > "$out/source.txt"
-
 # Reference with the macros as boxes
 macros=(--lib "$lib/fakeregfile_128x64.lib" --lib "$lib/fakeram7_256x32.lib")
 (cd "$out/src" && gatesyn ref --top "$unit" "${macros[@]}" -D WME_ASAP7_MACROS \
@@ -85,6 +79,28 @@ if grep -q '^stop' "$out/in/ref.findings"; then
   echo "eqcheck.sh: the reference of $unit was stopped, see $out/in/ref.findings" >&2
   exit 4
 fi
+
+# Uncommitted edits elsewhere in rtl/ leave a unit as committed when its
+# reference comes out the same from HEAD.
+if [ "$commit" = "-" ] && [ -e "$out/rtl.diff" ]; then
+  rm -rf "$out/head"
+  mkdir -p "$out/head"
+  git -C "$root" archive "$head" rtl | tar -x -C "$out/head"
+  (cd "$out/head" && gatesyn ref --top "$unit" "${macros[@]}" -D WME_ASAP7_MACROS \
+    -o "$out/head/ref.v" -f rtl/wme.f) > "$out/head/ref.log" 2>&1 || true
+  if cmp -s "$out/in/ref.v" "$out/head/ref.v"; then
+    described="$described, the unit itself as in that commit"
+  else
+    described="$described, the unit itself changed"
+  fi
+fi
+
+{
+  echo "unit: $unit"
+  echo "netlist: $(realpath "$netlist") ($(date -u -r "$netlist" '+%F %T') UTC, sha1 $(sha1sum < "$out/in/net.v" | cut -c1-12))"
+  echo "rtl: $described"
+  echo "synthesized netlist of layout: ${synth_netlist:--} ($rebuilt)"
+} > "$out/source.txt"
 
 # Values that the RTL leaves open (reads past an end, x) may take any value in
 # the netlist. The pass line of the checker then names dont_care.
