@@ -251,15 +251,28 @@ endfunction
 // from chained rings to four rings and back
 task t_fill_layouts();
   wme_desc jobs[$];
+  wme_desc d;
   longint unsigned since;
   string what;
   bit ok;
   fill_start();
-  for (int round = 0; round < 2; round++) begin
-    what = round == 0 ? "merged P first" : "paired B first";
+  for (int round = 0; round < 3; round++) begin
+    what = round == 0 ? "merged P first" : round == 1 ? "paired B first" :
+        "two-window jobs on alternating sets";
     stage_begin(what);
     jobs.delete();
-    if (round == 0) begin
+    if (round == 2) begin
+      // Two unchained windows, then jobs of one or two chained windows on the same set
+      jobs.push_back(p_job(112, 64, 4, -2, 2));
+      jobs.push_back(fill_merged_p(112, 64, 1, 96, 0, 26));
+      d = p_job(112, 64, -6, 3, 1);
+      d.range_x = 40;
+      d.refine_x = 6;
+      jobs.push_back(d);
+      jobs.push_back(fill_pair(112, 64, 2, 1, 1));
+      jobs.push_back(fill_merged_p(112, 64, 1, 72, 1, -22));
+      jobs.push_back(p_job(112, 64, 2, 1, 2));
+    end else if (round == 0) begin
       jobs.push_back(fill_merged_p(112, 80, 1, 96, 1, 24));
       jobs.push_back(fill_paired_b(112, 80, 1, 0));
       jobs.push_back(fill_merged_p(112, 80, 1, 64, 1, -20));
@@ -367,6 +380,44 @@ task t_fill_thin();
     foreach (jobs[k]) fill_expect_reason(what, k, (k == 2 || k == 5) ? 1 : 0);
     fill_print_boundaries(what, jobs, since);
   end
+
+  // Tall one-block-wide pictures, more than 128 stripes in a job
+  what = "tall thin pictures";
+  stage_begin(what);
+  jobs.delete();
+  d = p_job(16, 2304, 3, -2, 1);
+  add_temporal(d, 12, -8);
+  jobs.push_back(d);
+  d = fill_pair(16, 2290, 2, 1, 1);
+  jobs.push_back(d);
+  d = p_job(16, 2100, -2, 1, 2);
+  d.range_y = 24;
+  jobs.push_back(d);
+  since = vif.cycle;
+  fill_run(what, jobs, ok);
+  if (!ok) return;
+  foreach (jobs[k]) fill_expect_reason(what, k, 0);
+  fill_print_boundaries(what, jobs, since);
+
+  // One-block-high jobs, each reading the field of the job before it
+  what = "one-block-high producer chain";
+  stage_begin(what);
+  jobs.delete();
+  d = p_job(40, 16, 2, 1, 1);
+  d.group = 5;
+  jobs.push_back(d);
+  for (int k = 1; k < 4; k++) begin
+    d = p_job(40 + 37 * k, 16, 2 + k, 1, 1);
+    d.level_cplus = k % 2;
+    chain(d, jobs[k-1], -1);
+    d.pos_scale_y = 65535;
+    jobs.push_back(d);
+  end
+  since = vif.cycle;
+  fill_run(what, jobs, ok);
+  if (!ok) return;
+  foreach (jobs[k]) fill_expect_reason(what, k, 0);
+  fill_print_boundaries(what, jobs, since);
 endtask
 
 // Records of every fill unit, in the same walk order as fill_units
