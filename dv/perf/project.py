@@ -5,6 +5,7 @@ Usage: project.py LOG...  (the logs of perf_top, perf_top_c, perf_top_nopair,
 perf_small and perf_occupancy, in any order)
 """
 import math
+import os
 import re
 import sys
 
@@ -32,6 +33,9 @@ def read_logs(paths):
     runs = {}
     for path in paths:
         fields = {}
+        if not os.path.exists(path):
+            print(f"FAIL: no log {path}")
+            continue
         with open(path) as log:
             for line in log:
                 match = re.match(r"perf: ([a-z+ ]+): (\S+)", line.strip())
