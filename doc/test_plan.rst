@@ -285,6 +285,28 @@ ones expected to hit the row's points; other tests may hit them as well.
    * - Figures at 32 read bursts
      - none
      - perf_top_32 (perf_top at ``-GReadBursts=32``)
+   * - Jobs queued back to back while the next stripe fills: merged P jobs and paired B
+       jobs on four windows in turn, two-window jobs on alternating window sets, pairs
+       on three windows, jobs of one stripe, pictures one block wide or high (13-pixel
+       sizes run as invalid jobs between them), one-block-wide jobs of more than 128
+       stripes, one-block-high jobs reading the field of the job before them, the last
+       job in the ring, a doorbell during the last stripe and a ring that wraps, all at
+       300-cycle reads with write backpressure. The port's read bytes must equal the
+       read counters.
+     - none
+     - fill_layouts, fill_one_stripe, fill_thin, fill_ring_end, fill_layouts_32 (at
+       ``-GReadBursts=32``)
+   * - Abort and SLVERR or DECERR on a reference read of the next stripe's fill, or of
+       the next job's first stripe while the previous job's last stripe runs, at 64 and
+       32 read bursts
+     - none
+     - fill_abort, fill_rderr, fill_abort_32, fill_rderr_32
+   * - Array occupancy of two references at ±40 and ±33 by ±24; every occupancy and
+       throughput test also prints the read port's bound (read bytes per search at the
+       port over the 13.1 bytes per cycle of ``unit_rdma_s1``, against the array's
+       busy cycles per search)
+     - none
+     - fill_b40, fill_b33
 
 The measurement tests check their records against the model like every other test
 and print their figures; ``dv/perf/project.py`` projects them to the full ladder and

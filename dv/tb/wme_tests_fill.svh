@@ -224,6 +224,20 @@ function wme_desc fill_paired_b(int w, int h, bit cplus, bit shared);
   return d;
 endfunction
 
+// Pair with pairing on three windows: picture B shares list 0 and has a reference of
+// its own on list 1, or has one reference of its own
+function wme_desc fill_three(int w, int h, int refs_b, bit cplus);
+  wme_desc d;
+  d = p_job(w, h, 4, 2, 2);
+  add_picture_b(d, -3, -2, refs_b);
+  if (refs_b == 2) d.ref_pic[2] = d.ref_pic[0];
+  d.pairing = 1;
+  d.level_cplus = cplus;
+  d.frac_enable = !cplus;
+  add_temporal(d, 16, 8);
+  return d;
+endfunction
+
 function wme_desc fill_pair(int w, int h, int refs, bit cplus, bit pairing);
   wme_desc d;
   d = p_job(w, h, -3, 2, refs);
@@ -256,12 +270,19 @@ task t_fill_layouts();
   string what;
   bit ok;
   fill_start();
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < 4; round++) begin
     what = round == 0 ? "merged P first" : round == 1 ? "paired B first" :
-        "two-window jobs on alternating sets";
+        round == 2 ? "two-window jobs on alternating sets" : "three-window walks";
     stage_begin(what);
     jobs.delete();
-    if (round == 2) begin
+    if (round == 3) begin
+      jobs.push_back(fill_three(112, 96, 2, 0));
+      jobs.push_back(fill_three(112, 96, 1, 1));
+      jobs.push_back(fill_merged_p(112, 96, 1, 80, 0, 20));
+      jobs.push_back(fill_three(112, 96, 2, 1));
+      jobs.push_back(p_job(112, 96, 3, -1, 1));
+      jobs.push_back(fill_three(112, 96, 1, 0));
+    end else if (round == 2) begin
       // Two unchained windows, then jobs of one or two chained windows on the same set
       jobs.push_back(p_job(112, 64, 4, -2, 2));
       jobs.push_back(fill_merged_p(112, 64, 1, 96, 0, 26));
