@@ -7,5 +7,6 @@ ELAB_RUN := $(TOOLS_DIR)elab.sh
 SYNTH_RUN := $(TOOLS_DIR)synth.sh
 EQ_RUN := $(TOOLS_DIR)eqcheck.sh
 GL_RUN := $(TOOLS_DIR)gl_sim.sh
+PNR_RUN := $(TOOLS_DIR)pnr.sh
 
 TOOL_VERSIONS := poppy gatesyn laypnr eqcheck

@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+# Synthesis and layout of one unit of wme_top at full size, then its results row.
+# Usage: pnr.sh UNIT OUTDIR
+set -euo pipefail
+unit=$1
+out=$(realpath -m "$2")
+root=$(pwd)
+layout=$root/syn/layout
+flow=$out/flow
+results=$flow/results/asap7/$unit/base
+
+# Synthesis of the unit alone, with a note of the RTL it was given
+rm -rf "$out"
+mkdir -p "$out"
+folder=${unit#wme_}
+sources=(rtl/${folder%%_*} rtl/common rtl/wme_pkg.sv)
+{
+  echo "last RTL commit $(git log -1 --format=%h -- "${sources[@]}")"
+  git status --porcelain -- "${sources[@]}" | sed 's/^/uncommitted /'
+} > "$out/rtl_state.txt"
+WME_UNIT=$unit "$root/tools/synth.sh" "$unit" rtl/wme.f "$layout/wme_unit.sdc" "$out/synth"
+if ! grep -q "^module $unit" "$out/synth/$unit.v"; then
+  echo "pnr.sh: no netlist of $unit" >&2
+  exit 1
+fi
+
+# The flow takes the netlist as it stands; -o keeps make from rebuilding it
+mkdir -p "$results"
+cp "$out/synth/$unit.v" "$results/1_2_yosys.v"
+cp "$layout/wme_unit.sdc" "$results/1_2_yosys.sdc"
+make -f "$FLOW_HOME/Makefile" \
+  DESIGN_CONFIG="$layout/config.mk" \
+  WORK_HOME="$flow" \
+  WME_UNIT="$unit" \
+  WME_NETLIST="$out/synth/$unit.v" \
+  OPENROAD_EXE="$(command -v laypnr)" \
+  NUM_CORES="${NUM_CORES:-4}" \
+  POST_SYNTH_TCL="$root/tools/pnr_synth.tcl" \
+  POST_FINAL_REPORT_TCL="$root/tools/pnr_final.tcl" \
+  -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
+  finish 2>&1 | tee "$out/flow.log"
+
+# Results where the equivalence and gate-level runs look for them
+ln -sfn flow/results/asap7/$unit/base/6_final.v "$out/final.v"
+python3 "$layout/report.py" "$out"
