@@ -10,7 +10,7 @@ PERF_LOGS := top_perf_top_41 top_perf_top_c_42 top_perf_top_nopair_43 top_perf_s
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: all lint test elab coverage formal mutants synth clean
+.PHONY: all lint test elab coverage formal mutants synth pnr clean
 
 all: lint test elab coverage formal mutants
 
@@ -44,6 +44,12 @@ elab:
 # Full-size synthesis and timing at the slow corner
 synth:
 	$(SYNTH_RUN) $(TOP) $(FILES) syn/wme_top.sdc $(BUILD)/synth
+
+# Layout of each unit at full size (UNIT=wme_cur for one), then the table of all
+UNITS := wme_ctl wme_sched wme_rdma wme_wdma wme_swm wme_cur wme_mvp wme_ime wme_fme wme_bip
+pnr:
+	status=0; for unit in $(or $(UNIT),$(UNITS)); do $(PNR_RUN) $$unit $(BUILD)/$$unit || status=1; done; \
+	python3 syn/layout/report.py $(addprefix $(BUILD)/,$(or $(UNIT),$(UNITS))) && exit $$status
 
 # Equivalence of each routed unit with its RTL (UNIT=wme_cur for one, RTL_COMMIT
 # for the RTL of a commit instead of the working tree)

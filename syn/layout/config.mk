@@ -1,0 +1,49 @@
+# Layout of one unit of wme_top in the OpenROAD flow scripts, ASAP7.
+# WME_UNIT names the unit and WME_NETLIST its synthesized netlist.
+export WME_UNIT ?= wme_cur
+export WME_NETLIST ?= $(abspath build/pnr/$(WME_UNIT)/synth/$(WME_UNIT).v)
+LAYOUT_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(WME_UNIT)
+export DESIGN_NICKNAME = $(WME_UNIT)
+export SYNTH_NETLIST_FILES = $(WME_NETLIST)
+export SDC_FILE = $(abspath $(LAYOUT_DIR)wme_unit.sdc)
+
+# The SDC times the reset once it is buffered
+export WME_LAYOUT = 1
+
+# Corners
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Register-file and RAM macros of the wrappers in rtl/common
+MACRO_DIR = $(PLATFORM_DIR)
+export ADDITIONAL_LEFS = $(MACRO_DIR)/lef/fakeregfile_128x64.lef \
+                         $(MACRO_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(MACRO_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                         $(MACRO_DIR)/lib/NLDM/fakeram7_256x32.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement. Units with far more port bits than cells get a
+# lower utilization, so that the die's edge holds every pin (about 18 pins a
+# micron of perimeter on the four layers below).
+CORE_UTILIZATION_wme_cur = 30
+CORE_UTILIZATION_wme_bip = 22
+export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(WME_UNIT)),45)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON ?= 0.10
+
+# Timing repair aims past zero, because routed wires and the fast corner take
+# back a little of what the estimates gave
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 20
+
+# The job table alone is 4,212 input bits, so pins go on two layers each way.
+# Pins on every track of M4 broke the spacing rules, so they keep the default
+# of every second track.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
