@@ -27,15 +27,15 @@ test:
 
 # One-line RTL faults of the mutant table, each against its test
 mutants:
-	dv/mutants/run_mutants.sh $(BUILD)/mutants
+	+dv/mutants/run_mutants.sh $(BUILD)/mutants
 
 # Line and branch coverage of rtl/ in Verilator over every test
 coverage:
-	dv/coverage/run_coverage.sh
+	+dv/coverage/run_coverage.sh $(BUILD)/coverage $(FILTER)
 
 # SymbiYosys jobs of dv/formal
 formal:
-	dv/formal/run_formal.sh
+	+dv/formal/run_formal.sh $(BUILD)/formal
 
 # Structural check: no latch, loop, undriven or multiply driven net
 elab:
