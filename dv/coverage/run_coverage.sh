@@ -71,10 +71,10 @@ run() {
   [ "$init" = - ] || plusargs+=(+verilator+rand+reset+2)
   local verdict=$out/verdicts/$name
   [ -x "$binary" ] || { echo "FAIL $name (not built)" >"$verdict"; return; }
-  local began=$SECONDS
-  timeout "$limit" "$binary" "${plusargs[@]}" >"$log" 2>&1
-  local rc=$?
-  echo "$name $((SECONDS - began))" >>"$out/seconds.new"
+  local TIMEFORMAT='%U %S' rc
+  { time timeout "$limit" "$binary" "${plusargs[@]}" >"$log" 2>&1; } 2>"$out/log/$name.cpu"
+  rc=$?
+  echo "$name $(awk '{printf "%d", $1 + $2 + 0.5}' "$out/log/$name.cpu")" >>"$out/seconds.new"
   if [ $rc -eq 0 ] && grep -qE '(^|: )[1-9][0-9]* passed, 0 failed' "$log" && [ -s "$out/dat/$name.dat" ]; then
     echo "PASS $name" >"$verdict"
   elif [ $rc -eq 124 ]; then
@@ -86,8 +86,8 @@ run() {
 export -f build_name build run
 export out limit build_limit
 
-# Longest tests first, by the last run in OUTDIR or else dv/test_seconds.txt, which
-# holds the simulator's seconds; a test in neither starts first
+# Longest tests first, by the CPU seconds of the last run in OUTDIR or else
+# dv/test_seconds.txt, which holds the simulator's; a test in neither starts first
 touch "$out/seconds.txt"
 rm -f "$out/seconds.new" "$out/built.txt"
 history=$out/seconds.txt
