@@ -35,7 +35,6 @@ make -f "$FLOW_HOME/Makefile" \
   WME_NETLIST="$out/synth/$unit.v" \
   OPENROAD_EXE="$(command -v laypnr)" \
   NUM_CORES="${NUM_CORES:-4}" \
-  POST_SYNTH_TCL="$root/tools/pnr_synth.tcl" \
   POST_FINAL_REPORT_TCL="$root/tools/pnr_final.tcl" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
   finish 2>&1 | tee "$out/flow.log"
