@@ -27,6 +27,10 @@ export ADDITIONAL_LIBS = $(MACRO_DIR)/lib/NLDM/fakeregfile_128x64.lib \
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Macros go in columns with their pins facing a channel of cells
+export MACRO_PLACEMENT_TCL = $(abspath $(LAYOUT_DIR)macro_columns.tcl)
+export WME_MACRO_CHANNEL ?= 10
+
 # Floorplan and placement. Units with far more port bits than cells get a
 # lower utilization, so that the die's edge holds every pin (about 18 pins a
 # micron of perimeter on the four layers below).

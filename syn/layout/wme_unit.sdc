@@ -4,12 +4,23 @@ set unit $::env(WME_UNIT)
 set clock_period 2080
 
 create_clock -name core_clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 40 [get_clocks core_clk]
 
-# Ports are timed against a virtual copy of the clock. Layout gives it the
-# latency of this unit's own tree, because the registers of the neighbouring
-# units sit behind trees of about the same latency.
-create_clock -name unit_clk -period $clock_period
-set_clock_uncertainty 40 [get_clocks {core_clk unit_clk}]
+# In layout, port delays count from the clock at one of the unit's registers,
+# because the registers of the neighbouring units sit behind trees of about the
+# same latency, at each corner. A virtual clock that followed the tree took the
+# fast corner's latency at one end of a path and the slow corner's at the other,
+# some 130 ps apart.
+set port_clock [list -clock core_clk]
+if {[info exists ::env(WME_LAYOUT)]} {
+  set reference_pins {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {[regexp {/CLK$} [get_full_name $pin]]} {
+      lappend reference_pins [get_full_name $pin]
+    }
+  }
+  lappend port_clock -reference_pin [get_pins [lindex [lsort $reference_pins] 0]]
+}
 
 # Port budgets. Every link between units is given a time after the clock edge
 # by which the sending unit must drive its port; the receiving unit sees it
@@ -59,29 +70,29 @@ proc budget_inputs {names send_time} {
   set ports [unit_ports $names]
   if {[llength $ports] > 0} {
     set arrival [expr {$send_time + $::wire_between_units}]
-    set_input_delay -max $arrival -clock unit_clk $ports
-    set_input_delay -min $::unit_input_min -clock unit_clk $ports
+    set_input_delay -max $arrival {*}$::port_clock $ports
+    set_input_delay -min $::unit_input_min {*}$::port_clock $ports
   }
 }
 
 proc budget_outputs {names send_time} {
   set ports [unit_ports $names]
   if {[llength $ports] > 0} {
-    set_output_delay -max [expr {$::clock_period - $send_time}] -clock unit_clk $ports
-    set_output_delay -min $::unit_output_min -clock unit_clk $ports
+    set_output_delay -max [expr {$::clock_period - $send_time}] {*}$::port_clock $ports
+    set_output_delay -min $::unit_output_min {*}$::port_clock $ports
   }
 }
 
 proc top_inputs {names} {
   set ports [unit_ports $names]
-  set_input_delay -max $::top_input_max -clock unit_clk $ports
-  set_input_delay -min $::top_input_min -clock unit_clk $ports
+  set_input_delay -max $::top_input_max {*}$::port_clock $ports
+  set_input_delay -min $::top_input_min {*}$::port_clock $ports
 }
 
 proc top_outputs {names} {
   set ports [unit_ports $names]
-  set_output_delay -max $::top_output_max -clock unit_clk $ports
-  set_output_delay -min $::top_output_min -clock unit_clk $ports
+  set_output_delay -max $::top_output_max {*}$::port_clock $ports
+  set_output_delay -min $::top_output_min {*}$::port_clock $ports
 }
 
 # Defaults: every link carries registered data
@@ -91,20 +102,11 @@ foreach port [all_inputs] {
     lappend data_inputs $port
   }
 }
-set_input_delay -max [expr {$registered_time + $wire_between_units}] -clock unit_clk $data_inputs
-set_input_delay -min $unit_input_min -clock unit_clk $data_inputs
-set_output_delay -max [expr {$clock_period - $registered_time}] -clock unit_clk [all_outputs]
-set_output_delay -min $unit_output_min -clock unit_clk [all_outputs]
+set_input_delay -max [expr {$registered_time + $wire_between_units}] {*}$port_clock $data_inputs
+set_input_delay -min $unit_input_min {*}$port_clock $data_inputs
+set_output_delay -max [expr {$clock_period - $registered_time}] {*}$port_clock [all_outputs]
+set_output_delay -min $unit_output_min {*}$port_clock [all_outputs]
 set_load 2.0 [all_outputs]
-
-# Feedthroughs. A path from an input port straight to an output port is timed
-# against the virtual clock at both ends, and that clock follows the tree of the
-# fast corner at its early end and of the slow corner at its late end. Such a
-# path would be charged the difference between the corners (some 70 ps) once for
-# setup and once for hold, which the neighbouring units, on the same corner, never
-# see. The port times above stay the budget; only the clock latency is left out.
-set_max_delay $clock_period -ignore_clock_latency -from $data_inputs -to [all_outputs]
-set_min_delay 0 -ignore_clock_latency -from $data_inputs -to [all_outputs]
 
 # Abort comes straight from ctl's register to every unit
 budget_inputs abort_i $direct_time
@@ -168,6 +170,6 @@ switch $unit {
 
 # The reset tree is built in layout; synthesis leaves the reset untimed
 if {[info exists ::env(WME_LAYOUT)]} {
-  set_input_delay -max $top_input_max -clock unit_clk [get_ports rst_ni]
-  set_input_delay -min $top_input_min -clock unit_clk [get_ports rst_ni]
+  set_input_delay -max $top_input_max {*}$::port_clock [get_ports rst_ni]
+  set_input_delay -min $top_input_min {*}$::port_clock [get_ports rst_ni]
 }

@@ -1,0 +1,74 @@
+# Macros in columns from the left edge of the core, pins facing right
+#
+# Every macro of the kit has all its pins on its left edge, one M4 pin on every
+# third track, with the macro's own power rails and obstructions on M4 ending
+# 24 nm inside the pins. Where a vertical M5 track fell inside the pins, the
+# router dropped vias on them whose enclosure reached the rails, and left some
+# hundred violations a macro; it also failed where a pin edge faced another macro
+# 2 to 5 um away. So each macro is mirrored (MY) to face a channel of cells, and
+# its pin edge is put 4 nm short of an M5 track, which keeps all M5 tracks off
+# the pins.
+set block [ord::get_db_block]
+set core [$block getCoreArea]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+
+proc to_dbu {microns} {
+  return [expr {round($microns * $::dbu)}]
+}
+
+set halo [to_dbu [lindex $::env(MACRO_PLACE_HALO) 0]]
+set channel [to_dbu $::env(WME_MACRO_CHANNEL)]
+set m5_pitch [to_dbu 0.048]
+set m5_offset [to_dbu 0.012]
+set row_pitch [to_dbu 2.16]
+
+# Macros by master, tallest first, in name order
+set macros {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    lappend macros [list [$master getHeight] [$inst getName] $inst]
+  }
+}
+set macros [lsort -index 1 $macros]
+set macros [lsort -integer -decreasing -index 0 $macros]
+
+set x_left [expr {[$core xMin] + $halo}]
+set y_bottom [expr {[$core yMin] + $halo}]
+set y_top [expr {[$core yMax] - $halo}]
+set x [expr {$x_left}]
+set y $y_bottom
+set column_width 0
+
+foreach entry $macros {
+  set inst [lindex $entry 2]
+  set master [$inst getMaster]
+  set width [$master getWidth]
+  set height [$master getHeight]
+
+  # Next column once this one is full
+  if {$y + $height > $y_top} {
+    set x [expr {$x + $column_width + $channel}]
+    set y $y_bottom
+    set column_width 0
+  }
+
+  # Pin edge 4 nm short of an M5 track
+  set edge [expr {$x + $width}]
+  set phase [expr {($edge - $m5_offset) % $m5_pitch}]
+  set shift [expr {($m5_pitch - [to_dbu 0.004] - $phase + $m5_pitch) % $m5_pitch}]
+  set place_x [expr {$x + $shift}]
+
+  # Bottom on a common multiple of the M4 pitch and the row height
+  set place_y [expr {(($y + $row_pitch - 1) / $row_pitch) * $row_pitch}]
+  if {$place_x + $width > [$core xMax] - $halo || $place_y + $height > $y_top} {
+    error "macro_columns.tcl: [$inst getName] does not fit in the core"
+  }
+
+  place_macro -macro_name [$inst getName] -orientation MY -exact \
+    -location [list [expr {double($place_x) / $dbu}] [expr {double($place_y) / $dbu}]]
+  $inst setPlacementStatus LOCKED
+
+  set column_width [expr {max($column_width, $width + $shift)}]
+  set y [expr {$place_y + $height + 2 * $halo}]
+}
