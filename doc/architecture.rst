@@ -412,6 +412,36 @@ vector-cost table entries, multiplies them by the lambda held with the search an
 the products, three stages that run alongside the SAD lanes. There is no per-job
 table to reload, so a job boundary needs no drain in fme.
 
+Synthesis of ``wme_fme`` alone (the script of ``make synth`` with ``wme_fme`` as the top
+and the same 2080 ps clock at the slow corner) gives these figures for the design
+before this schedule, with one 17-sample-wide filter and every plane doubled, and
+after it. Slack is the synthesis tool's layout estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - wme_fme
+     - Before
+     - After
+   * - Cells
+     - 1,525,390
+     - 1,063,728
+   * - Registers
+     - 145,523
+     - 95,483
+   * - Plane registers
+     - 103,312
+     - 63,072
+   * - Filter registers
+     - 18,715
+     - 10,195
+   * - Area (um2)
+     - 200,645
+     - 139,877
+   * - Slack at 2080 ps
+     - 70 ps
+     - 38 ps
+
 wme_bip
 ~~~~~~~
 
