@@ -889,6 +889,8 @@ module tb_wme_ime;
     for (int ring = 0; ring < phase.rings; ring++) begin
       filled_seq[ring_window[ring]] <= seq_t'(phase.seq_base[ring]);
     end
+    // The fill limit looks at the searches from result_next on
+    result_next = 0;
     if (phase.prefill) begin
       for (int ring = 0; ring < phase.rings; ring++) begin
         while (fill_allowed(
@@ -900,10 +902,9 @@ module tb_wme_ime;
         filled_seq[ring_window[ring]] <= seq_t'(phase.seq_base[ring] + ring_filled[ring]);
       end
     end
-    cmd_next = 0;
+    cmd_next   = 0;
     block_next = 0;
-    result_next = 0;
-    done_next = 0;
+    done_next  = 0;
     read_log.delete();
     read_cycle_log.delete();
     phase_start = cycle;
