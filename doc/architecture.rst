@@ -287,14 +287,15 @@ sched picks the next job by the start rule, assigns windows (one per search, exc
 that a search of picture B shares the window of a search of picture A on the same
 reference when pairing is on; chained when a walk has at most two windows and a
 range above 32 or is merged), rotates the rings from stripe to stripe, requests
-stripe centres from mvp up to two stripes ahead, sends window and block commands, and issues searches. A producer that has
-left the job table counts as started, because ctl retires an entry only after its
-completion. The next job starts once the previous job's last stripe request has been
-accepted. Two job contexts hold the jobs in flight, each stage reads the context of
-the stripe it works on, and a context is freed after its job's last search and block
-command. The stripe look-ahead runs across the job boundary, so the next job's
-predictor reads and first fills overlap the previous job's last stripe; a boundary
-costs about 270 cycles at 20 blocks wide (``top_perf_top_41``).
+stripe centres from mvp up to two stripes ahead, sends window and block commands,
+and issues searches. A producer that has left the job table counts as started,
+because ctl retires an entry only after its completion. The next job starts once the
+previous job's last stripe request has been accepted. Two job contexts hold the jobs
+in flight, each stage reads the context of the stripe it works on, and a context is
+freed after its job's last search and block command. The stripe look-ahead runs across the job boundary, so the next job's
+predictor reads and first fills overlap the previous job's last stripe. With the
+rings rotating and the integer search's cost table double-buffered, a boundary costs
+about 7 cycles at 20 blocks wide (``top_perf_top_41``).
 
 wme_rdma
 ~~~~~~~~
