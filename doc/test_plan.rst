@@ -291,11 +291,11 @@ ones expected to hit the row's points; other tests may hit them as well.
        sizes run as invalid jobs between them), one-block-wide jobs of more than 128
        stripes, one-block-high jobs reading the field of the job before them, the last
        job in the ring, a doorbell during the last stripe and a ring that wraps, all at
-       300-cycle reads with write backpressure. The port's read bytes must equal the
-       read counters.
+       300-cycle reads with write backpressure, and batches of random jobs of any
+       window layout. The port's read bytes must equal the read counters.
      - none
-     - fill_layouts, fill_one_stripe, fill_thin, fill_ring_end, fill_layouts_32 (at
-       ``-GReadBursts=32``)
+     - fill_layouts, fill_one_stripe, fill_thin, fill_ring_end, fill_random,
+       fill_layouts_32 (at ``-GReadBursts=32``)
    * - Abort and SLVERR or DECERR on a reference read of the next stripe's fill, or of
        the next job's first stripe while the previous job's last stripe runs, at 64 and
        32 read bursts

@@ -684,7 +684,71 @@ task t_fill_ring_end();
   fill_print_boundaries(what, jobs, since);
 endtask
 
+// Random job of any window layout that passes validation
+function wme_desc fill_random_job();
+  wme_desc d;
+  int w;
+  int h;
+  int refs_a;
+  int refs_b;
+  bit merged;
+  w = $urandom_range(0, 3) == 0 ? 16 : $urandom_range(16, 144);
+  h = $urandom_range(0, 3) == 0 ? 16 : $urandom_range(16, 112);
+  refs_a = $urandom_range(1, 2);
+  merged = $urandom_range(0, 3) == 0;
+  d = p_job(w, h, $urandom_range(0, 40) - 20, $urandom_range(0, 16) - 8, refs_a);
+  d.level_cplus = $urandom_range(0, 1);
+  d.frac_enable = $urandom_range(0, 1);
+  d.merged = merged;
+  d.range_x = merged ? $urandom_range(16, 96) : $urandom_range(0, 48);
+  d.range_y = $urandom_range(0, 24);
+  d.refine_x = $urandom_range(0, d.range_x < 8 ? d.range_x : 8);
+  d.refine_y = $urandom_range(0, d.range_y < 6 ? d.range_y : 6);
+  if ($urandom_range(0, 1)) begin
+    refs_b = $urandom_range(1, 2);
+    add_picture_b(d, $urandom_range(0, 20) - 10, $urandom_range(0, 8) - 4, refs_b);
+    d.pairing = $urandom_range(0, 1);
+    // A merged pair with pairing fits two windows only when picture B shares them all
+    if (merged) begin
+      d.pairing = 1;
+      if (refs_b > refs_a) d.refs_b = refs_a;
+      for (int s = 0; s < d.refs_b; s++) d.ref_pic[2+s] = d.ref_pic[s];
+    end else if (d.pairing) begin
+      case ($urandom_range(0, 2))
+        0: d.ref_pic[2] = d.ref_pic[0];
+        1: if (refs_b == 2) d.ref_pic[3] = d.ref_pic[refs_a - 1];
+        default: ;
+      endcase
+    end
+  end
+  if ($urandom_range(0, 2) != 0) add_temporal(d, $urandom_range(0, 160) - 80, $urandom_range(0, 60) - 30);
+  return d;
+endfunction
+
+// Batches of random jobs, each batch queued before its doorbell
+task t_fill_random(int batches);
+  wme_desc jobs[$];
+  string what;
+  bit ok;
+  fill_start();
+  for (int b = 0; b < batches; b++) begin
+    what = $sformatf("random batch %0d", b);
+    stage_begin(what);
+    jobs.delete();
+    repeat ($urandom_range(3, 6)) jobs.push_back(fill_random_job());
+    foreach (jobs[k])
+      $display("fill: %s: job %0d, %0dx%0d, pair %0d, refs %0d+%0d, pairing %0d, merged %0d, +-%0d by +-%0d, c+ %0d",
+               what, k, jobs[k].width, jobs[k].height, jobs[k].pair, jobs[k].refs_a, jobs[k].refs_b,
+               jobs[k].pairing, jobs[k].merged, jobs[k].range_x, jobs[k].range_y,
+               jobs[k].level_cplus);
+    fill_run(what, jobs, ok);
+    if (!ok) return;
+    foreach (jobs[k]) fill_expect_reason(what, k, 0);
+  end
+endtask
+
 task run_fill(string name, output bit found);
+  int count;
   found = 1;
   case (name)
     "fill_layouts": t_fill_layouts();
@@ -695,6 +759,10 @@ task run_fill(string name, output bit found);
     "fill_ring_end": t_fill_ring_end();
     "fill_b40": t_range_perf(name, 320, 720, 2, 40, 24, 0);
     "fill_b33": t_range_perf(name, 320, 720, 2, 33, 24, 0);
+    "fill_random": begin
+      if (!$value$plusargs("batches=%d", count)) count = 6;
+      t_fill_random(count);
+    end
     default: found = 0;
   endcase
 endtask
