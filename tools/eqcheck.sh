@@ -7,7 +7,8 @@
 # hints; SYNTH_NETLIST, the netlist that layout started from, should come out
 # byte for byte the same, which source.txt records. Only a proof passes: exit
 # 1 is a difference, 2 no answer, and every other code a run that could not be
-# made.
+# made. EQ_BUDGET_S, EQ_RSS_GB, EQ_MAX_SIZE and EQ_THREADS set the wall time,
+# memory, flat design size and threads of the checker.
 set -euo pipefail
 unit=$1
 netlist=$2
@@ -18,6 +19,8 @@ root=$(cd "$(dirname "$0")/.." && pwd -P)
 lib=$FLOW_HOME/platforms/asap7/lib/NLDM
 sdc=${EQ_SDC:-$root/syn/layout/wme_unit.sdc}
 budget=${EQ_BUDGET_S:-3600}
+memory=${EQ_RSS_GB:-10}
+max_size=${EQ_MAX_SIZE:-134217728}
 threads=${EQ_THREADS:-2}
 
 [ -s "$netlist" ] || { echo "eqcheck.sh: no netlist at $netlist" >&2; exit 5; }
@@ -129,6 +132,8 @@ done
   echo "reset_cycles: 2"
   echo "hints: ['in/st']"
   echo "budget_wall_s: $budget"
+  echo "budget_rss_gb: $memory"
+  echo "max_size: $max_size"
   echo "threads: $threads"
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
