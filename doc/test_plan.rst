@@ -455,3 +455,35 @@ reset_midtraffic, with the same job points as in the simulator. ``make coverage`
 not run again in full, so the line and branch figures above are from its previous run.
 The points ``stride_padded``, ``gop_level_mid`` and ``pred_saturated`` are reached only by
 the directed tests cover_stride, cover_gop_mid and cover_pred_sat.
+
+Netlists
+--------
+
+Two checks run on netlists rather than RTL. ``make eqcheck UNIT=...`` proves each
+unit netlist of ``make pnr`` equal to the RTL of the unit, with the two RAM macros
+compared at their pins. It proves in ``mode: replace`` after two reset cycles, and
+lets a value that the RTL leaves open (an x default of a case or a read past the end
+of an array) take any value in the netlist. The rebuilt synthesized netlist must come
+out byte for byte the same as the one layout started from, so the RTL that a proof
+names is the RTL of the netlist. ``make gl NETLIST=...`` runs the full-size netlist of
+``make synth`` in the simulator with the kit's cell models and no timing, from
+unknown state.
+
+==========================  ==============================================================
+Run (make gl)               Check
+==========================  ==============================================================
+gl_one_block_4              one_block test at seed 4 over the netlist, against the model
+gl_reset_x                  reset from unknown state over the netlist: every control output
+                            low during reset and known on each of the 200 cycles after it
+rtl_reset_x                 the same over the RTL (also ``top_reset_from_x_1`` in the list)
+rtl_macros_one_block_4      one_block test over the RTL with the macros in place of the
+                            behavioural arrays, as synthesis builds it
+==========================  ==============================================================
+
+The control outputs are the master port's AWVALID, WVALID, ARVALID, BREADY and RREADY,
+the register port's AWREADY, WREADY, BVALID, ARREADY and RVALID, and ``irq_o``. Reset is
+low from time zero for eight cycles, with the bus inputs x for the first four. The
+macro models in ``dv/gl`` read and write on the rising clock edge and hold their read
+data until the next read. They return x for a read of a word written at the same edge,
+and x on an enable or an enabled address spoils the read data or the whole memory, so
+a netlist that relies on either shows it.
