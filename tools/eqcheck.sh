@@ -1,14 +1,9 @@
 #!/usr/bin/env bash
-# Equivalence of one unit netlist, synthesized or routed, with the RTL of the unit.
+# Equivalence of a synthesized or routed unit netlist with the unit's RTL
 # Usage: eqcheck.sh UNIT NETLIST OUTDIR [RTL_COMMIT|-] [SYNTH_NETLIST]
-# The reference is written from the RTL of RTL_COMMIT, or of the working tree
-# with "-". The unit is synthesized again from that RTL with the flags of
-# synth.sh and the unit constraints, to give the checker the inner stages as
-# hints; SYNTH_NETLIST, the netlist that layout started from, should come out
-# byte for byte the same, which source.txt records. Only a proof passes: exit
-# 1 is a difference, 2 no answer, and every other code a run that could not be
-# made. EQ_BUDGET_S, EQ_RSS_GB, EQ_MAX_SIZE and EQ_THREADS set the wall time,
-# memory, flat design size and threads of the checker.
+# RTL_COMMIT "-" takes the working tree. EQ_BUDGET_S, EQ_RSS_GB, EQ_MAX_SIZE
+# and EQ_THREADS set the checker's wall time, memory, design size and threads.
+# Exit 0 is a proof, 1 a difference, 2 no answer, anything else no run.
 set -euo pipefail
 unit=$1
 netlist=$2
@@ -48,7 +43,9 @@ else
   described="commit $(git -C "$root" rev-parse "$commit")"
 fi
 
-# Synthesis again, for the stages; same flags as synth.sh
+# Synthesis again with the flags of synth.sh, for the inner stages that guide
+# the checker. The netlist that layout started from (SYNTH_NETLIST) should come
+# out byte for byte the same, which shows it was built from this RTL.
 libs=()
 for name in SIMPLE AO OA INVBUF; do
   libs+=(--lib "$(ls "$lib"/asap7sc7p5t_${name}_RVT_SS_nldm_*.lib.gz)")

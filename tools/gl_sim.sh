@@ -1,9 +1,6 @@
 #!/usr/bin/env bash
-# Gate-level simulation of a synthesized or routed wme_top netlist.
+# Gate-level simulation of a wme_top netlist from x, without timing
 # Usage: gl_sim.sh NETLIST OUTDIR FILELIST TOP SEED [PLUSARGS...]
-# The netlist runs from x with the kit's RVT cell models and no specify blocks.
-# Its top module is renamed to wme_top_netlist in a copy under OUTDIR, so that
-# dv/gl/wme_top.sv can stand in for wme_top with the parameters of the RTL.
 set -euo pipefail
 netlist=$1
 out=$2
@@ -16,6 +13,7 @@ mkdir -p "$out"
 
 [ -s "$netlist" ] || { echo "gl_sim.sh: no netlist at $netlist" >&2; exit 1; }
 grep -q '^module wme_top *(' "$netlist" || { echo "gl_sim.sh: no module wme_top in $netlist" >&2; exit 1; }
+# A renamed copy, so that dv/gl/wme_top.sv can take the parameters of the RTL
 sed 's/^module wme_top *(/module wme_top_netlist(/' "$netlist" > "$out/wme_top_netlist.v"
 
 models=()
