@@ -1,8 +1,4 @@
-// Simulation model of the ASAP7 single-port RAM macro at its Liberty pins, for
-// gate-level runs only. A cycle with ce_in high writes when we_in is high and
-// reads otherwise. The read data holds through writes and idle cycles. Any x
-// on ce_in, we_in or the address of an enabled cycle spoils the memory or the
-// read data.
+// Single-port RAM macro at its Liberty pins, for gate-level runs
 module fakeram7_256x32 (
     input logic clk,
 
@@ -17,6 +13,8 @@ module fakeram7_256x32 (
 
   logic [31:0] storage[Words];
 
+  // The read data holds through writes and idle cycles. An x on a control or
+  // on the address of an enabled cycle spoils the memory or the read data.
   always @(posedge clk) begin
     if (ce_in === 1'b0) begin
       // idle

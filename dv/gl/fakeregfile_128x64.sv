@@ -1,8 +1,4 @@
-// Simulation model of the ASAP7 register-file macro at its Liberty pins, for
-// gate-level runs only. Reads and writes take the rising edge of their own
-// clock, and the read data holds until the next read. A read of the word that
-// is written at the same edge gives x, as does any x on an enable or on the
-// address of an enabled port, so that a netlist relying on either shows up.
+// Register-file macro at its Liberty pins, for gate-level runs
 module fakeregfile_128x64 (
     input logic rclk,
     input logic wclk,
@@ -22,7 +18,7 @@ module fakeregfile_128x64 (
 
   logic [Bits-1:0] storage[Words];
 
-  // Write port
+  // Write port. An x on the enable or on an enabled address spoils every word.
   always @(posedge wclk) begin
     if (wen_in === 1'b1 && !$isunknown(waddr_in)) begin
       for (int bit_index = 0; bit_index < Bits; bit_index++) begin
@@ -36,7 +32,8 @@ module fakeregfile_128x64 (
     end
   end
 
-  // Read port
+  // Read port. The data holds until the next read. A read of the word written
+  // at the same edge gives x, since the wrapper leaves it undefined.
   always @(posedge rclk) begin
     if (ren_in === 1'b1 && !$isunknown(raddr_in)) begin
       if (wen_in !== 1'b0 && (waddr_in === raddr_in || $isunknown(waddr_in))) begin

@@ -1,11 +1,6 @@
 #!/usr/bin/env bash
-# Gate-level runs of a full wme_top netlist. Beside them, the reset check over
-# the RTL for comparison, and the one-block test over the RTL with the macro
-# models in place of the behavioural arrays, as synthesis builds it. Prints one
-# line a run with its wall time and peak memory.
+# Gate-level runs of a full wme_top netlist, with two RTL runs beside them
 # Usage: run_gl.sh NETLIST OUTDIR [FILTER]
-# A run passes when the simulator exits 0 and its log ends with
-# "N passed, 0 failed" for N > 0.
 set -uo pipefail
 netlist=$(realpath -m "$1")
 out=$(realpath -m "$2")
@@ -16,6 +11,7 @@ sim=${SIM_RUN:-$root/tools/sim.sh}
 limit=${GL_TIMEOUT:-14400}
 mkdir -p "$out"
 
+# The last run is the RTL built with the macro models, as synthesis builds it
 runs=(
   "rtl_reset_x|$sim dv/gl/reset_x_rtl.f tb_wme_reset_x 1 -"
   "gl_reset_x|$gl_sim $netlist $out/gl_reset_x dv/gl/reset_x.f tb_wme_reset_x 1"
@@ -23,6 +19,7 @@ runs=(
   "rtl_macros_one_block_4|$sim dv/gl/macros_rtl.f tb_wme_top 4 - +test=one_block"
 )
 
+# A run passes on exit 0 with a closing "N passed, 0 failed", N > 0
 failed=0
 ran=0
 for entry in "${runs[@]}"; do

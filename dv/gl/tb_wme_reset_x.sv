@@ -1,7 +1,4 @@
-// Reset from an unknown start. Every register of the block starts at x and
-// reset is low from time zero, with the bus inputs unknown at first and idle
-// later. Every control output must be low during reset and known (0 or 1) on
-// every cycle after its release. Runs over the RTL and over the synthesized netlist alike.
+// Reset from unknown state, over the RTL or the netlist
 module tb_wme_reset_x;
 
   localparam int unsigned ResetCycles = 8;

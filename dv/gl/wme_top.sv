@@ -1,6 +1,4 @@
-// Stands in for wme_top over the synthesized netlist, whose top module the
-// gate-level script renames to wme_top_netlist. The netlist was built with the
-// default configuration and flattens every struct port to a vector.
+// wme_top over the netlist, whose top module the gate-level script renames
 module wme_top #(
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg,
     parameter type axi_req_t = wme_pkg::axi_req_t,
