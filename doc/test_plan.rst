@@ -301,6 +301,11 @@ ones expected to hit the row's points; other tests may hit them as well.
        32 read bursts
      - none
      - fill_abort, fill_rderr, fill_abort_32, fill_rderr_32
+   * - Write data or write responses held for thousands of cycles from the last columns
+       of a stripe or from the next job's first reference read, and a read address
+       channel that takes one address in six, at 64 and 32 read bursts
+     - none
+     - fill_stall, fill_stall_32 (at ``-GReadBursts=32``)
    * - Array occupancy of two references at ±40 and ±33 by ±24; every occupancy and
        throughput test also prints the read port's bound (read bytes per search at the
        port over the 13.1 bytes per cycle of ``unit_rdma_s1``, against the array's

@@ -684,6 +684,68 @@ task t_fill_ring_end();
   fill_print_boundaries(what, jobs, since);
 endtask
 
+// Memory held back while the next stripe or job fills: write data stalled or write
+// responses held for a while, from the last columns of a stripe or from the next
+// job's first reference read, and a slow read address channel throughout
+task t_fill_stall_case(int shape, int next_shape, int w, int h, fill_hook_e hook, bit hold_b,
+                       int cycles);
+  wme_desc jobs[$];
+  string what;
+  int units;
+  int nth;
+  int target;
+  bit ok;
+  what = $sformatf("%s held %0d cycles from %s, %s", hold_b ? "write responses" : "write data",
+                   cycles, hook == FillAtNextReads ? "the next job's first read" :
+                   "the last columns before the last stripe", stage_shape_name(shape));
+  stage_begin(what);
+  jobs.push_back(fill_job(shape, w, h));
+  jobs.push_back(fill_job(next_shape, 64, 48));
+  jobs.push_back(fill_job(shape + 1, 48, 32));
+  target = env.sb.completions_ok + jobs.size();
+  stage_submit(jobs);
+  units = fill_unit_count(0);
+  ok = 1;
+  if (hook == FillAtNextReads) begin
+    stage_wait_event(what, 1, int'(StageRef), 1, ok);
+  end else begin
+    nth = fill_records_before(0, units - 1) - 3;
+    while (fill_records_seen(0) < nth) @(posedge vif.clk);
+  end
+  if (!ok) return;
+  if (hold_b) stage_hold_b = 1;
+  else env.slave.w_stall = 1;
+  env.wait_cycles(cycles);
+  stage_release();
+  stage_wait_done(what, target, ok);
+  if (!ok) return;
+  env.check_counters();
+  foreach (jobs[k]) fill_expect_reason(what, k, 0);
+endtask
+
+task t_fill_stall();
+  wme_desc jobs[$];
+  bit ok;
+  fill_start();
+  t_fill_stall_case(1, 2, 96, 96, FillAtRecords, 0, 4000);
+  if (env.tally.failed != 0) return;
+  t_fill_stall_case(2, 1, 96, 64, FillAtNextReads, 0, 3000);
+  if (env.tally.failed != 0) return;
+  t_fill_stall_case(4, 3, 112, 48, FillAtRecords, 1, 3000);
+  if (env.tally.failed != 0) return;
+  t_fill_stall_case(0, 4, 128, 48, FillAtNextReads, 1, 2500);
+  if (env.tally.failed != 0) return;
+  // Read addresses taken one cycle in six
+  stage_begin("slow read address channel");
+  env.slave.ar_ready_pct = 15;
+  jobs.push_back(fill_merged_p(96, 64, 1, 96, 1, 24));
+  jobs.push_back(fill_paired_b(96, 64, 0, 0));
+  jobs.push_back(fill_three(96, 64, 2, 1));
+  jobs.push_back(fill_pair(96, 64, 1, 0, 0));
+  fill_run("slow read address channel", jobs, ok);
+  env.slave.ar_ready_pct = 90;
+endtask
+
 // Random job of any window layout that passes validation
 function wme_desc fill_random_job();
   wme_desc d;
@@ -759,6 +821,7 @@ task run_fill(string name, output bit found);
     "fill_ring_end": t_fill_ring_end();
     "fill_b40": t_range_perf(name, 320, 720, 2, 40, 24, 0);
     "fill_b33": t_range_perf(name, 320, 720, 2, 33, 24, 0);
+    "fill_stall": t_fill_stall();
     "fill_random": begin
       if (!$value$plusargs("batches=%d", count)) count = 6;
       t_fill_random(count);
