@@ -306,6 +306,10 @@ ones expected to hit the row's points; other tests may hit them as well.
        channel that takes one address in six, at 64 and 32 read bursts
      - none
      - fill_stall, fill_stall_32 (at ``-GReadBursts=32``)
+   * - ENABLE cleared at the next job's first fill, and a completion ring of two
+       entries drained slowly while the jobs behind the waiting entry fill and run
+     - none
+     - fill_control
    * - Array occupancy of two references at ±40 and ±33 by ±24; every occupancy and
        throughput test also prints the read port's bound (read bytes per search at the
        port over the 13.1 bytes per cycle of ``unit_rdma_s1``, against the array's

@@ -746,6 +746,64 @@ task t_fill_stall();
   env.slave.ar_ready_pct = 90;
 endtask
 
+// ENABLE cleared at the next job's first fill, then a completion ring of two entries
+// that software drains slowly while the jobs behind the waiting entry fill and run
+task t_fill_control();
+  wme_desc jobs[$];
+  string what;
+  int done;
+  int target;
+  bit ok;
+  bit [31:0] value;
+  longint unsigned cleared;
+
+  fill_start();
+  what = "ENABLE cleared at the next job's first fill";
+  stage_begin(what);
+  for (int k = 0; k < 7; k++) jobs.push_back(fill_job(k, 96, 48));
+  target = env.sb.completions_ok + jobs.size();
+  stage_submit(jobs);
+  stage_wait_event(what, 1, int'(StageRef), 1, ok);
+  if (!ok) return;
+  env.write_reg(RegCtrl, 0);
+  cleared = env.lite.last_w_cycle;
+  env.wait_status_clear(StBusy, StageJobLimit);
+  done = env.sb.completions_ok - stage_done_first;
+  env.check(done >= 2 && done < jobs.size(), $sformatf(
+            "%s: %0d of %0d jobs completed with fetch stopped", what, done, jobs.size()));
+  env.check(stage_last_new_desc_ar <= cleared + StageSlack, $sformatf(
+            "%s: descriptor read offered %0d cycles after ENABLE was cleared", what,
+            longint'(stage_last_new_desc_ar) - longint'(cleared)));
+  read_expect(RegDescCons, env.model.ring(stage_first + done), {what, ": DESC_CONS"});
+  env.enable();
+  stage_wait_done(what, target, ok);
+  if (!ok) return;
+  env.check_counters();
+
+  fill_start(16, 2);
+  what = "completion ring of two entries";
+  stage_begin(what);
+  env.auto_consume = 0;
+  jobs.delete();
+  for (int k = 0; k < 5; k++) jobs.push_back(fill_job(k + 1, 96, 48));
+  target = env.sb.completions_ok + jobs.size();
+  stage_submit(jobs);
+  for (int k = 0; k + 1 < jobs.size(); k++) begin
+    env.wait_status_set(StCmplFull, StageJobLimit);
+    env.wait_cycles($urandom_range(200, 3000));
+    env.check(env.sb.completions_ok == stage_done_first + k + 1, $sformatf(
+              "%s: %0d completions with one entry free in the ring", what,
+              env.sb.completions_ok - stage_done_first));
+    env.consume();
+  end
+  env.auto_consume = 1;
+  stage_wait_done(what, target, ok);
+  if (!ok) return;
+  env.check_counters();
+  env.read_reg(RegStatus, value);
+  env.check(value == 0, $sformatf("%s: STATUS %h at the end", what, value));
+endtask
+
 // Random job of any window layout that passes validation
 function wme_desc fill_random_job();
   wme_desc d;
@@ -822,6 +880,7 @@ task run_fill(string name, output bit found);
     "fill_b40": t_range_perf(name, 320, 720, 2, 40, 24, 0);
     "fill_b33": t_range_perf(name, 320, 720, 2, 33, 24, 0);
     "fill_stall": t_fill_stall();
+    "fill_control": t_fill_control();
     "fill_random": begin
       if (!$value$plusargs("batches=%d", count)) count = 6;
       t_fill_random(count);
