@@ -244,14 +244,14 @@ module wme_fme #(
       int unsigned read;
       int row;
       int clamped;
-      part = 0;
+      part  = 0;
       strip = 0;
-      read = 0;
+      read  = 0;
       for (int seg = 0; seg < NumSegments; seg++) begin
         if (int'(fetch_step_q) >= int'(seg_first_step(seg))) begin
-          part = seg_part(seg);
+          part  = seg_part(seg);
           strip = seg_strip(seg);
-          read = int'(fetch_step_q) - int'(seg_first_step(seg));
+          read  = int'(fetch_step_q) - int'(seg_first_step(seg));
         end
       end
       row = int'(geometry[fetch_buffer_q].row[part]) + FetchRows * int'(read);
@@ -310,34 +310,34 @@ module wme_fme #(
 
   // Interpolation
   wme_fme_filter u_filter (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (abort_i),
-      .taps_i       (engine_cfg_i.taps),
-      .shift_i      (engine_cfg_i.filter_shift),
-      .length_i     (engine_cfg_i.filter_length),
-      .read_valid_i (tag2_valid_q),
-      .read_tag_i   (tag2_q),
-      .read_data_i  (window_read_data_i),
-      .row_write_o  (row_write),
-      .row_buffer_o (row_buffer),
-      .row_part_o   (row_part),
-      .row_strip_o  (row_strip),
-      .row_enable_o (row_enable),
-      .row_index_o  (row_index),
-      .int_rows_o   (int_rows),
-      .hor_rows_o   (hor_rows),
-      .ver_enable_o (ver_enable),
-      .ver_index_o  (ver_index),
-      .ver_rows_o   (ver_rows),
-      .dia_write_o  (dia_write),
-      .dia_buffer_o (dia_buffer),
-      .dia_part_o   (dia_part),
-      .dia_strip_o  (dia_strip),
-      .dia_enable_o (dia_enable),
-      .dia_index_o  (dia_index),
-      .dia_rows_o   (dia_rows),
-      .busy_o       (filter_busy)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (abort_i),
+      .taps_i      (engine_cfg_i.taps),
+      .shift_i     (engine_cfg_i.filter_shift),
+      .length_i    (engine_cfg_i.filter_length),
+      .read_valid_i(tag2_valid_q),
+      .read_tag_i  (tag2_q),
+      .read_data_i (window_read_data_i),
+      .row_write_o (row_write),
+      .row_buffer_o(row_buffer),
+      .row_part_o  (row_part),
+      .row_strip_o (row_strip),
+      .row_enable_o(row_enable),
+      .row_index_o (row_index),
+      .int_rows_o  (int_rows),
+      .hor_rows_o  (hor_rows),
+      .ver_enable_o(ver_enable),
+      .ver_index_o (ver_index),
+      .ver_rows_o  (ver_rows),
+      .dia_write_o (dia_write),
+      .dia_buffer_o(dia_buffer),
+      .dia_part_o  (dia_part),
+      .dia_strip_o (dia_strip),
+      .dia_enable_o(dia_enable),
+      .dia_index_o (dia_index),
+      .dia_rows_o  (dia_rows),
+      .busy_o      (filter_busy)
   );
 
   // Buffer states. A buffer is ready for its pass once the fetch is ReadyStep reads
@@ -515,8 +515,11 @@ module wme_fme #(
       !collect_valid_q && !result_valid_q && !pred_request_q && !shared_busy_q;
 
 `ifndef SYNTHESIS
-  if (seg_first_step(NumSegments) != NumReads || seg_part(NumSegments - 1) != NumPartitions - 1 ||
-      ReadyStep >= NumReads) begin : gen_read_count_check
+  if (seg_first_step(
+          NumSegments
+      ) != NumReads || seg_part(
+          NumSegments - 1
+      ) != NumPartitions - 1 || ReadyStep >= NumReads) begin : gen_read_count_check
     $error("NumReads or NumSegments does not match the strip reads");
   end
 

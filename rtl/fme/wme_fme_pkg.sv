@@ -85,8 +85,8 @@ package wme_fme_pkg;
   typedef struct packed {
     area_ok_t [NumPartitions-1:0]        area_ok;
     fetch_col_t [NumPartitions-1:0][1:0] col;
-    win_row_t [NumPartitions-1:0]   row;
-    mv_diff_t [NumPartitions-1:0]   pred_diff;
+    win_row_t [NumPartitions-1:0]        row;
+    mv_diff_t [NumPartitions-1:0]        pred_diff;
   } geometry_t;
 
   function automatic int unsigned part_x0(int unsigned part);

@@ -110,7 +110,8 @@ module wme_fme_planes
   end
   if (Width <= StripCols) begin : gen_one_strip
     one_strip :
-    assert property (@(posedge clk_i) !((row_write_i && row_strip_i) || (dia_write_i && dia_strip_i)));
+    assert property (@(posedge clk_i)
+        !((row_write_i && row_strip_i) || (dia_write_i && dia_strip_i)));
   end
 `endif
 

@@ -19,13 +19,13 @@ module wme_fme_select
     output logic start_ready_o,
 
     // Search fields of both buffers
-    input mv_t           [1:0][NumPartitions-1:0] best_i,
-    input cost_t         [1:0][NumPartitions-1:0] cost_i,
-    input mv_diff_t      [1:0][NumPartitions-1:0] pred_diff_i,
-    input area_ok_t      [1:0][NumPartitions-1:0] area_ok_i,
-    input logic          [1:0]                    frac_enable_i,
-    input logic          [1:0][LambdaWidth-1:0]   lambda_i,
-    input logic [CostTableEntries-1:0][TableWidth-1:0] cost_table_i,
+    input mv_t      [                 1:0][NumPartitions-1:0] best_i,
+    input cost_t    [                 1:0][NumPartitions-1:0] cost_i,
+    input mv_diff_t [                 1:0][NumPartitions-1:0] pred_diff_i,
+    input area_ok_t [                 1:0][NumPartitions-1:0] area_ok_i,
+    input logic     [                 1:0]                    frac_enable_i,
+    input logic     [                 1:0][  LambdaWidth-1:0] lambda_i,
+    input logic     [CostTableEntries-1:0][   TableWidth-1:0] cost_table_i,
 
     // Lanes
     output logic                                       lane_valid_o,
