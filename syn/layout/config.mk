@@ -29,13 +29,20 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Macros go in columns with their pins facing a channel of cells
 export MACRO_PLACEMENT_TCL = $(abspath $(LAYOUT_DIR)macro_columns.tcl)
-export WME_MACRO_CHANNEL ?= 10
+export WME_MACRO_CHANNEL ?= 20
+export WME_MACRO_MARGIN ?= 15
 
 # Floorplan and placement. Units with far more port bits than cells get a
 # lower utilization, so that the die's edge holds every pin (about 18 pins a
 # micron of perimeter on the four layers below).
 CORE_UTILIZATION_wme_cur = 30
 CORE_UTILIZATION_wme_bip = 22
+
+# Units with many macros get room for their columns, and the channels between
+# them for the cells, without blocking the ports
+CORE_UTILIZATION_wme_wdma = 25
+CORE_UTILIZATION_wme_mvp = 27
+CORE_UTILIZATION_wme_swm = 24
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(WME_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

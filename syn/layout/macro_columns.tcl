@@ -1,13 +1,12 @@
-# Macros in columns from the left edge of the core, pins facing right
+# Macros in columns from near the left edge of the core, pins facing right
 #
 # Every macro of the kit has all its pins on its left edge, one M4 pin on every
-# third track, with the macro's own power rails and obstructions on M4 ending
-# 24 nm inside the pins. Where a vertical M5 track fell inside the pins, the
-# router dropped vias on them whose enclosure reached the rails, and left some
-# hundred violations a macro; it also failed where a pin edge faced another macro
-# 2 to 5 um away. So each macro is mirrored (MY) to face a channel of cells, and
-# its pin edge is put 4 nm short of an M5 track, which keeps all M5 tracks off
-# the pins.
+# third track, with the macro's own power rails ending 24 nm inside the pins.
+# Placed by the stock placer, pin edges that faced another macro 2 to 5 um away
+# left hundreds of routing violations. So each macro is mirrored (MY) to face a
+# channel of cells, and its pin edge is put 4 nm short of an M5 track, so that
+# no M5 track crosses the pins; that was the case at the clean pin edges of the
+# early runs, though it does not clear a narrow channel on its own.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
@@ -18,6 +17,7 @@ proc to_dbu {microns} {
 
 set halo [to_dbu [lindex $::env(MACRO_PLACE_HALO) 0]]
 set channel [to_dbu $::env(WME_MACRO_CHANNEL)]
+set margin [to_dbu $::env(WME_MACRO_MARGIN)]
 set m5_pitch [to_dbu 0.048]
 set m5_offset [to_dbu 0.012]
 set row_pitch [to_dbu 2.16]
@@ -33,7 +33,9 @@ foreach inst [$block getInsts] {
 set macros [lsort -index 1 $macros]
 set macros [lsort -integer -decreasing -index 0 $macros]
 
-set x_left [expr {[$core xMin] + $halo}]
+# The ports along the left edge route to the right past the first column, so
+# that column keeps a margin of cells from the edge
+set x_left [expr {[$core xMin] + $margin}]
 set y_bottom [expr {[$core yMin] + $halo}]
 set y_top [expr {[$core yMax] - $halo}]
 set x [expr {$x_left}]

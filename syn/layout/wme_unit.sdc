@@ -117,8 +117,10 @@ switch $unit {
     top_inputs reg_req_i
     top_outputs {reg_rsp_o irq_o}
     budget_outputs abort_o $direct_time
-    # rdma's ready follows the valid of the descriptor read
+    # rdma's ready follows the valid of the descriptor read, and wdma's that
+    # of the completion entry
     budget_inputs desc_req_ready_i $follow_time
+    budget_inputs completion_ready_i $follow_time
   }
   wme_sched {
     # mvp's stripe centre valid is registered; the ready follows it
@@ -135,6 +137,8 @@ switch $unit {
   wme_wdma {
     top_inputs mem_rsp_i
     top_outputs mem_req_o
+    # The completion ready follows ctl's completion valid
+    budget_outputs completion_ready_o $follow_time
   }
   wme_swm {
     budget_outputs filled_seq_o $direct_time
