@@ -41,7 +41,7 @@ CORE_UTILIZATION_wme_bip = 22
 # Units with many macros get room for their columns, and the channels between
 # them for the cells, without blocking the ports
 CORE_UTILIZATION_wme_wdma = 25
-CORE_UTILIZATION_wme_mvp = 27
+CORE_UTILIZATION_wme_mvp = 24
 CORE_UTILIZATION_wme_swm = 24
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(WME_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
