@@ -408,6 +408,16 @@ its own search has not completely filled. On copies of the RTL, accepting from c
 A search that arrives at fme up to two cycles after its earliest accept keeps the
 64-cycle spacing, and a later one delays the next pass by the difference.
 
+The shared levels have a cost on wide ranges. Their window reads can only come after
+the previous pass is done with them, so a search releases its window slot about 29
+cycles later than with every plane doubled. On ``top_range_b48_62`` (two references
+at ±48 by ±24), simulated on one tree with only fme changed, the array is busy 80.4%
+with the earlier filter and doubled planes, 79.6% with this schedule, and 80.1% with
+the strip filter but every plane doubled (cycles per search 74.3, 76.6 and 74.8).
+``top_range_p48_61`` stays at 70.9% (84.9 and 85.6 cycles per search). Both shapes
+are below their target in either case, and doubling every plane again would add
+22,192 plane registers.
+
 The vector cost of each candidate is computed per search. Each slot looks up the two
 vector-cost table entries, multiplies them by the lambda held with the search and adds
 the products, three stages that run alongside the SAD lanes. There is no per-job
