@@ -253,6 +253,53 @@ one reference at ±48 by ±24 (17 bytes per cycle needed, 77% at most) and Level
 ±48. The shapes that gain are those whose reads fit the port but whose rings were
 full at the stripe start, such as jobs with one or two unchained windows.
 
+Measured
+~~~~~~~~
+
+The figures below were measured by ``make test`` at 300-cycle latency with random
+write backpressure, before and after this change. The later
+ones also include the integer search's double-buffered cost table, which accounts for
+most of the job boundary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Shape
+     - Before
+     - After
+     - Read port bound
+   * - ``top_perf_top_41``
+     - top rung, Level C+, paired
+     - 64.0 cycles per search, 271-cycle job boundary
+     - 64.0, 7-cycle boundary, 93.6% busy
+     - 100%
+   * - ``top_perf_top_c_42``
+     - top rung, Level C, three windows in most jobs
+     - 69 to 73 cycles per search
+     - 72.1, 83.7% busy
+     - 92.8%
+   * - ``top_perf_top_nopair_43``
+     - top rung, pairing off
+     - 69 to 73 cycles per search
+     - 64.0, 92.4% busy
+     - 100%
+   * - ``top_range_merged96_65``
+     - merged ±96 by ±24
+     - 51.7% busy
+     - 66.8% busy
+     - 79.0%
+   * - ``top_range_p48_61``, ``_p40_63``, ``_p33_64``
+     - one reference, ±48, ±40, ±33 by ±24
+     - 69.8%, 69.5%, 69.7% busy
+     - 70.9%, 70.8%, 70.8% busy
+     - 79.0%
+   * - ``top_range_b48_62``
+     - two references, ±48 by ±24 (two chained windows)
+     - 80.1% busy
+     - 79.6% busy
+     - 90.5%
+
 Units
 -----
 
