@@ -257,9 +257,9 @@ Measured
 ~~~~~~~~
 
 The figures below were measured by ``make test`` at 300-cycle latency with random
-write backpressure, before and after this change. The later
-ones also include the integer search's double-buffered cost table, which accounts for
-most of the job boundary.
+write backpressure, before and after this change. The later ones also include the
+integer search's double-buffered cost table, which accounts for most of the job
+boundary.
 
 .. list-table::
    :header-rows: 1
