@@ -854,8 +854,25 @@ task t_fill_random(int batches);
   for (int b = 0; b < batches; b++) begin
     what = $sformatf("random batch %0d", b);
     stage_begin(what);
+    // Every other batch on memory timing of its own
+    if (b % 2 == 1) begin
+      env.slave.read_latency = $urandom_range(10, 600);
+      env.slave.read_spread  = $urandom_range(0, 100);
+      env.slave.ar_ready_pct = $urandom_range(30, 100);
+      env.slave.aw_ready_pct = $urandom_range(30, 100);
+      env.slave.w_ready_pct  = $urandom_range(30, 100);
+    end else begin
+      env.slave.read_latency = 300;
+      env.slave.read_spread  = 60;
+      env.slave.ar_ready_pct = 90;
+      env.slave.aw_ready_pct = FillWriteReady;
+      env.slave.w_ready_pct  = FillWriteReady;
+    end
     jobs.delete();
     repeat ($urandom_range(3, 6)) jobs.push_back(fill_random_job());
+    $display("fill: %s: read latency %0d, ready AR %0d%%, AW %0d%%, W %0d%%", what,
+             env.slave.read_latency, env.slave.ar_ready_pct, env.slave.aw_ready_pct,
+             env.slave.w_ready_pct);
     foreach (jobs[k])
       $display("fill: %s: job %0d, %0dx%0d, pair %0d, refs %0d+%0d, pairing %0d, merged %0d, +-%0d by +-%0d, c+ %0d",
                what, k, jobs[k].width, jobs[k].height, jobs[k].pair, jobs[k].refs_a, jobs[k].refs_b,
