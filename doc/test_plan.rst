@@ -292,7 +292,8 @@ ones expected to hit the row's points; other tests may hit them as well.
        stripes, one-block-high jobs reading the field of the job before them, the last
        job in the ring, a doorbell during the last stripe and a ring that wraps, all at
        300-cycle reads with write backpressure, and batches of random jobs of any
-       window layout. The port's read bytes must equal the read counters.
+       window layout, every other batch on random memory timing. The port's read bytes
+       must equal the read counters.
      - none
      - fill_layouts, fill_one_stripe, fill_thin, fill_ring_end, fill_random,
        fill_layouts_32 (at ``-GReadBursts=32``)
