@@ -32,6 +32,12 @@ export MACRO_PLACEMENT_TCL = $(abspath $(LAYOUT_DIR)macro_columns.tcl)
 export WME_MACRO_CHANNEL ?= 20
 export WME_MACRO_MARGIN ?= 15
 
+# swm's 112 register files in columns of ten, 4 um apart, left 1,600 overflows
+# on M6, the only layer that crosses a column sideways, and the router some
+# 17,000 violations. Gaps between the macros of a column let M2 and M4 through.
+WME_MACRO_GAP_wme_swm = 12
+export WME_MACRO_GAP ?= $(or $(WME_MACRO_GAP_$(WME_UNIT)),4)
+
 # Floorplan and placement. Units with far more port bits than cells get a
 # lower utilization, so that the die's edge holds every pin (about 18 pins a
 # micron of perimeter on the four layers below).
@@ -42,7 +48,7 @@ CORE_UTILIZATION_wme_bip = 22
 # them for the cells, without blocking the ports
 CORE_UTILIZATION_wme_wdma = 25
 CORE_UTILIZATION_wme_mvp = 24
-CORE_UTILIZATION_wme_swm = 24
+CORE_UTILIZATION_wme_swm = 20
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(WME_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -18,6 +18,7 @@ proc to_dbu {microns} {
 set halo [to_dbu [lindex $::env(MACRO_PLACE_HALO) 0]]
 set channel [to_dbu $::env(WME_MACRO_CHANNEL)]
 set margin [to_dbu $::env(WME_MACRO_MARGIN)]
+set gap [expr {max([to_dbu $::env(WME_MACRO_GAP)], 2 * $halo)}]
 set m5_pitch [to_dbu 0.048]
 set m5_offset [to_dbu 0.012]
 set row_pitch [to_dbu 2.16]
@@ -72,5 +73,5 @@ foreach entry $macros {
   $inst setPlacementStatus LOCKED
 
   set column_width [expr {max($column_width, $width + $shift)}]
-  set y [expr {$place_y + $height + 2 * $halo}]
+  set y [expr {$place_y + $height + $gap}]
 }
