@@ -39,6 +39,7 @@ make -f "$FLOW_HOME/Makefile" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
   finish 2>&1 | tee "$out/flow.log"
 
-# Results where the equivalence and gate-level runs look for them
-ln -sfn flow/results/asap7/$unit/base/6_final.v "$out/final.v"
+# Results where the equivalence and gate-level runs look for them, as a copy
+# because the equivalence checker refuses a path through a link
+cp "$results/6_final.v" "$out/final.v"
 python3 "$layout/report.py" "$out"
