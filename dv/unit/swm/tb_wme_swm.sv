@@ -354,7 +354,9 @@ module tb_wme_swm;
     int tile_row;
     int tile_col;
     burst_t burst;
+    wme_swm_pkg::tile_tag_t tag;
     addr = longint'(request.addr);
+    tag  = wme_swm_pkg::tile_tag_t'(request.tag);
     picture = int'(addr >> 30) - 1;
     if (tile_reads == 0) first_read_cycle = cycle;
     last_read_cycle = cycle;
@@ -376,10 +378,10 @@ module tb_wme_swm;
           "tile %h read more often than its fills need", addr));
     if (expected_reads.exists(addr) && expected_reads[addr] > 0) expected_reads[addr]--;
     read_cols.push_back(tile_col);
-    read_rings.push_back(int'(wme_swm_pkg::tile_tag_t'(request.tag).slot) / 8);
+    read_rings.push_back(int'(tag.slot) / 8);
 
     // Reads of later stripes are marked and at most half the bursts are in flight
-    burst.ahead = wme_swm_pkg::tile_tag_t'(request.tag).ahead;
+    burst.ahead = tag.ahead;
     read_marked.push_back(burst.ahead);
     if (burst.ahead) begin
       ahead_reads++;
