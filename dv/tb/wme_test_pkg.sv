@@ -1418,6 +1418,7 @@ package wme_test_pkg;
     `include "wme_tests_order.svh"
     `include "wme_tests_cover.svh"
     `include "wme_tests_fill.svh"
+    `include "wme_tests_hang.svh"
 
     task run(string name);
       int count;
@@ -1468,6 +1469,7 @@ package wme_test_pkg;
           if (!found) run_order(name, found);
           if (!found) run_cover(name, found);
           if (!found) run_fill(name, found);
+          if (!found) run_hang(name, found);
           env.check(found, {"unknown test ", name});
         end
       endcase
