@@ -325,10 +325,11 @@ ones expected to hit the row's points; other tests may hit them as well.
        of its four values at the change. Each order runs at three read timings, with
        the chained window merged at ±64 and unmerged at ±48. Random runs of 20 to 40
        jobs of one or two stripes mix one to four unchained windows with one or two
-       chained windows. A hang fails at the watchdog.
+       chained windows, and one batch of 218 one-stripe jobs walks every order of
+       three of the six layouts. A hang fails at the watchdog.
      - none
      - hang_u1u3c1u3, hang_c1u4c2, hang_lead_u3c1u3 and hang_lead_c1u4c2 (each at
-       ``+lead=0`` to ``3``), hang_random
+       ``+lead=0`` to ``3``), hang_random, hang_triples
 
 The measurement tests check their records against the model like every other test
 and print their figures; ``dv/perf/project.py`` projects them to the full ladder and

@@ -200,16 +200,15 @@ task t_hang_lead(bit chained_first, int lead);
 endtask
 
 // Random job of a layout, one or two stripes, 16 to 64 pixels a side
-function wme_desc hang_random_job(hang_layout_e layout);
+function wme_desc hang_random_job(hang_layout_e layout, int stripes = 0);
   wme_desc d;
   int w;
   int h;
-  int stripes;
   bit cplus;
   bit merged;
   int range_x;
   w = $urandom_range(16, 64);
-  stripes = $urandom_range(1, 2);
+  if (stripes == 0) stripes = $urandom_range(1, 2);
   cplus = $urandom_range(0, 1);
   if (stripes == 1) h = cplus ? $urandom_range(16, 32) : 16;
   else h = cplus ? $urandom_range(33, 64) : $urandom_range(17, 32);
@@ -256,6 +255,34 @@ task t_hang_random();
   hang_run("random", jobs, layouts);
 endtask
 
+// Every order of three layouts in one batch of one-stripe jobs. The layouts follow a
+// de Bruijn sequence, built by appending the highest layout that makes a new triple.
+task t_hang_triples();
+  wme_desc jobs[$];
+  hang_layout_e layouts[$];
+  bit seen[6][6][6];
+  int order[$];
+  int next;
+  order = '{0, 0};
+  do begin
+    next = -1;
+    for (int x = 5; x >= 0 && next < 0; x--)
+      if (!seen[order[$-1]][order[$]][x]) next = x;
+    if (next >= 0) begin
+      seen[order[$-1]][order[$]][next] = 1;
+      order.push_back(next);
+    end
+  end while (next >= 0);
+  env.check(order.size() == 6 * 6 * 6 + 2, $sformatf(
+            "layout sequence of %0d jobs, expected %0d", order.size(), 6 * 6 * 6 + 2));
+  hang_start(0, 256);
+  foreach (order[k]) begin
+    layouts.push_back(hang_layout_e'(order[k]));
+    jobs.push_back(hang_random_job(layouts[k], 1));
+  end
+  hang_run("every order of three layouts", jobs, layouts);
+endtask
+
 task run_hang(string name, output bit found);
   int lead;
   found = 1;
@@ -266,6 +293,7 @@ task run_hang(string name, output bit found);
     "hang_lead_u3c1u3": t_hang_lead(0, lead);
     "hang_lead_c1u4c2": t_hang_lead(1, lead);
     "hang_random": t_hang_random();
+    "hang_triples": t_hang_triples();
     default: found = 0;
   endcase
 endtask
