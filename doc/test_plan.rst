@@ -510,3 +510,14 @@ macro models in ``dv/gl`` read and write on the rising clock edge and hold their
 data until the next read. They return x for a read of a word written at the same edge,
 and x on an enable or an enabled address spoils the read data or the whole memory, so
 a netlist that relies on either shows it.
+
+Measured by ``make gl`` on the netlist of ``make synth`` from the final RTL (1,417,412
+cells, 165,539 of them registers) on a shared, loaded machine. gl_one_block_4 passed
+all 262 checks in 61 s of wall time with a peak of 2.6 GB, gl_reset_x passed in 9 s
+with 1.6 GB, and rtl_reset_x passed. rtl_macros_one_block_4 fails and is listed in
+Known issues, Failing tests. The record queue of wdma has eight entries but enough bits
+for the register-file macros, and the RAM wrapper takes the macro's 7-bit address from
+bits 6 to 0 of a 3-bit address, so the simulation writes and reads x addresses.
+Synthesis happens to tie the missing bits to 0 on both ports, which is why the netlist
+passes. A copy of the netlist with ``irq_o`` driven from a register without reset
+failed gl_reset_x, which shows that the check sees an unknown output.
