@@ -2,7 +2,7 @@
 // range and first address, then parked in the register of its ring; the rings with
 // a free next slot take turns, one fill a cycle, and every in-picture fill hands its
 // tile rows to a request generator, which sends one read a cycle. Rings of the oldest
-// stripe are urgent and go first; fills of later stripes use what is left, with their
+// stripe are urgent and go first; fills of the next stripe use what is left, with their
 // own queue and generator and at most AheadBursts reads in flight. A queued ahead fill
 // whose stripe has become the oldest counts as urgent again.
 module wme_swm_fill #(
@@ -132,6 +132,8 @@ module wme_swm_fill #(
 
   logic [NumRings-1:0] urgent;
   logic [NumRings-1:0] urgent_q;
+  logic [NumRings-1:0] next_stripe;
+  logic [NumRings-1:0] next_stripe_q;
   logic [NumRings-1:0] can_start_urgent;
   logic [NumRings-1:0] arbiter_request;
   logic start_class;
@@ -313,24 +315,44 @@ module wme_swm_fill #(
     promoted = !behind_active(request_stripe_q[ClassAhead], ring_active_q, ring_cmd_q);
   end
 
+  // Rings of the next stripe: every earlier active ring is urgent. Only these may start
+  // ahead fills, so that the stripe after next never takes reads from the next one when
+  // one-window walks put both on free rings.
+  always_comb begin
+    for (int index = 0; index < NumRings; index++) begin
+      next_stripe[index] = ring_active_q[index];
+      for (int other = 0; other < NumRings; other++) begin
+        if (ring_active_q[other] && !urgent[other] && stripe_before(
+                ring_cmd_q[other].stripe, ring_cmd_q[index].stripe
+            )) begin
+          next_stripe[index] = 1'b0;
+        end
+      end
+    end
+  end
+
   // The flags are registered to keep the stripe compares out of the cycle that starts a
   // fill or a read. A lag of one cycle only delays a change of priority.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       urgent_q <= '0;
+      next_stripe_q <= '0;
       promoted_q <= 1'b0;
     end else if (flush_i) begin
       urgent_q <= '0;
+      next_stripe_q <= '0;
       promoted_q <= 1'b0;
     end else begin
       urgent_q <= urgent;
+      next_stripe_q <= next_stripe;
       promoted_q <= promoted && !job_pop[ClassAhead];
     end
   end
 
-  // Urgent rings first, ahead rings only when no urgent ring can start
+  // Urgent rings first, rings of the next stripe only when no urgent ring can start
   assign can_start_urgent = can_start & urgent_q;
-  assign arbiter_request = (can_start_urgent != '0) ? can_start_urgent : can_start;
+  assign arbiter_request = (can_start_urgent != '0) ? can_start_urgent :
+      (can_start & next_stripe_q);
 
   wme_rr_arbiter #(
       .Count(NumRings)
@@ -485,7 +507,9 @@ module wme_swm_fill #(
   // goes only when the urgent generator has none, and only with room.
   assign ahead_first = request_valid_q[ClassAhead] && promoted_q &&
       (!request_valid_q[ClassUrgent] ||
-       !stripe_before(request_stripe_q[ClassUrgent], request_stripe_q[ClassAhead]));
+       !stripe_before(
+      request_stripe_q[ClassUrgent], request_stripe_q[ClassAhead]
+  ));
 
   always_comb begin
     if (held_q) begin
@@ -537,12 +561,10 @@ module wme_swm_fill #(
       fill_req_o
   )));
   job_pushed_with_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (job_push & ~job_push_ready) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (job_push & ~job_push_ready) == '0);
   // Some ring is urgent while any is active
   urgent_ring_exists :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ring_active_q != '0 |-> urgent != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_active_q != '0 |-> urgent != '0);
   // An ahead fill starts only when no urgent ring can
   urgent_fills_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
@@ -590,6 +612,21 @@ module wme_swm_fill #(
   command_right_edge_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       cmd_valid_i && cmd_ready_o |-> cmd_i.tile_col0 <= pel_coord_t'((cmd_i.width - 1'b1) >> 4));
+  // Fills ahead belong to the next stripe only
+  ahead_fills_of_next_stripe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      start_valid_o |-> next_stripe[ring]);
+  // A command waits only for rings of earlier stripes, and those never wait for it, so
+  // the layout wait cannot close a loop
+  for (genvar index = 0; index < NumRings; index++) begin : gen_wait_check
+    command_waits_on_earlier :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+        cmd_valid_i && setup_state_q == SetupIdle && ring_active_q[index] &&
+        (cmd_windows[index] || ring_cmd_q[index].chained && cmd_windows[(index+1)%NumRings]) |->
+        stripe_before(
+        ring_cmd_q[index].stripe, cmd_i.stripe
+    ));
+  end
   start_granted_ring_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_o |-> ring_active_q[ring]);
   // The registered flag never claims a slot the slot table holds

@@ -127,6 +127,7 @@ module tb_wme_swm;
   bit always_ready;
   bit hold_releases;
   bit release_everything;
+  bit release_in_order;
   longint unsigned first_read_cycle;
   longint unsigned last_read_cycle;
   int ahead_flight;
@@ -296,6 +297,25 @@ module tb_wme_swm;
     end
   endtask
 
+  // One stripe on the rings the rotation gives. The walk starts at the pointer, a
+  // chained walk at the first even ring at or after it, and the pointer moves past the
+  // rings the stripe takes.
+  task automatic push_rotated_stripe(int windows, bit chained, int stripe, inout int pointer);
+    int first;
+    first = chained ? ((pointer + 1) / 2 * 2) % NumRings : pointer;
+    for (int window = 0; window < windows; window++) begin
+      push_stripe_command((first + (chained ? 2 * window : window)) % NumRings, chained, stripe);
+    end
+    pointer = (first + (chained ? 2 : 1) * windows) % NumRings;
+  endtask
+
+  task automatic push_stripe_command(int ring, bit chained, int stripe);
+    command_t command;
+    command = random_command(ring, chained, $urandom % NumPictures);
+    command.stripe = stripe;
+    program_cmds.push_back(command);
+  endtask
+
   function automatic window_cmd_t to_window_cmd(command_t command);
     window_cmd_t result;
     result.slot = slot_t'(command.picture);
@@ -356,7 +376,7 @@ module tb_wme_swm;
     burst_t burst;
     wme_swm_pkg::tile_tag_t tag;
     addr = longint'(request.addr);
-    tag  = wme_swm_pkg::tile_tag_t'(request.tag);
+    tag = wme_swm_pkg::tile_tag_t'(request.tag);
     picture = int'(addr >> 30) - 1;
     if (tile_reads == 0) first_read_cycle = cycle;
     last_read_cycle = cycle;
@@ -551,6 +571,35 @@ module tb_wme_swm;
     end
   endtask
 
+  // Stripe of the oldest fill not yet released, or -1
+  function automatic int oldest_held_stripe();
+    int oldest;
+    oldest = -1;
+    for (int ring = 0; ring < NumRings; ring++) begin
+      if (released[ring] < fills[ring].size()) begin
+        int stripe;
+        stripe = sent_cmds[fills[ring][released[ring]].command].stripe;
+        if (oldest < 0 || stripe < oldest) oldest = stripe;
+      end
+    end
+    return oldest;
+  endfunction
+
+  // Releases as the searches give them: only the oldest stripe's filled columns
+  task automatic release_oldest(int ring);
+    int oldest;
+    int last;
+    oldest = oldest_held_stripe();
+    if (filled[ring] == released[ring]) return;
+    if (sent_cmds[fills[ring][released[ring]].command].stripe != oldest) return;
+    last = released[ring];
+    while (last < filled[ring] && sent_cmds[fills[ring][last].command].stripe == oldest) last++;
+    released[ring] = released[ring] + 1 + int'($urandom % (last - released[ring]));
+    release_valid <= 1'b1;
+    release_window <= window_id_t'(ring);
+    release_seq <= seq_t'(released[ring]);
+  endtask
+
   task automatic issue_release(bit all);
     int ring;
     release_valid <= 1'b0;
@@ -558,6 +607,10 @@ module tb_wme_swm;
     release_seq <= seq_t'($urandom);
     if (!all && ($urandom % 6 != 0 || hold_releases)) return;
     ring = $urandom % NumRings;
+    if (release_in_order) begin
+      release_oldest(ring);
+      return;
+    end
     if (filled[ring] == released[ring]) return;
     if (all) released[ring] = filled[ring];
     else released[ring] += 1 + int'($urandom % (filled[ring] - released[ring]));
@@ -721,6 +774,7 @@ module tb_wme_swm;
     always_ready = 0;
     hold_releases = 0;
     release_everything = 0;
+    release_in_order = 0;
     first_read_cycle = 0;
     last_read_cycle = 0;
     ahead_flight_max = 0;
@@ -804,7 +858,10 @@ module tb_wme_swm;
     $display("phase 0c: %0d ahead reads, at most %0d in flight", ahead_reads, ahead_flight_max);
     check(ahead_reads == 160 && ahead_flight_max == AheadBursts, $sformatf(
           "%0d ahead reads with at most %0d in flight, expected 160 and %0d",
-          ahead_reads, ahead_flight_max, AheadBursts));
+          ahead_reads,
+          ahead_flight_max,
+          AheadBursts
+          ));
 
     // Promotion: stripe 6 fills ring 2 ahead while stripe 5 waits for ring 0's slots. Once
     // the releases let stripe 5 start its last fills, stripe 6 is the oldest and its reads
@@ -854,8 +911,123 @@ module tb_wme_swm;
                read_rings.size(), last_older, marked_before, marked_after);
       check(read_rings.size() == 400 && marked_before > 0 && marked_after <= 1, $sformatf(
             "promotion: %0d marked reads of stripe 6 before and %0d after stripe 5's last",
-            marked_before, marked_after));
+            marked_before,
+            marked_after
+            ));
     end
+
+    // Stripe after next: one-window walks on rings 0, 1 and 2. Stripe 7 waits for
+    // releases on ring 0, so stripes 8 and 9 both fill ahead, and every read of stripe 9
+    // must come after the last read of stripe 8
+    release_everything = 1;
+    forever begin
+      bit done;
+      done = 1;
+      for (int ring = 0; ring < NumRings; ring++) begin
+        if (released[ring] != filled[ring]) done = 0;
+      end
+      if (done) break;
+      wait_cycles(1);
+    end
+    release_everything = 0;
+    hold_releases = 1;
+    wait_cycles(4);
+    read_rings.delete();
+    read_marked.delete();
+    program_cmds.delete();
+    program_next = 0;
+    program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 12,
+                           row0: 0, num_rows: 80, stripe: 7});
+    program_cmds.push_back('{ring: 1, chained: 0, picture: 1, tile_col0: 2, num_cols: 8,
+                           row0: 0, num_rows: 80, stripe: 8});
+    program_cmds.push_back('{ring: 2, chained: 0, picture: 1, tile_col0: 4, num_cols: 8,
+                           row0: 0, num_rows: 80, stripe: 9});
+    running = 1;
+    while (program_next < program_cmds.size() || filled[1] < 8 || filled[2] < 8) wait_cycles(1);
+    hold_releases = 0;
+    release_everything = 1;
+    finish_program();
+    release_everything = 0;
+    begin
+      int last_next;
+      int first_after;
+      int count_next;
+      int count_after;
+      last_next   = -1;
+      first_after = -1;
+      count_next  = 0;
+      count_after = 0;
+      foreach (read_rings[index]) begin
+        if (read_rings[index] == 1) begin
+          last_next = index;
+          count_next++;
+        end
+        if (read_rings[index] == 2) begin
+          if (first_after < 0) first_after = index;
+          count_after++;
+        end
+      end
+      $display("phase 0e: last read of stripe 8 at %0d, first of stripe 9 at %0d", last_next,
+               first_after);
+      check(count_next == 160 && count_after == 160 && last_next < first_after, $sformatf(
+            "stripe 9 read before stripe 8 was: last of 8 at %0d, first of 9 at %0d",
+            last_next,
+            first_after
+            ));
+    end
+
+    // Layout changes of one-stripe jobs, with releases in stripe order as searches give
+    // them: one window, three, one chained, three, and one chained, four, two chained.
+    // The first two programs use the placements of a literal ring after the chained
+    // stripe, the rest the rotation from every pointer value.
+    release_everything = 1;
+    forever begin
+      bit done;
+      done = 1;
+      for (int ring = 0; ring < NumRings; ring++) begin
+        if (released[ring] != filled[ring]) done = 0;
+      end
+      if (done) break;
+      wait_cycles(1);
+    end
+    release_everything = 0;
+    release_in_order   = 1;
+    for (int order = 0; order < 10; order++) begin
+      int pointer;
+      int stripe;
+      program_cmds.delete();
+      program_next = 0;
+      stripe = 10 + 8 * order;
+      if (order == 0) begin
+        push_stripe_command(0, 0, stripe);
+        for (int ring = 1; ring < 4; ring++) push_stripe_command(ring, 0, stripe + 1);
+        push_stripe_command(0, 1, stripe + 2);
+        for (int ring = 1; ring < 4; ring++) push_stripe_command(ring, 0, stripe + 3);
+      end else if (order == 1) begin
+        push_stripe_command(0, 1, stripe);
+        for (int ring = 2; ring < 6; ring++) push_stripe_command(ring % 4, 0, stripe + 1);
+        push_stripe_command(2, 1, stripe + 2);
+        push_stripe_command(0, 1, stripe + 2);
+      end else if (order < 6) begin
+        pointer = order - 2;
+        push_rotated_stripe(1, 0, stripe, pointer);
+        push_rotated_stripe(3, 0, stripe + 1, pointer);
+        push_rotated_stripe(1, 1, stripe + 2, pointer);
+        push_rotated_stripe(3, 0, stripe + 3, pointer);
+      end else begin
+        pointer = order - 6;
+        push_rotated_stripe(1, 1, stripe, pointer);
+        push_rotated_stripe(4, 0, stripe + 1, pointer);
+        push_rotated_stripe(2, 1, stripe + 2, pointer);
+      end
+      running = 1;
+      finish_program();
+      release_everything = 1;
+      while (oldest_held_stripe() >= 0) wait_cycles(1);
+      release_everything = 0;
+    end
+    release_in_order = 0;
+    $display("phase 0f: layout orders done at cycle %0d", cycle);
 
     // Full program with the beat bus saturated
     make_program(jobs);
