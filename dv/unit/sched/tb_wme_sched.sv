@@ -106,6 +106,9 @@ module tb_wme_sched;
   int job_ring[MaxJobs];
   bit job_invalid[MaxJobs];
   int job_spatial_offset[MaxJobs][NumSearches];
+  int shape_windows[MaxJobs];
+  bit shape_chained[MaxJobs];
+  int shape_height[MaxJobs];
   int job_temporal_offset[MaxJobs][NumSearches];
 
   function automatic int floor_div(int a, int b);
@@ -195,12 +198,33 @@ module tb_wme_sched;
     job.gop_level = 4'd1;
     job.cookie = 32'(n);
 
+    // Walk shape of a directed job: windows and chaining set by pairing, references and
+    // range, one block wide and Level C
+    if (shape_windows[n] > 0) begin
+      job.level_cplus = 1'b0;
+      job.merged = 1'b0;
+      job.pair = shape_windows[n] >= 3;
+      job.pairing = job.pair;
+      job.refs_a = 2'(shape_windows[n] == 1 ? 1 : 2);
+      job.refs_b = job.pair ? 2'd2 : 2'd0;
+      job.width = 13'(16);
+      job.height = 12'(shape_height[n]);
+      job.range_x = 7'(shape_chained[n] ? 40 : 16);
+      job.refine_x = 7'(8);
+      job.stride = 16'(blocks_x(job) + 1);
+    end
+
     // Few distinct references, so equal addresses are common
     refs_pool[0] = 32'h1000 + 64 * $urandom_range(0, 3);
     refs_pool[1] = 32'h1000 + 64 * $urandom_range(0, 3);
     refs_pool[2] = 32'h1000 + 64 * $urandom_range(0, 3);
     for (int s = 0; s < NumSearches; s++) begin
       job.ref_addr[s] = line_addr_t'(refs_pool[$urandom_range(0, 2)]);
+      // Distinct references, except that a three-window pair shares list 0
+      if (shape_windows[n] > 0) begin
+        job.ref_addr[s] = line_addr_t'(32'h1000 + 64 * s);
+        if (shape_windows[n] == 3 && s == 2) job.ref_addr[s] = line_addr_t'(32'h1000);
+      end
       job.record_addr[s] = line_addr_t'(32'h80000 + 4096 * n + 1024 * s);
       job.spatial_addr[s] = line_addr_t'(32'h40000 + 1024 * s);
       job.temporal_addr[s] = line_addr_t'(32'h50000 + 1024 * s);
@@ -236,6 +260,9 @@ module tb_wme_sched;
     job_invalid[n] = 1'b0;
   endfunction
 
+  // Windows of the directed jobs, plus 10 when chained
+  localparam int DirectedShapes[8] = '{1, 3, 11, 3, 11, 4, 12, 1};
+
   // Groups of the ring. Some put a lower layer later in the ring than the job that uses it.
   function automatic void make_scenario();
     int n;
@@ -249,6 +276,20 @@ module tb_wme_sched;
     n = 0;
     base = $urandom_range(0, 200);
     index = 0;
+
+    // One-stripe jobs whose layouts change as one window, three, one chained, three, then
+    // one chained, four, two chained, and a one-block-wide walk of one window over four
+    // stripes, each a group of its own
+    for (int i = 0; i < MaxJobs; i++) shape_windows[i] = 0;
+    foreach (DirectedShapes[k]) begin
+      shape_windows[n] = DirectedShapes[k] % 10;
+      shape_chained[n] = DirectedShapes[k] >= 10;
+      shape_height[n]  = (k == $size(DirectedShapes) - 1) ? 64 : 16;
+      make_job(n, base + index % 2, 0, 0, 0, 3);
+      index++;
+      n++;
+    end
+
     while (n < num_jobs) begin
       // Tags alternate, so a later group can carry the tag of the oldest one
       group = base + index % 2;
@@ -499,6 +540,7 @@ module tb_wme_sched;
   int next_ring;
   int last_window_job;
   int rotated_stripes;
+  int directed_stripes;
   int rotated_job_starts;
   int three_window_rotations;
   int wide_walk_stripes;
@@ -640,6 +682,11 @@ module tb_wme_sched;
       last_search = s;
     end
     chained = (windows <= 2) && (job.merged || job.range_x > 32);
+    if (shape_windows[plan.job] > 0) begin
+      directed_stripes++;
+      check(windows == shape_windows[plan.job] && chained == shape_chained[plan.job], $sformatf(
+            "directed job %0d walks %0d windows, chained %0d", plan.job, windows, chained));
+    end
 
     // Each stripe starts on the ring after the previous stripe's last one, a chained
     // pair on the next even ring
@@ -836,7 +883,7 @@ module tb_wme_sched;
       wm[i]  = '0;
     end
     open_stripes = 0;
-    walk_active = 1'b0;
+    walk_active  = 1'b0;
     flight.delete();
     stripes_requested = 0;
     stripes_searched = 0;
@@ -1271,6 +1318,7 @@ module tb_wme_sched;
     started_one_ref = 0;
     stripe_serial = 0;
     rotated_stripes = 0;
+    directed_stripes = 0;
     rotated_job_starts = 0;
     three_window_rotations = 0;
     wide_walk_stripes = 0;
@@ -1318,17 +1366,19 @@ module tb_wme_sched;
     check(started_one_ref > 0 && started_two_refs > 0, "reference counts were exercised");
     check(chained_stripes > 0, "chained windows were exercised");
     check(rotated_stripes > 0, "stripes on rotated rings were exercised");
+    check(directed_stripes >= 11, "every stripe of the directed layout orders was walked");
     check(rotated_job_starts > 0, "rotated rings at a job start were exercised");
     check(chained_rounded > 0, "chained stripes after an odd ring were exercised");
     check(aborts_done == 1, "abort was exercised");
     check(overlapped_starts > 0, "starts during the previous job's walk were exercised");
     $display(
         "coverage: %0d starts, %0d during a walk, %0d reordered, %0d stall cycles, %0d stripes with producers in flight, %0d paired stripes, %0d chained stripes, ring size %0d",
-        starts, overlapped_starts, reordered_starts, stall_cycles, in_flight_stripes, shared_windows, chained_stripes,
-        ring_size);
-    $display("rings: %0d rotated stripes, %0d at a job start, %0d of three or four windows (of %0d), %0d chained after an odd ring",
-             rotated_stripes, rotated_job_starts, three_window_rotations, wide_walk_stripes,
-             chained_rounded);
+        starts, overlapped_starts, reordered_starts, stall_cycles, in_flight_stripes,
+        shared_windows, chained_stripes, ring_size);
+    $display(
+        "rings: %0d rotated stripes, %0d at a job start, %0d of three or four windows (of %0d), %0d chained after an odd ring",
+        rotated_stripes, rotated_job_starts, three_window_rotations, wide_walk_stripes,
+        chained_rounded);
     $display(
         "jobs: %0d Level C, %0d Level C+, %0d one-block, %0d ragged, %0d paired, %0d walked twice, %0d one reference, %0d two references",
         started_level_c, started_level_cplus, started_one_block, started_ragged, started_paired,
