@@ -39,13 +39,22 @@ zero after reset or abort. Fill k of a ring goes to slot ``k mod capacity``. sch
 keeps the same count, so it can give every search the sequence numbers of the
 leftmost and rightmost tile columns of its range.
 
-The rings of a stripe rotate. Each stripe starts on the ring after the previous
-stripe's last one (modulo 4), a chained walk on the next even ring, and window k goes
-to ring ``first + k`` (unchained) or ``first + 2k`` (chained). For example, a walk of one
-window uses rings 0, 1, 2, 3, 0 in turn, a walk of two windows or one chained window
-alternates between rings 0 and 1 and rings 2 and 3 (chained, ring 0 and ring 2), and
-a walk of three windows uses rings 0 to 2, then 3, 0 and 1. A walk of four windows,
-or of two chained windows, stays on the same rings.
+The rings of a stripe rotate. The window stage of sched keeps a pointer to the ring
+where the next stripe starts. An unchained walk of n windows puts window k on ring
+``pointer + k`` and moves the pointer to ``pointer + n``. A chained walk starts on the
+first even ring at or after the pointer, puts window k on ``first + 2k`` and moves the
+pointer to ``first + 2m`` for m windows. All ring numbers are modulo 4. For example, a
+walk of one window uses rings 0, 1, 2, 3, 0 in turn, a walk of two windows or one
+chained window alternates between rings 0 and 1 and rings 2 and 3 (chained, ring 0
+and ring 2), and a walk of three windows uses rings 0 to 2, then 3, 0 and 1. A walk of
+four windows, or of two chained windows, stays on the same rings. A merged P job whose
+last stripe is on ring 2 leaves the pointer at 0, so a paired B job after it starts on
+rings 0 and 1.
+
+A chained ring must start on an even window, so the free rings cannot always take a
+chained stripe. After a two-window stripe on rings 1 and 2 the pointer is 3 and the
+free windows are 3 and 0, but a chained stripe goes to ring 0 and shares window 1 with
+the stripe before it. It then waits as under a layout change (see Link rules).
 
 Link rules
 ----------
@@ -90,9 +99,10 @@ Every unit flushes its work while ``abort`` is high, accepts nothing new, and ra
        negative), tile column count, first window row in picture rows (may be
        negative), row count and a 7-bit stripe number that counts stripes modulo 128
        from zero after reset or abort. swm fetches the in-picture tiles and writes
-       replicated pixels for the rest. A command for a ring whose windows were used by
-       a ring of another layout starts filling only after that ring has issued its last
-       fill. Commands of one stripe are sent together.
+       replicated pixels for the rest. swm takes a command only when its own ring
+       register is empty and no other ring with fills still to start shares one of its
+       windows. Commands are taken in order, so a command only ever waits for a command
+       of an earlier stripe. Commands of one stripe are sent together.
    * - swm to ime, filled sequence
      - Per ring, the number of leading fills complete (modulo 2^16). A search may read
        its range once ``seq_right`` is below it.
@@ -153,7 +163,17 @@ We use the space that a stripe leaves unused by rotating the rings (see Walk ord
 
 The next ring belongs to the window stage of sched, not to the job, so the first
 stripe of the next job starts on the rings the previous job's last stripe leaves
-free. Reset and abort set it to ring 0 together with the fill counters.
+free, where a ring of the right kind is free (see Walk order). Reset and abort set it
+to ring 0 together with the fill counters.
+
+The walker never reads the pointer or the fill counters, because the window stage runs
+up to two stripes ahead of it and they belong to a later stripe by then. Instead the
+window stage records, for every window command it sends, the ring and the fill count
+before the command (the sequence number of the stripe's first column). Once swm has
+taken all of a stripe's commands, the stripe goes into a two-entry queue to the walker
+with the ring, base sequence number, first tile column, first row and centre of each
+of its searches. The walker pops it when it starts the stripe. Abort flushes the
+queue.
 
 Fill priority
 ~~~~~~~~~~~~~
@@ -171,7 +191,8 @@ the oldest and the newest one in swm either holds a slot (at most 32) or sits in
 ring register without a started fill (at most four), and the span stays below 40.
 
 The ring choice is round robin among urgent rings that can start a fill and, only
-when none can, among ahead rings. Tile rows of started fills wait in two queues with
+when none can, among the rings of the next stripe, which are the ahead rings whose
+earlier active rings are all urgent. Tile rows of started fills wait in two queues with
 a request generator each, one for urgent and one for ahead fills. The urgent
 generator's read goes to rdma first. The ahead generator's read goes only when the
 urgent one has none and fewer than half of the read bursts (``Cfg.ReadBursts / 2``,
@@ -190,14 +211,21 @@ columns of the next stripe, started early, would wait behind its later columns, 
 were started after the promotion and went to the urgent queue, and with one-block-wide
 pictures the stripe after next could be read before the next one.
 
+Only the next stripe starts fills ahead. A one-window walk leaves three rings free, so
+stripes t+1 and t+2 can both wait on free rings while stripe t is searched. If both
+took turns in the ahead queue, stripe t+1's first columns would be read after stripe
+t+2's, and once t+1 became the oldest its urgent later columns would also pass its
+early ones still queued. Stripe t+2 therefore starts filling only once stripe t has
+started all of its fills and t+1 is urgent.
+
 Sequence numbers, filled pointers and releases are per ring and need no change. A
 ring shared by two stripes runs one sequence and starts its fills in number order.
 Fills can complete out of order across the two queues, and the filled pointer moves
 only over complete fills. The last search of a stripe on a ring releases every fill
 up to and including the stripe's last column (``release_seq = seq_right + 1``), so the
 next stripe's fills in the same ring wait only for slot state, and swm holds no slot
-once it is idle. Alternating stripes each use their own rings, so a ring sees every
-other stripe of the walk and its sequence numbers simply skip the stripes in between.
+once it is idle. With rotating rings a ring sees only some of the stripes, and its
+sequence numbers simply skip the stripes in between.
 
 Special cases
 ~~~~~~~~~~~~~
@@ -213,10 +241,15 @@ Special cases
   request follows its start. The fill still completes with the data that arrived.
 * A change of layout between jobs (for example a merged P job on ring 2 followed
   directly by a paired B job on rings 0 and 1, then a merged job again) keeps the
-  rules of the window command link. A command whose windows overlap an active ring
-  of the other layout waits for that ring's last fill start, and every fill waits
-  until its own slot is free, so a ring's slots stay with it until its last fill is
-  released. The wait at such a boundary is the same as before the change.
+  rule of the window command link. A command whose windows overlap an active ring of
+  the other layout is not taken until that ring has started its last fill, and every
+  fill waits until its own slot is free, so a ring's slots stay with it until its last
+  fill is released. The wait belongs to the command and is decided when swm takes it.
+  While it waits, no later command loads, so the ring it waits for cannot take a later
+  command in the meantime, and a command in a ring register waits only for its own
+  slots. One-stripe jobs in orders such as one window, three windows, one chained
+  window, three windows, or one chained, four unchained, two chained, therefore
+  cannot deadlock. The wait at such a boundary is the same as before the change.
 * The last stripe of the last job has nothing after it. Its fills are urgent, and
   swm goes idle after its last release as before. The next job started later starts
   on the ring after that stripe's last one.
@@ -333,7 +366,8 @@ wme_sched
 sched picks the next job by the start rule, assigns windows (one per search, except
 that a search of picture B shares the window of a search of picture A on the same
 reference when pairing is on; chained when a walk has at most two windows and a
-range above 32 or is merged), rotates the rings from stripe to stripe, requests
+range above 32 or is merged), rotates the rings from stripe to stripe and passes
+each stripe's rings and base sequence numbers to the walker with the stripe, requests
 stripe centres from mvp up to two stripes ahead, sends window and block commands,
 and issues searches. A producer that has left the job table counts as started,
 because ctl retires an entry only after its completion. The next job starts once the
@@ -360,9 +394,10 @@ swm holds four windows of 80 rows by 128 columns in two copies. The IME copy is
 cycle. The FME copy is 4 row banks by 4 column banks and returns a 24x4 region a
 cycle. Each slot has its own state (free, filling, valid) and owner ring, which is
 what lets a merged job be followed directly by a job with a different window map.
-The fill sequencer parks one command per ring, ranks the rings by stripe number and
-keeps urgent and ahead tile rows in separate queues with a request generator each
-(see Fill priority).
+The fill sequencer takes a command only when no ring with fills still to start shares
+its windows, parks one command per ring, ranks the rings by stripe number, lets only
+the next stripe fill ahead, and keeps urgent and ahead tile rows in separate queues
+with a request generator each (see Fill priority).
 
 wme_cur
 ~~~~~~~

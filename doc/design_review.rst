@@ -7,7 +7,9 @@ plan now carries, and the test or run that covers it. "Not yet covered" means no
 in the suite shows the case yet. Rows 14 and 15 came from a second reading of the
 plan, and rows 16 to 18 from a reading of the specification and the RTL after the
 units were built. Rows 19 to 24 come from the review of next-stripe window fills, and
-row 25 from a measurement after it; the rotation of row 25 has not been reviewed.
+row 25 from a measurement after it. Rows 26 to 29 come from a review of the rotation
+of row 25 that read the plan only. Each was then worked through the RTL, and the fix
+column says where the RTL already behaved as proposed.
 
 .. list-table::
    :header-rows: 1
@@ -224,3 +226,51 @@ row 25 from a measurement after it; the rotation of row 25 has not been reviewed
        window, and one- and two-window walks get the free rings as before.
      - ``unit_sched_*`` (ring of every window command), ``top_perf_top_c_42`` and
        ``top_perf_top_41`` measure
+   * - 26
+     - The plan tied the layout wait to a ring: a command waited until a ring of the
+       other layout had started its last fill. That ring's register can meanwhile take
+       a later command, which in turn waits for the first one. One-stripe jobs of one
+       window, three windows, one chained window and three windows, or of one chained,
+       four unchained and two chained windows, would deadlock.
+     - high
+     - None in the RTL, where the wait was already per command. swm takes a command
+       only when its ring register is empty and no ring with fills still to start
+       shares its windows, and it takes commands in order, so a waiting command holds
+       back every later one and only ever waits for an earlier stripe. This equals a
+       per-window record of the last command's stripe, with nothing to clear on abort
+       beyond the ring registers. The plan now states the rule per command.
+     - ``unit_swm_*`` (both orders at the review's placements and at every pointer
+       value, releases in stripe order, run to the end); assertion
+       ``command_waits_on_earlier`` in every swm test; ``unit_sched_*`` (directed jobs
+       in both orders); ``top_hang_*``
+   * - 27
+     - The pointer after a chained stripe was not defined. Read literally, a chained
+       stripe on ring 2 would be followed by ring 3, its own second window.
+     - low
+     - None in the RTL, which already moves the pointer to ``first + 2m`` after m
+       chained windows and starts a chained walk on the first even ring at or after the
+       pointer. The plan states the rule, and that a chained stripe after a two-window
+       stripe on rings 1 and 2 shares window 1 with it.
+     - ``unit_sched_*`` (ring of every window command against the testbench's own
+       rotation, chained stripes after an odd ring counted), ``top_layout_change_25``
+   * - 28
+     - With one-window walks, stripes t+1 and t+2 could both wait on free rings and
+       take turns in the ahead queue, so the next stripe's first columns were read
+       after columns of the stripe after it.
+     - low
+     - swm lets only the rings of the next stripe (every earlier active ring urgent)
+       start fills ahead. Stripe t+2 starts once t has started its last fill.
+     - ``unit_swm_*`` (one-window stripes on rings 0, 1 and 2 with the oldest held:
+       every read of the third stripe after the last of the second; this check fails on
+       the RTL before the fix); assertion ``ahead_fills_of_next_stripe``;
+       ``top_perf_top_41`` and ``top_range_merged96_65`` measure
+   * - 29
+     - The plan did not say how the walker gets each stripe's rings and base sequence
+       numbers while the window stage, with the pointer and fill counters, runs up to
+       two stripes ahead.
+     - low
+     - None in the RTL. The window stage sends, with each stripe, the ring and base
+       sequence number of every search through a two-entry queue that the walker pops
+       and abort flushes. The plan states this.
+     - ``unit_sched_*`` (window and sequence numbers of every search against the
+       command that filled its columns)
