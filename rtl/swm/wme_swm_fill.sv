@@ -627,6 +627,12 @@ module wme_swm_fill #(
         ring_cmd_q[index].stripe, cmd_i.stripe
     ));
   end
+  // A ring that keeps asking starts a fill within one round of the arbiter
+  for (genvar index = 0; index < NumRings; index++) begin : gen_progress_check
+    ring_start_progress :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+        not ((arbiter_request[index] && !grant[index]) [* NumRings]));
+  end
   start_granted_ring_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_o |-> ring_active_q[ring]);
   // The registered flag never claims a slot the slot table holds
