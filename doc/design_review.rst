@@ -240,9 +240,9 @@ column says where the RTL already behaved as proposed.
        per-window record of the last command's stripe, with nothing to clear on abort
        beyond the ring registers. The plan now states the rule per command.
      - ``unit_swm_*`` (both orders at the review's placements and at every pointer
-       value, releases in stripe order, run to the end); assertion
-       ``command_waits_on_earlier`` in every swm test; ``unit_sched_*`` (directed jobs
-       in both orders); ``top_hang_*``
+       value, releases in stripe order, run to the end); assertions
+       ``command_waits_on_earlier`` and ``ring_start_progress`` in every swm test;
+       ``unit_sched_*`` (directed jobs in both orders); ``top_hang_*``
    * - 27
      - The pointer after a chained stripe was not defined. Read literally, a chained
        stripe on ring 2 would be followed by ring 3, its own second window.
