@@ -22,7 +22,7 @@ lint:
 # Unit and top-level tests in the simulator, and the targets projected from the
 # measurement tests
 test:
-	+dv/run_tests.sh $(TESTS) $(BUILD)/test $(FILTER)
+	+dv/run_tests.sh $(TESTS) $(BUILD)/test '$(FILTER)'
 	python3 dv/perf/project.py $(PERF_LOGS:%=$(BUILD)/test/%.log)
 
 # One-line RTL faults of the mutant table, each against its test
@@ -31,7 +31,7 @@ mutants:
 
 # Line and branch coverage of rtl/ in Verilator over every test
 coverage:
-	+dv/coverage/run_coverage.sh $(BUILD)/coverage $(FILTER)
+	+dv/coverage/run_coverage.sh $(BUILD)/coverage '$(FILTER)'
 
 # SymbiYosys jobs of dv/formal
 formal:
@@ -66,7 +66,7 @@ eqcheck:
 # Gate-level runs of the full-size netlist of make synth
 NETLIST ?= $(BUILD)/synth/$(TOP).v
 gl:
-	GL_RUN=$(GL_RUN) SIM_RUN=$(SIM_RUN) dv/gl/run_gl.sh $(NETLIST) $(BUILD)/gl $(FILTER)
+	GL_RUN=$(GL_RUN) SIM_RUN=$(SIM_RUN) dv/gl/run_gl.sh $(NETLIST) $(BUILD)/gl '$(FILTER)'
 
 clean:
 	rm -rf $(BUILD)
