@@ -511,13 +511,41 @@ data until the next read. They return x for a read of a word written at the same
 and x on an enable or an enabled address spoils the read data or the whole memory, so
 a netlist that relies on either shows it.
 
-Measured by ``make gl`` on the netlist of ``make synth`` from the final RTL (1,417,412
-cells, 165,539 of them registers) on a shared, loaded machine. gl_one_block_4 passed
-all 262 checks in 61 s of wall time with a peak of 2.6 GB, gl_reset_x passed in 9 s
-with 1.6 GB, and rtl_reset_x passed. rtl_macros_one_block_4 fails and is listed in
-Known issues, Failing tests. The record queue of wdma has eight entries but enough bits
-for the register-file macros, and the RAM wrapper takes the macro's 7-bit address from
-bits 6 to 0 of a 3-bit address, so the simulation writes and reads x addresses.
-Synthesis happens to tie the missing bits to 0 on both ports, which is why the netlist
-passes. A copy of the netlist with ``irq_o`` driven from a register without reset
-failed gl_reset_x, which shows that the check sees an unknown output.
+Measured by ``make gl`` on the netlist of ``make synth`` from the last RTL commit
+(1,413,303 cells, 165,543 of them registers). gl_one_block_4 passed all 262 checks in
+31 s of wall time with a peak of 2.7 GB, gl_reset_x passed in 4 s with 1.6 GB, and
+rtl_reset_x passed. The same runs took 61 s and 9 s on a busier machine. The netlist
+of the RTL before the last wme_swm changes passed them as well.
+rtl_macros_one_block_4 fails and is listed in Known issues, Failing tests. The record
+queue of wdma has eight entries but enough bits for the register-file macros, and the
+RAM wrapper takes the macro's 7-bit address from bits 6 to 0 of a 3-bit address, so
+the simulation writes and reads x addresses. Synthesis happens to tie the missing bits
+to 0 on both ports, which is why the netlist passes. A copy of the netlist with
+``irq_o`` driven from a register without reset failed gl_reset_x, which shows that the
+check sees an unknown output.
+
+Measured by ``make eqcheck`` on the routed netlists of ``make pnr``. In every unit the
+synthesized netlist was rebuilt byte for byte from the RTL named in the check.
+
+=========  ===========  ==============
+Unit       Result       Checker time
+=========  ===========  ==============
+wme_rdma   proved       3 s
+wme_wdma   proved       4 s
+wme_cur    proved       6 s
+wme_ctl    proved       14 s
+wme_bip    proved       17 s
+wme_sched  proved       19 s
+wme_mvp    proved       34 s
+wme_ime    proved       63 s
+wme_fme    no answer    139 s
+wme_swm    not checked  no routed netlist yet
+=========  ===========  ==============
+
+Each run also synthesizes the unit again, which takes from a few seconds to about
+eight minutes for wme_fme. The reference of wme_fme is 346,782,968 in the checker's
+measure of size, above its default limit of 2^27. With the limit raised to 2^30 the
+proof ran out of its memory budget of 16 GB, and of 9 to 12 GB in earlier tries with
+one or two threads, with and without the stages as hints and with registers paired.
+A copy of the routed wme_cur netlist with the buffer of ``cur_cmd_ready_o`` changed to
+an inverter was found not equivalent in 167 s.
