@@ -31,15 +31,23 @@ module wme_ram_1r1w #(
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
     localparam int unsigned RowSelWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
+    localparam int unsigned WideAddrWidth = (AddrWidth > MacroAddrWidth) ? AddrWidth :
+        MacroAddrWidth;
 
     logic [Cols*MacroWidth-1:0] write_wide;
     logic [Rows-1:0][Cols*MacroWidth-1:0] read_wide;
     logic [RowSelWidth-1:0] read_row_q;
+    logic [WideAddrWidth-1:0] read_addr;
+    logic [WideAddrWidth-1:0] write_addr;
 
+    // A shallow array still takes a whole macro, so its address is zero-extended
+    assign read_addr  = WideAddrWidth'(read_addr_i);
+    assign write_addr = WideAddrWidth'(write_addr_i);
     assign write_wide = (Cols * MacroWidth)'(write_data_i);
 
     always_ff @(posedge clk_i) begin
-      if (read_enable_i) read_row_q <= RowSelWidth'(read_addr_i >> 7);
+      if (read_enable_i) read_row_q <= RowSelWidth'(read_addr >> MacroAddrWidth);
     end
 
     for (genvar row = 0; row < Rows; row++) begin : gen_row
@@ -47,11 +55,11 @@ module wme_ram_1r1w #(
         fakeregfile_128x64 u_macro (
             .rclk(clk_i),
             .wclk(clk_i),
-            .ren_in(read_enable_i && ((read_addr_i >> 7) == row)),
-            .raddr_in(read_addr_i[6:0]),
+            .ren_in(read_enable_i && ((read_addr >> MacroAddrWidth) == row)),
+            .raddr_in(read_addr[MacroAddrWidth-1:0]),
             .rdata_out(read_wide[row][col*MacroWidth+:MacroWidth]),
-            .wen_in(write_enable_i && ((write_addr_i >> 7) == row)),
-            .waddr_in(write_addr_i[6:0]),
+            .wen_in(write_enable_i && ((write_addr >> MacroAddrWidth) == row)),
+            .waddr_in(write_addr[MacroAddrWidth-1:0]),
             .wdata_in(write_wide[col*MacroWidth+:MacroWidth]),
             .wmask_in({MacroWidth{1'b1}})
         );

@@ -28,24 +28,30 @@ module wme_ram_1rw #(
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
     localparam int unsigned RowSelWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
+    localparam int unsigned WideAddrWidth = (AddrWidth > MacroAddrWidth) ? AddrWidth :
+        MacroAddrWidth;
 
     logic [Cols*MacroWidth-1:0] write_wide;
     logic [Rows-1:0][Cols*MacroWidth-1:0] read_wide;
     logic [RowSelWidth-1:0] read_row_q;
+    logic [WideAddrWidth-1:0] addr;
 
+    // A shallow array still takes a whole macro, so its address is zero-extended
+    assign addr = WideAddrWidth'(addr_i);
     assign write_wide = (Cols * MacroWidth)'(write_data_i);
 
     always_ff @(posedge clk_i) begin
-      if (enable_i && !write_i) read_row_q <= RowSelWidth'(addr_i >> 8);
+      if (enable_i && !write_i) read_row_q <= RowSelWidth'(addr >> MacroAddrWidth);
     end
 
     for (genvar row = 0; row < Rows; row++) begin : gen_row
       for (genvar col = 0; col < Cols; col++) begin : gen_col
         fakeram7_256x32 u_macro (
             .clk(clk_i),
-            .ce_in(enable_i && ((addr_i >> 8) == row)),
+            .ce_in(enable_i && ((addr >> MacroAddrWidth) == row)),
             .we_in(write_i),
-            .addr_in(addr_i[7:0]),
+            .addr_in(addr[MacroAddrWidth-1:0]),
             .wd_in(write_wide[col*MacroWidth+:MacroWidth]),
             .rd_out(read_wide[row][col*MacroWidth+:MacroWidth])
         );
