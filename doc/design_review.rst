@@ -26,7 +26,8 @@ column says where the RTL already behaved as proposed.
        480 MHz and 62% occupancy.
      - high
      - Half-pel passes of all four levels (32 cycles), then all quarter-pel passes (32
-       cycles); half-pel planes of every level held and double-buffered.
+       cycles); half-pel planes of every level held, with two copies for the 16x16 and
+       16x8 levels and one shared copy for the 8x16 and 8x8 levels.
      - ``unit_fme_*`` (64-cycle spacing back to back, asserted); ``top_perf_top_41`` measures 64.0 cycles per search on the top-rung shape
    * - 2
      - 32 read bursts at 300 cycles deliver 6.7 bytes per cycle against about 9.4 needed

@@ -9,63 +9,96 @@ reported but does not fail the run.
 Failing tests
 -------------
 
-- ``top_range_p48_61``: a single-reference job at ±48 by ±24 keeps the array busy 69.8%
-  of stripe cycles against the 90% target. The array works 60 cycles per search, but
-  the job reads 995 bytes per search (627 of them reference, because the 80-row window
-  is read again for every 32-row stripe) and the read port delivers about 13.1 bytes
-  per cycle at 300 cycles of latency with 64 bursts, which caps this shape near 79%.
+The occupancy target (SAD array busy at least 90% of stripe cycles, at 300-cycle
+read latency with random write backpressure) is missed by the wide single-window
+shapes below. Each test prints the read port's bound next to its figure: the bytes
+the job reads per search at the AXI port, at the 13.1 bytes per cycle that
+``unit_rdma_s1`` measures at 64 bursts, set against the array's cycles per search.
+Next-stripe fills (window sets, ring rotation, fills ahead) were the first and
+second attempts at these shapes, and the figures below are the best of them.
+
+- ``top_range_p48_61``: a single-reference job at ±48 by ±24 keeps the array busy 70.9%
+  of stripe cycles (69.8% before next-stripe fills) against a read-port bound of
+  79.0%. The job reads about 995 bytes per search, 627 of them reference, because the
+  80-row window is read again for every 32-row stripe, and the chained ring is full
+  at every stripe start, so the next stripe gains little space to fill ahead.
 - ``top_range_p40_63``: the same job at ±40 reads the same tile columns and measures
-  69.5%.
-- ``top_range_p33_64``: the same job at ±33 measures 69.7%.
-- ``top_range_b48_62``: the two-reference job at ±48 by ±24 reaches 80.1% busy; it
-  needs about 13 bytes per cycle, at the read port's limit, and loses the rest inside
-  the stripe.
-- ``top_range_merged96_65``: the merged window at ±96 by ±24 reaches 51.7% busy. Each
-  stripe start costs about 1,680 cycles more than the steady rate while the read port
-  is partly idle, so this loss is in the design's stripe start, not the port.
+  70.8% against the same bound.
+- ``top_range_p33_64``: the same job at ±33 measures 70.8%.
+- ``top_range_b48_62``: the two-reference job at ±48 by ±24 (two chained windows,
+  all four windows in use) reaches 79.6% busy against a bound of 90.5%. Its rings are
+  shared from stripe to stripe, so fills ahead only start as slots are released, and
+  the shared plane copy of the fractional search holds each window slot about 29
+  cycles longer (80.4% with the earlier fractional search, 80.1% with every plane
+  doubled).
+- ``top_fill_b40_139``: the same shape at ±40 by ±24 reaches 80.1% against 90.5%. It
+  reads 868 bytes per search, 66.3 port cycles against 60 array cycles.
+- ``top_fill_b33_140``: the same shape at ±33 by ±24 reaches 79.6% against 90.5%.
+- ``top_range_merged96_65``: the merged window at ±96 by ±24 reaches 66.8% busy
+  (51.7% before next-stripe fills) against a bound of 79.0%. The next stripe fills
+  the other window set ahead, but only about two of the 13 columns it needs arrive
+  before the current stripe ends, because the current stripe's own reads already
+  use the port.
 
 Targets and checks not met
 --------------------------
 
-- ``.ci/run`` took 42 minutes on 8 cores against the half hour it aims at; the
-  simulator's tests take 19 minutes and the coverage run 16.
-
-- Full-size synthesis (``make synth``) meets 2080 ps only by the synthesis tool's
-  layout estimate, with 45 ps to spare; no static timing with extracted wires has
-  been run. The run took 5.5 minutes on a shared machine and gave 1.88 million cells.
-- Place and route (``make pnr``), the equivalence check of the routed netlist and the
-  gate-level test are not built yet, so the block is not ready for release.
+- Layout (``make pnr``) of ``wme_fme``: the whole unit (1.43 million cells after
+  layout) routes with no DRC fault and meets hold at both corners and setup at the
+  fast corner, but misses setup at the slow corner by 695 ps (total negative slack
+  20,104 ns).
+  At the end of the flow the worst path runs from the filter length field of the
+  engine configuration (a register of ctl) through the filter to its stage-4
+  registers, with 900 ps of the cycle given to the input by the unit budget. At global
+  routing the worst path started at the result stage's buffer select
+  (``collect_buffer_q``), which fans out to thousands of registers across the unit.
+  Synthesis of the unit alone times it at 38 ps to spare without wires. One layout
+  attempt was made. The fix belongs in the RTL (a local registered copy of the filter
+  settings, and copies of the wide selects near their loads) and has not been made.
+- Layout of ``wme_swm`` does not route clean at full size. About 18,000 to 20,000
+  spacing faults remain beside the pins of its 112 register files after detailed
+  routing. Two placements were tried (macros in columns 4 um apart, then 12 um
+  apart, which cut the global-route overflow from 1,634 to 95). There is no routed
+  timing; the estimate after global routing was 41.9 ps of setup slack.
+- Because of the two units above, the whole design has no routed timing; the eight
+  other units meet 2080 ps at both corners with routed wires (``syn/layout``).
+- Full-size synthesis (``make synth``) meets 2080 ps by the synthesis tool's estimate
+  only, with 26 ps to spare.
+- The 90% occupancy target is met on the ladder workload (``top_perf_occupancy_45``,
+  93.6%) and on top-rung Level C+ and unpaired jobs, but not on the wide single-window
+  ranges above, and not on top-rung Level C jobs (``top_perf_top_c_42``: 83.7% busy,
+  72.1 cycles per search, read-port bound 92.8%). Level C pairs three windows in most
+  jobs, so the ring rotation leaves only one ring to the next stripe.
 - The window memory's slot-reuse check is bounded (20 cycles). PDR proves two of its
   properties (``slot_by_number``, ``pointers_match_shadow``) without a bound, but
   k-induction at depth 2 with yices and with bitwuzla, and PDR on the two reuse
   properties, were stopped after 25 to 63 minutes without a result.
-- The 90% occupancy target is met on the ladder workload (``top_perf_occupancy_45``)
-  but not on wide single-window ranges, as the failing ``top_range_*`` tests above
-  show.
 
 Deviations
 ----------
 
 - Three arrays above 4,096 bits are flops, not RAM macros, because every bit is read
   in parallel each cycle: the IME current-block registers (three blocks, 6,144 bits),
-  the FME half-pel planes (about 88 kbit in arrays of at most 2,592 bits) and the
+  the FME half-pel planes (63,072 bits in arrays of at most 2,592 bits) and the
   window memory's edge columns (5,120 bits in arrays of 640 bits).
 
 Weaknesses
 ----------
 
-- The FME filter computes 208 samples per read cycle, more than the 128 planned, and
-  is idle 22 of every 64 cycles; it could be time-shared to save area.
-- A job boundary costs about 270 cycles at 20 blocks wide (``top_perf_top_41``),
-  spent in the next job's first columns waiting for window fills.
-- Level C and independent scheduling run at 69 to 73 cycles per search on the top
-  rungs. In the first 7 to 12 columns of each stripe, searches wait 90 to 200 cycles
-  per column for window fills while all 64 read IDs are busy, and in the last columns
-  of a stripe the read IDs are partly idle because the window ring is full. Starting
-  the next stripe's fills in those idle cycles would recover part of it; Level C at
-  full size is close to the read port's limit at 300 cycles. Neither shape is a
-  performance target.
+- ``top_perf_top_32_46`` (32 read bursts) went from 101.0 to 103.5 cycles per search
+  with next-stripe fills, the double-buffered cost table and the new fractional
+  search; which change costs the 2.5 cycles has not been isolated. The read-port bound
+  it prints uses the 64-burst rate; at 32 bursts ``unit_rdma_32_s3`` measures 6.6
+  bytes per cycle, which puts the bound near 64%.
+- ime reloads a lambda-table bank only after every result of the job before last has
+  left it, so a job of one or two searches can still wait up to the 66-cycle load.
+- The layout-wait deadlock that the review of the ring rotation predicted (design
+  review row 26) was never reproduced: the RTL ties the wait to the command, and the
+  ``top_hang_*`` tests pass on the RTL before and after the change. No test shows
+  that they would catch a wait tied to the ring.
 - Searches of one picture on the same reference never share a window, so a job whose
   two lists name the same reference uses two windows.
 - wdma keeps at most 16 write bursts waiting for their responses, one record every
   19 cycles at 300 cycles of response latency.
+- A plain ``make pnr`` also lays out ``wme_fme``, which takes about 12 GB of memory at
+  detailed routing and some 40 minutes on four cores.
