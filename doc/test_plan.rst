@@ -516,11 +516,12 @@ Measured by ``make gl`` on the netlist of ``make synth`` from the last RTL commi
 31 s of wall time with a peak of 2.7 GB, gl_reset_x passed in 4 s with 1.6 GB, and
 rtl_reset_x passed. The same runs took 61 s and 9 s on a busier machine. The netlist
 of the RTL before the last wme_swm changes passed them as well.
-rtl_macros_one_block_4 fails and is listed in Known issues, Failing tests. The record
-queue of wdma has eight entries but enough bits for the register-file macros, and the
-RAM wrapper takes the macro's 7-bit address from bits 6 to 0 of a 3-bit address, so
-the simulation writes and reads x addresses. Synthesis happens to tie the missing bits
-to 0 on both ports, which is why the netlist passes. A copy of the netlist with
+rtl_macros_one_block_4 failed at first. The record queue of wdma has eight entries
+but enough bits for the register-file macros, and the RAM wrappers took the macro's
+7-bit address from bits 6 to 0 of a 3-bit address, so the simulation wrote and read x
+addresses. Synthesis had tied the missing bits to 0 on both ports, which is why the
+netlist passed. The wrappers now zero-extend the address, and
+rtl_macros_one_block_4 passes all 262 checks. A copy of the netlist with
 ``irq_o`` driven from a register without reset failed gl_reset_x, which shows that the
 check sees an unknown output.
 
