@@ -697,6 +697,27 @@ module tb_wme_swm;
   endtask
 
   // Run a program to its end: release everything and wait for idle
+  // Release every fill, hold later releases and start an empty program
+  task automatic restart_program();
+    release_everything = 1;
+    forever begin
+      bit done;
+      done = 1;
+      for (int ring = 0; ring < NumRings; ring++) begin
+        if (released[ring] != filled[ring]) done = 0;
+      end
+      if (done) break;
+      wait_cycles(1);
+    end
+    release_everything = 0;
+    hold_releases = 1;
+    wait_cycles(4);
+    read_rings.delete();
+    read_marked.delete();
+    program_cmds.delete();
+    program_next = 0;
+  endtask
+
   task automatic finish_program();
     int unsigned missing;
     while (program_next < program_cmds.size()) wait_cycles(1);
@@ -866,23 +887,7 @@ module tb_wme_swm;
     // Promotion: stripe 6 fills ring 2 ahead while stripe 5 waits for ring 0's slots. Once
     // the releases let stripe 5 start its last fills, stripe 6 is the oldest and its reads
     // after stripe 5's last one are no longer marked (one presented read may be held).
-    release_everything = 1;
-    forever begin
-      bit done;
-      done = 1;
-      for (int ring = 0; ring < NumRings; ring++) begin
-        if (released[ring] != filled[ring]) done = 0;
-      end
-      if (done) break;
-      wait_cycles(1);
-    end
-    release_everything = 0;
-    hold_releases = 1;
-    wait_cycles(4);
-    read_rings.delete();
-    read_marked.delete();
-    program_cmds.delete();
-    program_next = 0;
+    restart_program();
     program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 12,
                            row0: 0, num_rows: 80, stripe: 5});
     program_cmds.push_back('{ring: 2, chained: 0, picture: 1, tile_col0: 4, num_cols: 8,
@@ -919,23 +924,7 @@ module tb_wme_swm;
     // Stripe after next: one-window walks on rings 0, 1 and 2. Stripe 7 waits for
     // releases on ring 0, so stripes 8 and 9 both fill ahead, and every read of stripe 9
     // must come after the last read of stripe 8
-    release_everything = 1;
-    forever begin
-      bit done;
-      done = 1;
-      for (int ring = 0; ring < NumRings; ring++) begin
-        if (released[ring] != filled[ring]) done = 0;
-      end
-      if (done) break;
-      wait_cycles(1);
-    end
-    release_everything = 0;
-    hold_releases = 1;
-    wait_cycles(4);
-    read_rings.delete();
-    read_marked.delete();
-    program_cmds.delete();
-    program_next = 0;
+    restart_program();
     program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 12,
                            row0: 0, num_rows: 80, stripe: 7});
     program_cmds.push_back('{ring: 1, chained: 0, picture: 1, tile_col0: 2, num_cols: 8,
