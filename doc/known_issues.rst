@@ -46,8 +46,7 @@ Targets and checks not met
 - Layout (``make pnr``) of ``wme_fme``: the whole unit (1.43 million cells after
   layout) routes with no DRC fault and meets hold at both corners and setup at the
   fast corner, but misses setup at the slow corner by 695 ps (total negative slack
-  20,104 ns).
-  At the end of the flow the worst path runs from the filter length field of the
+  20,104 ns). At the end of the flow the worst path runs from the filter length field of the
   engine configuration (a register of ctl) through the filter to its stage-4
   registers, with 900 ps of the cycle given to the input by the unit budget. At global
   routing the worst path started at the result stage's buffer select
@@ -60,10 +59,16 @@ Targets and checks not met
   routing. Two placements were tried (macros in columns 4 um apart, then 12 um
   apart, which cut the global-route overflow from 1,634 to 95). There is no routed
   timing; the estimate after global routing was 41.9 ps of setup slack.
-- Because of the two units above, the whole design has no routed timing; the eight
+- The equivalence check (``make eqcheck``) proves the routed netlists of eight units.
+  ``wme_fme`` gets no answer: its flat reference is about 347 million in the
+  checker's measure of size, over its default limit of 2^27, and with the limit
+  raised every proof ran out of a 9 to 16 GB memory budget. ``wme_swm`` has no routed
+  netlist; its synthesized netlist was proved equal to its RTL before the last
+  window-memory change.
+- Because of the two layouts above, the whole design has no routed timing; the eight
   other units meet 2080 ps at both corners with routed wires (``syn/layout``).
 - Full-size synthesis (``make synth``) meets 2080 ps by the synthesis tool's estimate
-  only, with 26 ps to spare.
+  only, with 31 ps to spare.
 - The 90% occupancy target is met on the ladder workload (``top_perf_occupancy_45``,
   93.6%) and on top-rung Level C+ and unpaired jobs, but not on the wide single-window
   ranges above, and not on top-rung Level C jobs (``top_perf_top_c_42``: 83.7% busy,
@@ -100,5 +105,7 @@ Weaknesses
   two lists name the same reference uses two windows.
 - wdma keeps at most 16 write bursts waiting for their responses, one record every
   19 cycles at 300 cycles of response latency.
+- wdma's eight-entry record queue is wide enough that synthesis maps it to nine
+  128-word register-file macros, which wastes area.
 - A plain ``make pnr`` also lays out ``wme_fme``, which takes about 12 GB of memory at
   detailed routing and some 40 minutes on four cores.
