@@ -29,7 +29,7 @@ rm -rf "$out/builds" "$out/verdicts"
 rm -f "$out/seconds.new"
 mkdir -p "$out/builds" "$out/verdicts"
 
-known=$(sed -n '/^Failing tests/,/^[A-Z][a-z].*$/p' "$root/doc/known_issues.rst" |
+known=$(sed -n '/^Failing tests$/{n;:a;n;/^-\{3,\}$/q;p;ba}' "$root/doc/known_issues.rst" |
   grep -oP '^- ``\K[^`]+' || true)
 
 # Compile options and plusargs are told apart by their first character

@@ -140,7 +140,7 @@ cut -d' ' -f1 "$out/tests.txt" | sed "s|^|$out/verdicts/|" | xargs -r cat | sort
   >"$out/results.txt"
 cat "$out/builds.txt" "$out/results.txt"
 # Tests in the failing-tests section of the known issues are reported, not counted
-known=$(sed -n '/^Failing tests/,/^[A-Z][a-z].*$/p' doc/known_issues.rst |
+known=$(sed -n '/^Failing tests$/{n;:a;n;/^-\{3,\}$/q;p;ba}' doc/known_issues.rst |
   grep -oP '^- ``\K[^`]+' || true)
 failed=$(grep -c '^FAIL' "$out/builds.txt")
 expected=0

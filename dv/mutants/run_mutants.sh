@@ -93,7 +93,7 @@ cat "$out/results.txt"
 # Survivors that are waived, or listed in the failing-tests section of the known
 # issues as mutant_ID, are reported but do not fail the run
 waived=$(tail -n +2 "$root/dv/mutants/waivers.tsv" | cut -f1)
-known=$(sed -n '/^Failing tests/,/^[A-Z][a-z].*$/p' "$root/doc/known_issues.rst" |
+known=$(sed -n '/^Failing tests$/{n;:a;n;/^-\{3,\}$/q;p;ba}' "$root/doc/known_issues.rst" |
   grep -oP '^- ``mutant_\K[^`]+' || true)
 killed=$(grep -c '^KILLED' "$out/results.txt")
 failed=0
