@@ -74,6 +74,11 @@ Targets and checks not met
   ranges above, and not on top-rung Level C jobs (``top_perf_top_c_42``: 83.7% busy,
   72.1 cycles per search, read-port bound 92.8%). Level C pairs three windows in most
   jobs, so the ring rotation leaves only one ring to the next stripe.
+- The last full ``.ci/run`` (28 minutes on 8 cores) passed lint, test, elab, formal and
+  mutants but failed in coverage, whose summary requires every test to be named in the
+  test plan and found eight ``hang_lead*`` tests unnamed. The plan now names them and
+  the summary, rerun on that run's coverage data, passes. The whole ``.ci/run`` was not
+  run again after that change.
 - The window memory's slot-reuse check is bounded (20 cycles). PDR proves two of its
   properties (``slot_by_number``, ``pointers_match_shadow``) without a bound, but
   k-induction at depth 2 with yices and with bitwuzla, and PDR on the two reuse

@@ -328,8 +328,10 @@ ones expected to hit the row's points; other tests may hit them as well.
        chained windows, and one batch of 218 one-stripe jobs walks every order of
        three of the six layouts. A hang fails at the watchdog.
      - none
-     - hang_u1u3c1u3, hang_c1u4c2, hang_lead_u3c1u3 and hang_lead_c1u4c2 (each at
-       ``+lead=0`` to ``3``), hang_random, hang_triples
+     - hang_u1u3c1u3, hang_c1u4c2, hang_lead0_u3c1u3, hang_lead1_u3c1u3,
+       hang_lead2_u3c1u3, hang_lead3_u3c1u3, hang_lead0_c1u4c2, hang_lead1_c1u4c2,
+       hang_lead2_c1u4c2, hang_lead3_c1u4c2 (``+test=hang_lead_...`` with ``+lead=0``
+       to ``3``), hang_random, hang_triples
 
 The measurement tests check their records against the model like every other test
 and print their figures; ``dv/perf/project.py`` projects them to the full ladder and
@@ -397,25 +399,23 @@ Measured by ``make coverage`` over every test of the list that passed:
 =======  =================  =================
 Unit     Line               Branch
 =======  =================  =================
-bip      100.0% (29/29)     100.0% (26/26)
+bip      100.0% (24/24)     100.0% (20/20)
 common   100.0% (21/21)     100.0% (36/36)
 ctl      100.0% (161/161)   99.0% (196/198)
 cur      100.0% (41/41)     100.0% (48/48)
-fme      96.6% (198/205)    98.4% (126/128)
-ime      100.0% (152/152)   94.2% (98/104)
+fme      96.8% (212/219)    98.5% (130/132)
+ime      100.0% (158/158)   94.4% (102/108)
 mvp      100.0% (81/81)     98.9% (174/176)
 rdma     100.0% (14/14)     100.0% (40/40)
 sched    100.0% (121/121)   99.3% (133/134)
-swm      100.0% (95/95)     99.0% (103/104)
+swm      100.0% (116/116)   98.2% (110/112)
 top      100.0% (1/1)       none
 wdma     100.0% (26/26)     100.0% (64/64)
-Total    99.3% (940/947)    98.7% (1044/1058)
+Total    99.3% (976/983)    98.6% (1053/1068)
 =======  =================  =================
 
-The run of the last landing took 16 minutes on 8 cores, 7.5 for the builds and 9 for
-the tests, and found all 137 cover points hit. The five wide-range measurement tests
-of the known issues fail their occupancy check there too; they are reported and not
-counted, and their cover points are not added.
+The coverage run of the last full ``.ci/run`` took 28 minutes on 8 cores alongside the
+other targets under ``make -j``, its last build done after 22 minutes.
 
 Cover points
 ~~~~~~~~~~~~

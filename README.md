@@ -7,6 +7,11 @@ best quarter-pel vector and cost of each of nine partitions and the bi-predictio
 cost. Software drives it through an AXI4-Lite register port and a descriptor ring in
 memory; all picture, record and ring traffic goes through one AXI4 128-bit master.
 
+This is version 1.0 of the RTL. Its features are complete and every test of the
+suite passes apart from the occupancy shapes listed in the known issues. Layout
+sign-off is not complete: two of the ten units do not yet pass layout (see
+[Layout and netlists](#layout-and-netlists)).
+
 ```
             +---------------------------------------------------------------+
  AXI4-Lite  |  ctl ---job table---> sched --stripes--> mvp --searches--+     |
@@ -38,11 +43,16 @@ RTL, wired into `wme_top` and tested at the top level against the reference mode
   reference, clamped so every window overlaps the picture.
 - Four 80-row by 128-column search windows as rings of 16-column slots, chained or
   merged to 256 columns, with edge replication during fill.
+- Next-stripe fills: the next stripe, of the same job or the next one, fills the
+  rings and slots that the current stripe leaves, with the current stripe's reads
+  first and at most half the read bursts given to reads ahead.
 - Paired current pictures sharing the windows of common references.
 - Integer search of four candidates a cycle (1,024 absolute differences) with nine
-  partition minima and an exact tie-break.
+  partition minima, an exact tie-break and a double-buffered cost table, so a job
+  starts right behind the previous one.
 - Half- and quarter-pel refinement of every partition with a programmable separable
-  filter of up to eight taps, 64 cycles a search.
+  filter of up to eight taps, 112 interpolated samples a cycle and a search every 64
+  cycles, from planes sized by partition.
 - Bi-prediction cost, 64-byte records and per-picture cost sums.
 - One AXI4 128-bit master with 64 read bursts in flight (32 by configuration) and an
   AXI4-Lite register port; register header in `sw/wme_regs.h`.
@@ -52,10 +62,10 @@ RTL, wired into `wme_top` and tested at the top level against the reference mode
 | Folder | Contents |
 |---|---|
 | `rtl/` | SystemVerilog of the block, one folder per unit, `wme.f` lists the whole design |
-| `dv/` | unit testbenches, top-level testbench, reference model, test inputs |
+| `dv/` | unit testbenches, top-level testbench, reference model, gate-level harness, test inputs |
 | `doc/` | specification, architecture, design review, test plan, known issues |
 | `sw/` | register header for software |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, and the layout settings of every unit in `syn/layout` |
 | `tools/` | wrappers of the flow's tools, their versions and which runs each step |
 
 ## Running
@@ -63,49 +73,79 @@ RTL, wired into `wme_top` and tested at the top level against the reference mode
 The test command is
 
 ```
-make lint test elab coverage formal mutants
+make -k -j"$(nproc)" lint test elab coverage formal mutants
 ```
 
-`make lint` runs Verilator -Wall and slang. `make test` runs every unit and
-top-level test listed in `dv/tests.list` in the simulator and projects the measured
-targets. `make elab` runs the structural check (no latch, loop,
-undriven or multiply driven net). `make coverage` measures line and branch coverage
-of `rtl/` in Verilator over the same tests, and `make formal` runs the SymbiYosys
-jobs of `dv/formal/`. `make mutants` applies each one-line fault of
-`dv/mutants/mutants.tsv` to a copy of the RTL and runs its test. The tools used for each step are listed in
-[tools/README.rst](tools/README.rst).
+`make lint` runs Verilator -Wall and slang. `make test` compiles each testbench of
+`dv/tests.list` once and runs its unit and top-level tests from that build in the
+simulator, longest first, then projects the measured targets. `make elab` runs the
+structural check (no latch, loop, undriven or multiply driven net). `make coverage`
+measures line and branch coverage of `rtl/` in Verilator over the same tests, and
+`make formal` runs the SymbiYosys jobs of `dv/formal/`. `make mutants` applies each
+one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test.
+Under `make -j` the targets share the cores. `FILTER='regex'` picks tests by name.
+
+Sign-off runs outside CI: `make synth` (full-size synthesis), `make pnr` (layout of
+every unit, `UNIT=wme_cur` for one), `make eqcheck UNIT=...` (routed netlist against
+the RTL) and `make gl NETLIST=...` (gate-level runs of the synthesized netlist). The
+tools used for each step are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
 Measured by `make test` in the simulator, at 300-cycle read latency with random
 write backpressure, on the ladder's real heights with reduced widths, and projected
-to the full ladder by `dv/perf/project.py`.
+to the full ladder by `dv/perf/project.py`. The read-port bound is the array's busy
+share that the bytes read per search allow at the 13.1 bytes per cycle of
+`unit_rdma_s1`.
 
 | Figure | Target | Measured | Tests |
 |---|---|---|---|
-| Ladder load at 60 pictures per second, GOP-8 | at most 85% of 480 MHz | 81.9% (393.1 Mcycles/s) | `top_perf_top_41`, `top_perf_small_44` |
-| Cycles per search, top rungs / 960x540 | | 64.0 / 326.3 | `top_perf_top_41`, `top_perf_small_44` |
-| SAD array busy while a stripe is active | at least 90% | 93.4% | `top_perf_occupancy_45` |
+| Ladder load at 60 pictures per second, GOP-8 | at most 85% of 480 MHz | 81.8% (392.8 Mcycles/s) | `top_perf_top_41`, `top_perf_small_44` |
+| Cycles per search, top rungs / 960x540 | | 64.0 / 326.0 | `top_perf_top_41`, `top_perf_small_44` |
+| SAD array busy while a stripe is active | at least 90% | 93.6% | `top_perf_occupancy_45` |
 | Reference bytes, Level C+ against Level C | at least 30% fewer | 32.4% fewer | `top_perf_top_41`, `top_perf_top_c_42` |
 | Reference bytes, pairing against independent | at least 20% fewer | 26.6% fewer | `top_perf_top_41`, `top_perf_top_nopair_43` |
 | Read bandwidth at 300-cycle latency, 64 / 32 bursts | | 13.1 / 6.6 bytes per cycle | `unit_rdma_s1`, `unit_rdma_32_s3` |
-| Top-rung cycles per search and array busy at 32 bursts | | 101.0, 58.8% | `top_perf_top_32_46` |
-| Job boundary, top rungs at 20 blocks wide | | 271 cycles | `top_perf_top_41` |
-| SAD array busy, ±48 by ±24, one / two references, merged ±96 | at least 90% | 69.8% / 80.1% / 51.7% (missed) | `top_range_p48_61`, `top_range_b48_62`, `top_range_merged96_65` |
+| Job overhead, top rungs at 20 blocks wide | | 6.9 cycles a job (271 before the double-buffered cost table and fills across jobs) | `top_perf_top_41` |
+| Top rungs, Level C: cycles per search, busy, bound | | 72.1, 83.7%, 92.8% | `top_perf_top_c_42` |
+| Top rungs, pairing off: cycles per search, busy | | 64.0, 92.4% | `top_perf_top_nopair_43` |
+| Top rungs at 32 bursts: cycles per search, busy | | 103.5, 58.8% | `top_perf_top_32_46` |
+| SAD array busy, one reference at ±48 / ±40 / ±33 by ±24 (bound 79.0%) | at least 90% | 70.9% / 70.8% / 70.8% (missed) | `top_range_p48_61`, `_p40_63`, `_p33_64` |
+| SAD array busy, two references at ±48 / ±40 / ±33 by ±24 (bound 90.5%) | at least 90% | 79.6% / 80.1% / 79.6% (missed) | `top_range_b48_62`, `top_fill_b40_139`, `top_fill_b33_140` |
+| SAD array busy, merged ±96 by ±24 (bound 79.0%) | at least 90% | 66.8% (missed) | `top_range_merged96_65` |
 
 The top-rung tests run 720 rows by 320 pixels and the 960x540 test 540 rows by 128
 pixels.
 
-`make coverage` measures 99.3% of the RTL's lines and 98.7% of its branches, and
-every one of the test plan's 137 functional cover points is hit.
-`make formal` proves the read engine's burst tracking and the bounded wait of each
-read client by k-induction at depth 4, and checks the window memory's slot reuse for
-20 cycles. Of the 30 mutants of `dv/mutants`, 26 are killed by their tests, three are
-proved equivalent by eqy on every run and one is waived. The whole `.ci/run` took 42
-minutes on 8 cores, more than the half hour it aims at, mostly in the simulator's
-tests (19 minutes) and the coverage run (16 minutes).
+`make coverage` measures 99.3% of the RTL's lines and 98.6% of its branches, and
+every one of the test plan's 137 functional cover points is hit. `make formal` proves
+the read engine's burst tracking and the bounded wait of each read client by
+k-induction at depth 4, and checks the window memory's slot reuse for 20 cycles (cover
+at depth 14). Of the 30 mutants of `dv/mutants`, 26 are killed by their tests, three
+are proved equivalent by eqy on every run and one is waived. The whole `.ci/run` took
+28 minutes on 8 cores with every target running at once (`make -j`). That run
+failed only in the coverage run's check that every test is named in the test plan
+(eight `hang_lead*` tests); the plan was fixed afterwards and its summary rerun on that
+run's data passes, but the whole `.ci/run` was not run again.
+
+## Layout and netlists
 
 `make synth` maps the full-size design to ASAP7 at the slow corner with the
-register-file macros: 1.88 million cells (216,000 registers), 303,000 um2, and the
-2080 ps clock met with 45 ps to spare by the synthesis tool's layout estimate. Place
-and route has not been run.
+register-file macros: 1.41 million cells (165,543 registers), 242,191 um2, and the
+2080 ps clock met with 31 ps to spare by the synthesis tool's layout estimate (before
+the fractional search was time-shared: 1.88 million cells, 216,000 registers).
+
+`make pnr` lays out each of the ten units on its own at full size from one
+configuration and one set of port budgets (`syn/layout`). Eight units (ctl, sched,
+rdma, wdma, cur, mvp, ime, bip) route with every net connected, no router DRC fault
+and positive setup and hold slack at the slow and fast corners with extracted wires;
+the least setup slack is 22.1 ps (cur, slow corner) and the least hold slack 3.5 ps
+(rdma, fast corner). `wme_fme` routes clean but misses setup at the slow corner by
+695 ps, and `wme_swm` does not route clean beside its register-file pins, so the
+whole design has no routed timing yet. `make eqcheck` proves the routed netlists of
+the eight units equal to their RTL; wme_fme got no answer within the checker's memory
+and wme_swm has no routed netlist. The synthesized full-size netlist passes the
+one-block test in the simulator (`make gl`), and started from unknown state it
+leaves reset with every control output known. Figures per unit are in
+[syn/layout/README.rst](syn/layout/README.rst) and
+[doc/test_plan.rst](doc/test_plan.rst).
