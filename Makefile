@@ -55,11 +55,11 @@ pnr:
 # for the RTL of a commit instead of the working tree)
 PNR_BUILD ?= build/pnr
 RTL_COMMIT ?= -
-.PHONY: eqcheck gl
-eqcheck:
-	@[ -n "$(UNIT)" ] || { echo "eqcheck: name the units in UNIT"; exit 1; }
+.PHONY: equiv gl
+equiv:
+	@[ -n "$(UNIT)" ] || { echo "equiv: name the units in UNIT"; exit 1; }
 	status=0; for unit in $(UNIT); do \
-	  $(EQ_RUN) $$unit $(PNR_BUILD)/$$unit/final.v $(BUILD)/eqcheck/$$unit $(RTL_COMMIT) \
+	  $(EQ_RUN) $$unit $(PNR_BUILD)/$$unit/final.v $(BUILD)/equiv/$$unit $(RTL_COMMIT) \
 	    $(PNR_BUILD)/$$unit/synth/$$unit.v || status=1; \
 	done; exit $$status
 

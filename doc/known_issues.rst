@@ -59,7 +59,7 @@ Targets and checks not met
   routing. Two placements were tried (macros in columns 4 um apart, then 12 um
   apart, which cut the global-route overflow from 1,634 to 95). There is no routed
   timing; the estimate after global routing was 41.9 ps of setup slack.
-- The equivalence check (``make eqcheck``) proves the routed netlists of eight units.
+- The equivalence check (``make equiv``) proves the routed netlists of eight units.
   ``wme_fme`` gets no answer: its flat reference is about 347 million in the
   checker's measure of size, over its default limit of 2^27, and with the limit
   raised every proof ran out of a 9 to 16 GB memory budget. ``wme_swm`` has no routed

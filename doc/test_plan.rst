@@ -482,7 +482,7 @@ the directed tests cover_stride, cover_gop_mid and cover_pred_sat.
 Netlists
 --------
 
-Two checks run on netlists rather than RTL. ``make eqcheck UNIT=...`` proves each
+Two checks run on netlists rather than RTL. ``make equiv UNIT=...`` proves each
 unit netlist of ``make pnr`` equal to the RTL of the unit, with the two RAM macros
 compared at their pins. It proves in ``mode: replace`` after two reset cycles, and
 lets a value that the RTL leaves open (an x default of a case or a read past the end
@@ -525,7 +525,7 @@ rtl_macros_one_block_4 passes all 262 checks. A copy of the netlist with
 ``irq_o`` driven from a register without reset failed gl_reset_x, which shows that the
 check sees an unknown output.
 
-Measured by ``make eqcheck`` on the routed netlists of ``make pnr``. In every unit the
+Measured by ``make equiv`` on the routed netlists of ``make pnr``. In every unit the
 synthesized netlist was rebuilt byte for byte from the RTL named in the check.
 
 =========  ===========  ==============

@@ -86,7 +86,7 @@ one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its tes
 Under `make -j` the targets share the cores. `FILTER='regex'` picks tests by name.
 
 Sign-off runs outside CI: `make synth` (full-size synthesis), `make pnr` (layout of
-every unit, `UNIT=wme_cur` for one), `make eqcheck UNIT=...` (routed netlist against
+every unit, `UNIT=wme_cur` for one), `make equiv UNIT=...` (routed netlist against
 the RTL) and `make gl NETLIST=...` (gate-level runs of the synthesized netlist). The
 tools used for each step are listed in [tools/README.rst](tools/README.rst).
 
@@ -142,7 +142,7 @@ and positive setup and hold slack at the slow and fast corners with extracted wi
 the least setup slack is 22.1 ps (cur, slow corner) and the least hold slack 3.5 ps
 (rdma, fast corner). `wme_fme` routes clean but misses setup at the slow corner by
 695 ps, and `wme_swm` does not route clean beside its register-file pins, so the
-whole design has no routed timing yet. `make eqcheck` proves the routed netlists of
+whole design has no routed timing yet. `make equiv` proves the routed netlists of
 the eight units equal to their RTL; wme_fme got no answer within the checker's memory
 and wme_swm has no routed netlist. The synthesized full-size netlist passes the
 one-block test in the simulator (`make gl`), and started from unknown state it
