@@ -696,9 +696,8 @@ module tb_wme_swm;
     repeat (count) @(posedge clk);
   endtask
 
-  // Run a program to its end: release everything and wait for idle
-  // Release every fill, hold later releases and start an empty program
-  task automatic restart_program();
+  // Release every fill and wait until each one is released
+  task automatic release_all();
     release_everything = 1;
     forever begin
       bit done;
@@ -710,6 +709,11 @@ module tb_wme_swm;
       wait_cycles(1);
     end
     release_everything = 0;
+  endtask
+
+  // Release every fill, hold later releases and start an empty program
+  task automatic restart_program();
+    release_all();
     hold_releases = 1;
     wait_cycles(4);
     read_rings.delete();
@@ -718,6 +722,7 @@ module tb_wme_swm;
     program_next = 0;
   endtask
 
+  // Run a program to its end: release everything and wait for idle
   task automatic finish_program();
     int unsigned missing;
     while (program_next < program_cmds.size()) wait_cycles(1);
@@ -851,17 +856,7 @@ module tb_wme_swm;
 
     // Ahead cap: ring 0 is full and waits for releases, so its stripe stays the oldest
     // while stripe 1 fills ring 2 with 160 ahead reads
-    release_everything = 1;
-    forever begin
-      bit done;
-      done = 1;
-      for (int ring = 0; ring < NumRings; ring++) begin
-        if (released[ring] != filled[ring]) done = 0;
-      end
-      if (done) break;
-      wait_cycles(1);
-    end
-    release_everything = 0;
+    release_all();
     hold_releases = 1;
     wait_cycles(4);
     program_cmds.delete();
@@ -969,17 +964,7 @@ module tb_wme_swm;
     // them: one window, three, one chained, three, and one chained, four, two chained.
     // The first two programs use the placements of a literal ring after the chained
     // stripe, the rest the rotation from every pointer value.
-    release_everything = 1;
-    forever begin
-      bit done;
-      done = 1;
-      for (int ring = 0; ring < NumRings; ring++) begin
-        if (released[ring] != filled[ring]) done = 0;
-      end
-      if (done) break;
-      wait_cycles(1);
-    end
-    release_everything = 0;
+    release_all();
     release_in_order   = 1;
     for (int order = 0; order < 10; order++) begin
       int pointer;
