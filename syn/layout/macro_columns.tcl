@@ -4,9 +4,14 @@
 # third track, with the macro's own power rails ending 24 nm inside the pins.
 # Placed by the stock placer, pin edges that faced another macro 2 to 5 um away
 # left hundreds of routing violations. So each macro is mirrored (MY) to face a
-# channel of cells, and its pin edge is put 4 nm short of an M5 track, so that
-# no M5 track crosses the pins; that was the case at the clean pin edges of the
-# early runs, though it does not clear a narrow channel on its own.
+# channel of cells, and its pin edge is put WME_MACRO_TRACK_GAP short of the
+# next M5 track to its right.
+#
+# The register file is sensitive to that distance, because about half of its
+# pins lie beside the ends of its wide M4 rails. With 4 nm the router left some
+# 100 spacing faults a macro beside those pins, which only its last steps
+# cleared. With 28 nm it reaches them on M4 and closes in its own iterations.
+# In cur, 16, 36 and 40 nm left 200 to 860 faults that no step cleared.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
@@ -21,6 +26,7 @@ set margin [to_dbu $::env(WME_MACRO_MARGIN)]
 set gap [expr {max([to_dbu $::env(WME_MACRO_GAP)], 2 * $halo)}]
 set m5_pitch [to_dbu 0.048]
 set m5_offset [to_dbu 0.012]
+set track_gap [to_dbu $::env(WME_MACRO_TRACK_GAP)]
 set row_pitch [to_dbu 2.16]
 
 # Macros by master, tallest first, in name order
@@ -56,10 +62,10 @@ foreach entry $macros {
     set column_width 0
   }
 
-  # Pin edge 4 nm short of an M5 track
+  # Pin edge the set distance short of an M5 track
   set edge [expr {$x + $width}]
   set phase [expr {($edge - $m5_offset) % $m5_pitch}]
-  set shift [expr {($m5_pitch - [to_dbu 0.004] - $phase + $m5_pitch) % $m5_pitch}]
+  set shift [expr {(2 * $m5_pitch - $track_gap - $phase) % $m5_pitch}]
   set place_x [expr {$x + $shift}]
 
   # Bottom on a common multiple of the M4 pitch and the row height
