@@ -39,8 +39,7 @@ WME_MACRO_GAP_wme_swm = 12
 export WME_MACRO_GAP ?= $(or $(WME_MACRO_GAP_$(WME_UNIT)),4)
 
 # Distance from a macro's pin edge to the next M5 track (see macro_columns.tcl).
-# swm's 112 register files route clean at 28 nm. The other units were routed
-# at 4 nm and keep it until they are laid out again.
+# swm's 112 register files route clean at 28 nm, the other units at 4 nm.
 WME_MACRO_TRACK_GAP_wme_swm = 0.028
 export WME_MACRO_TRACK_GAP ?= $(or $(WME_MACRO_TRACK_GAP_$(WME_UNIT)),0.004)
 
