@@ -88,10 +88,39 @@ module wme_fme_filter
     dia_sum_t sum;
   } dia_pair_t;
 
+  // Rounding of a sum: the shift s, and 2^(s-1) as one flag for each s from 1 to
+  // 15. The diagonal sums shift by 2s.
+  localparam int unsigned ShiftWidth = 4;
+  localparam int unsigned HalfWidth = 2 ** ShiftWidth - 1;
+  localparam int unsigned RoundWidth = 2 * HalfWidth;
+
+  typedef struct packed {
+    logic [ShiftWidth-1:0] shift;
+    logic [HalfWidth-1:0]  half;
+  } round_t;
+
+  typedef tap_t [NumTaps-1:0] taps_t;
+
+  typedef struct packed {
+    taps_t taps;
+    negated_count_t negated;
+  } weights_t;
+
+  typedef struct packed {
+    weights_t weights;
+    round_t   round;
+  } settings_t;
+
   logic [NumTaps-1:0] tap_used;
   logic [3:0] half_length;
-  tap_t [NumTaps-1:0] active_taps;
-  negated_count_t negated_taps;
+  settings_t settings;
+  settings_t settings_q;
+
+  taps_t [FetchRows-1:0] stage2_taps;
+  weights_t [FetchRows-1:0] stage4_weights;
+  round_t [FetchRows-1:0] hor_round;
+  round_t [FetchRows-1:0] ver_round;
+  round_t [FetchRows-1:0] dia_round;
 
   logic stage1_valid_q;
   fetch_tag_t stage1_tag_q;
@@ -127,12 +156,47 @@ module wme_fme_filter
   assign half_length = length_i >> 1;
 
   always_comb begin
-    negated_taps = '0;
+    settings.weights.negated = '0;
     for (int tap = 0; tap < NumTaps; tap++) begin
       tap_used[tap] = (tap >= 4 - int'(half_length)) && (tap <= 3 + int'(half_length));
-      active_taps[tap] = tap_used[tap] ? taps_i[tap] : '0;
-      negated_taps += negated_count_t'(active_taps[tap][TapWidth-1]);
+      settings.weights.taps[tap] = tap_used[tap] ? taps_i[tap] : '0;
+      settings.weights.negated += negated_count_t'(settings.weights.taps[tap][TapWidth-1]);
     end
+    settings.round.shift = shift_i;
+    settings.round.half  = '0;
+    if (shift_i != '0) settings.round.half[shift_i-1] = 1'b1;
+  end
+
+  // The settings come from a port that reaches every filter tree and every
+  // rounding of the unit, which is far too wide a fan-out for the slow corner. We
+  // register them once at the port and again in one copy per row and stage, each
+  // loaded every clock and placed by its readers. The two clocks of delay do not
+  // matter because the filter may change only while the block is idle. Every copy
+  // is marked keep, as synthesis may otherwise join equal registers into one.
+  always_ff @(posedge clk_i) begin
+    settings_q <= settings;
+  end
+
+  for (genvar row = 0; row < FetchRows; row++) begin : gen_row_settings
+    (* keep *) taps_t stage2_taps_q;
+    (* keep *) weights_t stage4_weights_q;
+    (* keep *) round_t hor_round_q;
+    (* keep *) round_t ver_round_q;
+    (* keep *) round_t dia_round_q;
+
+    always_ff @(posedge clk_i) begin
+      stage2_taps_q <= settings_q.weights.taps;
+      stage4_weights_q <= settings_q.weights;
+      hor_round_q <= settings_q.round;
+      ver_round_q <= settings_q.round;
+      dia_round_q <= settings_q.round;
+    end
+
+    assign stage2_taps[row] = stage2_taps_q;
+    assign stage4_weights[row] = stage4_weights_q;
+    assign hor_round[row] = hor_round_q;
+    assign ver_round[row] = ver_round_q;
+    assign dia_round[row] = dia_round_q;
   end
 
   // 4:2 compressor levels, from the operands to one sum and carry pair
@@ -211,9 +275,18 @@ module wme_fme_filter
     return '{carry: dia_sum_t'(pair.carry), sum: dia_sum_t'(pair.sum)};
   endfunction
 
-  function automatic pixel_t round_clip(draw_t value, logic [4:0] shift);
+  // 2^(2s-1) from the flags of 2^(s-1)
+  function automatic logic [RoundWidth-1:0] double_half(logic [HalfWidth-1:0] half);
+    logic [RoundWidth-1:0] spread;
+    spread = '0;
+    for (int index = 0; index < HalfWidth; index++) spread[2*index+1] = half[index];
+    return spread;
+  endfunction
+
+  function automatic pixel_t round_clip(draw_t value, logic [ShiftWidth:0] shift,
+                                        logic [RoundWidth-1:0] half);
     draw_t rounded;
-    rounded = (shift == '0) ? value : (value + (draw_t'(1) <<< (shift - 1'b1))) >>> shift;
+    rounded = (value + draw_t'(half)) >>> shift;
     if (rounded < 0) return '0;
     if (rounded > 255) return 8'd255;
     return pixel_t'(rounded);
@@ -267,7 +340,7 @@ module wme_fme_filter
         for (int col = 0; col < StripHalf; col++) begin
           pixel_t [NumTaps-1:0] pixels;
           for (int tap = 0; tap < NumTaps; tap++) pixels[tap] = stage1_rows_q[row][col+tap];
-          stage2_hor_q[row][col] <= pixel_sum(pixels, active_taps);
+          stage2_hor_q[row][col] <= pixel_sum(pixels, stage2_taps[row]);
         end
         for (int col = 0; col < StripInt; col++) begin
           pixel_t [NumTaps-1:0] pixels;
@@ -275,7 +348,7 @@ module wme_fme_filter
             pixels[tap] = pixel_window[row+tap][col+FilterMargin-1];
           end
           stage2_int_q[row][col] <= stage1_rows_q[row][col+FilterMargin-1];
-          stage2_ver_q[row][col] <= pixel_sum(pixels, active_taps);
+          stage2_ver_q[row][col] <= pixel_sum(pixels, stage2_taps[row]);
         end
       end
     end
@@ -334,10 +407,14 @@ module wme_fme_filter
       ver_index_o[row] = row_index_t'(ver_row);
       int_rows_o[row] = stage3_int_q[row];
       for (int col = 0; col < StripHalf; col++) begin
-        hor_rows_o[row][col] = round_clip(draw_t'(stage3_hraw_q[row][col]), {1'b0, shift_i});
+        hor_rows_o[row][col] = round_clip(draw_t'(stage3_hraw_q[row][col]),
+                                          {1'b0, hor_round[row].shift},
+                                          RoundWidth'(hor_round[row].half));
       end
       for (int col = 0; col < StripInt; col++) begin
-        ver_rows_o[row][col] = round_clip(draw_t'(stage3_vraw_q[row][col]), {1'b0, shift_i});
+        ver_rows_o[row][col] = round_clip(draw_t'(stage3_vraw_q[row][col]),
+                                          {1'b0, ver_round[row].shift},
+                                          RoundWidth'(ver_round[row].half));
       end
     end
   end
@@ -356,7 +433,8 @@ module wme_fme_filter
         for (int col = 0; col < StripHalf; col++) begin
           hraw_t [NumTaps-1:0] samples;
           for (int tap = 0; tap < NumTaps; tap++) samples[tap] = hraw_window[row+tap][col];
-          stage4_dia_q[row][col] <= sample_sum(samples, active_taps, negated_taps);
+          stage4_dia_q[row][col] <= sample_sum(samples, stage4_weights[row].taps,
+                                               stage4_weights[row].negated);
         end
       end
     end
@@ -394,7 +472,8 @@ module wme_fme_filter
       dia_enable_o[row] = (ver_row >= 0) && (ver_row < HalfDim);
       dia_index_o[row] = row_index_t'(ver_row);
       for (int col = 0; col < StripHalf; col++) begin
-        dia_rows_o[row][col] = round_clip(stage5_draw_q[row][col], {shift_i, 1'b0});
+        dia_rows_o[row][col] = round_clip(stage5_draw_q[row][col], {dia_round[row].shift, 1'b0},
+                                          double_half(dia_round[row].half));
       end
     end
   end
@@ -408,6 +487,26 @@ module wme_fme_filter
       (SampleExcess & draw_t'(2 ** HrawWidth - 1)) != 0) begin : gen_operand_check
     $error("partial products do not fit the operand layout");
   end
+
+  for (genvar row = 0; row < FetchRows; row++) begin : gen_settings_checks
+    copies_equal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stage2_taps[row] == stage2_taps[0] && stage4_weights[row].taps == stage2_taps[0] &&
+        stage4_weights[row].negated == stage4_weights[0].negated &&
+        hor_round[row] == hor_round[0] && ver_round[row] == hor_round[0] &&
+        dia_round[row] == hor_round[0]);
+  end
+
+  copies_load_every_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage4_weights[0] == $past(settings_q.weights) &&
+      hor_round[0] == $past(settings_q.round));
+
+  // The copies trail the port by two clocks, so it must hold still while rows
+  // are in the filter
+  settings_held_while_filtering :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      busy_o |-> settings == settings_q && settings_q == $past(settings_q));
 
   shift_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -41,23 +41,36 @@ module wme_fme_geometry #(
   typedef logic signed [BoundWidth-1:0] bound_t;
   typedef fetch_col_t col_t;
 
-  // Per-axis limits of a partition's first and last pixel. The filter margin is
-  // folded in, so x_minus needs first >= low and last <= high + 1, and x_plus needs
-  // first >= low - 1 and last <= high.
+  // Per-axis limits of a partition's first and last pixel: the search area of the
+  // accepted search, less the filter margin on each side. Then x_minus needs
+  // first >= low and last <= high + 1, and x_plus needs first >= low - 1 and
+  // last <= high.
   typedef struct packed {
     bound_t low;
     bound_t high;
   } limits_t;
 
+  logic [2:0] margin_q;
   logic valid_q;
   logic buffer_q;
-  limits_t limits_x_q;
-  limits_t limits_y_q;
+  limits_t area_x_q;
+  limits_t area_y_q;
+  limits_t limits_x;
+  limits_t limits_y;
   col_t [1:0] col_origin_q;
   col_t col_mask_q;
   win_row_t row_origin_q;
   geometry_t geometry;
   geometry_t [1:0] geometry_q;
+
+  // Filter margin. We register the length port here, because it fans out across
+  // the unit, and fold the margin into the limits a clock after accept, so that
+  // it still comes from the length seen at accept. Below length 2 no tap is used,
+  // but a quarter sample still averages an integer pixel one column or row past
+  // the margins, so those lengths take the margins of length 2.
+  always_ff @(posedge clk_i) begin
+    margin_q <= (filter_length_i[3:1] == '0) ? 3'd1 : filter_length_i[3:1];
+  end
 
   // Bounds and origins at accept
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -76,22 +89,14 @@ module wme_fme_geometry #(
     if (accept_i) begin
       bound_t range_x;
       bound_t range_y;
-      bound_t half;
       col_t ring_mask;
       col_t ring_base;
       range_x = bound_t'(job_table_i[search_i.slot].job.range_x);
       range_y = bound_t'(job_table_i[search_i.slot].job.range_y);
-      // Below length 2 no tap is used, but a quarter sample still averages an
-      // integer pixel one column or row past the margins, so those lengths take
-      // the margins of length 2
-      half = bound_t'(filter_length_i[3:1]);
-      if (filter_length_i[3:1] == '0) half = bound_t'(1);
-      limits_x_q.low <= bound_t'(search_i.center.x) - range_x + half;
-      limits_x_q.high <= bound_t'(search_i.center.x) + range_x +
-          bound_t'(BlockSize - 1) - half;
-      limits_y_q.low <= bound_t'(search_i.center.y) - range_y + half;
-      limits_y_q.high <= bound_t'(search_i.center.y) + range_y +
-          bound_t'(BlockSize - 1) - half;
+      area_x_q.low <= bound_t'(search_i.center.x) - range_x;
+      area_x_q.high <= bound_t'(search_i.center.x) + range_x + bound_t'(BlockSize - 1);
+      area_y_q.low <= bound_t'(search_i.center.y) - range_y;
+      area_y_q.high <= bound_t'(search_i.center.y) + range_y + bound_t'(BlockSize - 1);
       ring_mask = search_i.chained ? col_t'(2 * Cfg.WindowSlots - 1) :
           col_t'(Cfg.WindowSlots - 1);
       ring_base = col_t'(search_i.seq_left) & ring_mask;
@@ -107,6 +112,10 @@ module wme_fme_geometry #(
 
   // Per-partition fields of the buffer accepted in the previous cycle
   always_comb begin
+    limits_x.low = area_x_q.low + bound_t'(margin_q);
+    limits_x.high = area_x_q.high - bound_t'(margin_q);
+    limits_y.low = area_y_q.low + bound_t'(margin_q);
+    limits_y.high = area_y_q.high - bound_t'(margin_q);
     for (int part = 0; part < NumPartitions; part++) begin
       mv_t best;
       bound_t best_x;
@@ -122,14 +131,14 @@ module wme_fme_geometry #(
       last_x = bound_t'(part_x0(part) + part_width(part) - 1) + best_x;
       first_y = bound_t'(part_y0(part)) + best_y;
       last_y = bound_t'(part_y0(part) + part_height(part) - 1) + best_y;
-      geometry.area_ok[part].x_minus = (first_x >= limits_x_q.low) &&
-          (last_x <= limits_x_q.high + bound_t'(1));
-      geometry.area_ok[part].x_plus = (first_x >= limits_x_q.low - bound_t'(1)) &&
-          (last_x <= limits_x_q.high);
-      geometry.area_ok[part].y_minus = (first_y >= limits_y_q.low) &&
-          (last_y <= limits_y_q.high + bound_t'(1));
-      geometry.area_ok[part].y_plus = (first_y >= limits_y_q.low - bound_t'(1)) &&
-          (last_y <= limits_y_q.high);
+      geometry.area_ok[part].x_minus = (first_x >= limits_x.low) &&
+          (last_x <= limits_x.high + bound_t'(1));
+      geometry.area_ok[part].x_plus = (first_x >= limits_x.low - bound_t'(1)) &&
+          (last_x <= limits_x.high);
+      geometry.area_ok[part].y_minus = (first_y >= limits_y.low) &&
+          (last_y <= limits_y.high + bound_t'(1));
+      geometry.area_ok[part].y_plus = (first_y >= limits_y.low - bound_t'(1)) &&
+          (last_y <= limits_y.high);
       for (int strip = 0; strip < 2; strip++) begin
         geometry.col[part][strip] = (col_origin_q[strip] + col_t'(first_x)) & col_mask_q;
       end
@@ -157,7 +166,7 @@ module wme_fme_geometry #(
 
   geometry_inputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_q |-> !$isunknown({limits_x_q, limits_y_q, col_origin_q, row_origin_q,
+    valid_q |-> !$isunknown({area_x_q, area_y_q, margin_q, col_origin_q, row_origin_q,
                              best_i[buffer_q], cost_pred_i[buffer_q]}));
 `endif
 
