@@ -3,6 +3,8 @@
 # Usage: eqcheck.sh UNIT NETLIST OUTDIR [RTL_COMMIT|-] [SYNTH_NETLIST]
 # RTL_COMMIT "-" takes the working tree. EQ_BUDGET_S, EQ_RSS_GB, EQ_MAX_SIZE
 # and EQ_THREADS set the checker's wall time, memory, design size and threads.
+# Units in EQ_VIA_SYNTH are proved in two steps, the routed netlist against
+# SYNTH_NETLIST and that against the RTL.
 # Exit 0 is a proof, 1 a difference, 2 no answer, anything else no run.
 set -euo pipefail
 unit=$1
@@ -18,6 +20,17 @@ memory=${EQ_RSS_GB:-10}
 max_size=${EQ_MAX_SIZE:-134217728}
 threads=${EQ_THREADS:-2}
 
+# The flat reference of wme_fme is too large for the checker's memory, so its
+# routed netlist is compared with the synthesized one gate by gate.
+two_step=false
+case " ${EQ_VIA_SYNTH-wme_fme} " in
+  *" $unit "*) two_step=true ;;
+esac
+if $two_step && [ ! -s "$synth_netlist" ]; then
+  echo "eqcheck.sh: $unit goes through its synthesized netlist, and none was given" >&2
+  exit 5
+fi
+
 [ -s "$netlist" ] || { echo "eqcheck.sh: no netlist at $netlist" >&2; exit 5; }
 grep -q "^module $unit *(" "$netlist" || { echo "eqcheck.sh: no module $unit in $netlist" >&2; exit 5; }
 
@@ -28,6 +41,11 @@ out=$(cd "$out" && pwd -P)
 rm -rf "$out/in" "$out/src" "$out/synth"
 mkdir -p "$out/in" "$out/src" "$out/synth"
 cp -L "$netlist" "$out/in/net.v"
+rtl_candidate=in/net.v
+if $two_step; then
+  cp -L "$synth_netlist" "$out/in/synth.v"
+  rtl_candidate=in/synth.v
+fi
 
 # RTL of the commit, or of the working tree as it stands
 head=$(git -C "$root" rev-parse HEAD)
@@ -100,6 +118,9 @@ fi
   echo "netlist: $(realpath "$netlist") ($(date -u -r "$netlist" '+%F %T') UTC, sha1 $(sha1sum < "$out/in/net.v" | cut -c1-12))"
   echo "rtl: $described"
   echo "synthesized netlist of layout: ${synth_netlist:--} ($rebuilt)"
+  if $two_step; then
+    echo "steps: routed netlist against the synthesized netlist, then the synthesized netlist against the RTL"
+  fi
 } > "$out/source.txt"
 
 # Values that the RTL leaves open (reads past an end, x) may take any value in
@@ -112,15 +133,59 @@ quoted=()
 for ((index = 1; index < ${#libs[@]}; index += 2)); do
   quoted+=("'${libs[index]}'")
 done
+liberty="[$(IFS=,; echo "${quoted[*]}" | sed 's/,/, /g')]"
+
+verdict_of() {
+  case $1 in
+    0) echo "proved" ;;
+    1) echo "failed: not equivalent" ;;
+    2) echo "failed: no answer" ;;
+    *) echo "failed: the checker could not run (exit $1)" ;;
+  esac
+}
+
+# Routed against synthesized netlist, register by register
+steps=""
+if $two_step; then
+  {
+    echo "input_paths:"
+    echo "  - ['in/synth.v']"
+    echo "  - ['in/net.v']"
+    echo "verilog_design1_top: '$unit'"
+    echo "verilog_design2_top: '$unit'"
+    echo "liberty_files: $liberty"
+    echo "mode: strict"
+    echo "clock: ['clk_i']"
+    echo "budget_wall_s: $budget"
+    echo "budget_rss_gb: $memory"
+    echo "threads: $threads"
+    echo "report_json: 'report_gates.json'"
+    echo "log_file: 'eqcheck_gates.log'"
+  } > "$out/job_gates.yaml"
+  start=$(date +%s)
+  set +e
+  (cd "$out" && eqcheck --config job_gates.yaml) > "$out/run_gates.log" 2>&1
+  rc=$?
+  set -e
+  seconds=$(($(date +%s) - start))
+  grep -h 'Verdict' "$out/run_gates.log" | tail -1 || true
+  steps="routed netlist against the synthesized one $(verdict_of $rc) in $seconds s, register by register"
+  if [ $rc -ne 0 ]; then
+    echo "$unit: $(verdict_of $rc) ($steps; synthesized netlist against the RTL not run; $described)" |
+      tee "$out/verdict.txt"
+    exit $rc
+  fi
+  steps="$steps; synthesized netlist against the RTL: "
+fi
 
 # One clock and one asynchronous reset in every unit
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "  - ['$rtl_candidate', 'in/ref.v.boxes']"
   echo "verilog_design1_top: '$unit'"
   echo "verilog_design2_top: '$unit'"
-  echo "liberty_files: [$(IFS=,; echo "${quoted[*]}" | sed 's/,/, /g')]"
+  echo "liberty_files: $liberty"
   echo "mode: replace"
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
@@ -143,13 +208,7 @@ rc=$?
 set -e
 seconds=$(($(date +%s) - start))
 
-case $rc in
-  0) verdict="proved" ;;
-  1) verdict="failed: not equivalent" ;;
-  2) verdict="failed: no answer" ;;
-  *) verdict="failed: the checker could not run (exit $rc)" ;;
-esac
 grep -h 'Verdict' "$out/run.log" | tail -1 || true
-echo "$unit: $verdict in $seconds s, golden_x $golden_x ($described; layout netlist $rebuilt)" |
+echo "$unit: $steps$(verdict_of $rc) in $seconds s, golden_x $golden_x ($described; layout netlist $rebuilt)" |
   tee "$out/verdict.txt"
 exit $rc
