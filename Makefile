@@ -55,11 +55,13 @@ pnr:
 # for the RTL of a commit instead of the working tree)
 PNR_BUILD ?= build/pnr
 RTL_COMMIT ?= -
+# Units proved through their synthesized netlist
+EQ_VIA_SYNTH ?= wme_fme
 .PHONY: equiv gl
 equiv:
 	@[ -n "$(UNIT)" ] || { echo "equiv: name the units in UNIT"; exit 1; }
 	status=0; for unit in $(UNIT); do \
-	  $(EQ_RUN) $$unit $(PNR_BUILD)/$$unit/final.v $(BUILD)/equiv/$$unit $(RTL_COMMIT) \
+	  EQ_VIA_SYNTH='$(EQ_VIA_SYNTH)' $(EQ_RUN) $$unit $(PNR_BUILD)/$$unit/final.v $(BUILD)/equiv/$$unit $(RTL_COMMIT) \
 	    $(PNR_BUILD)/$$unit/synth/$$unit.v || status=1; \
 	done; exit $$status
 
