@@ -125,7 +125,7 @@ module wme_fme #(
   logic lane_valid;
   logic [1:0] lane_level;
   logic lane_buffer;
-  sample_sel_t [LevelSlots-1:0] lane_sel;
+  sample_hot_t [Quadrants-1:0][QuadViews-1:0] lane_hot;
   logic [LevelSlots-1:0][SadWidth-1:0] slot_sad;
   logic final_valid;
   logic [1:0] final_level;
@@ -143,18 +143,35 @@ module wme_fme #(
   block_t [1:0] held_cur;
 
   // Results
+  localparam int unsigned ResultEntries = 2;
+  localparam int unsigned ReadCopies = 4;
   logic [1:0] credits_q;
-  logic result_valid_q;
-  fme_result_t result_q;
+  fme_result_t [ResultEntries-1:0] result_q;
+  logic [1:0] result_count_q;
+  logic result_write_q;
+  // One read pointer per group of result fields, to bound the load of each
+  (* keep *) logic [ReadCopies-1:0] result_read_q;
   logic collect_valid_q;
   logic collect_buffer_q;
   mv_t [NumPartitions-1:0] collect_best_q;
   cost_t [NumPartitions-1:0] collect_cost_q;
-  logic pred_request_q;
-  mv_t pred_offset;
+  logic signed [3:0] pred_offset_x;
+  logic signed [3:0] pred_offset_y;
+  sample_hot_t pred_hot;
+  // Copies of the prediction request and selects, one per quadrant of the
+  // prediction registers; synthesis must not join them
+  (* keep *) logic [Quadrants-1:0] pred_request_q;
+  (* keep *) sample_hot_t [Quadrants-1:0][1:0] pred_hot_q;
+  logic pred_buffer_q;
   block_t pred;
   logic move;
   logic pop;
+
+  // Idle and input ready, both registered
+  logic busy;
+  logic in_ready_next;
+  logic idle_q;
+  logic in_ready_q;
 
   // Incoming search
   always_comb begin
@@ -192,9 +209,22 @@ module wme_fme #(
 
   // Fetch sequencer: one window read a cycle over the 56 steps of a search
   assign fetch_last = fetch_step_q == StepWidth'(NumReads - 1);
-  assign ime_result_ready_o = !abort_i && (buffer_state_q[fetch_ptr_q] == BufferFree) &&
-      !geometry_valid && (!fetch_active_q || fetch_last) && !shared_busy_q;
-  assign accept = ime_result_valid_i && ime_result_ready_o;
+
+  // The ready is registered, one cycle behind the state that allows it. Once that
+  // state holds it lasts until a search is accepted, so the registered ready is
+  // never high where the state forbids it. It can still be high in the first cycle
+  // of an abort, which is harmless because neither ime nor we take a handshake
+  // while abort is high.
+  assign in_ready_next = (buffer_state_q[fetch_ptr_q] == BufferFree) && !geometry_valid &&
+      (!fetch_active_q || fetch_last) && !shared_busy_q;
+  assign accept = ime_result_valid_i && in_ready_q && !abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) in_ready_q <= 1'b0;
+    else in_ready_q <= in_ready_next && !accept && !abort_i;
+  end
+
+  assign ime_result_ready_o = in_ready_q;
 
   // Shared planes: set by an accepted search, free once its pass is far enough along
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -399,7 +429,7 @@ module wme_fme #(
       .lane_valid_o  (lane_valid),
       .lane_level_o  (lane_level),
       .lane_buffer_o (lane_buffer),
-      .lane_sel_o    (lane_sel),
+      .lane_hot_o    (lane_hot),
       .slot_sad_i    (slot_sad),
       .final_valid_o (final_valid),
       .final_level_o (final_level),
@@ -435,33 +465,46 @@ module wme_fme #(
       .lane_valid_i (lane_valid),
       .lane_level_i (lane_level),
       .lane_buffer_i(lane_buffer),
-      .lane_sel_i   (lane_sel),
+      .lane_hot_i   (lane_hot),
       .cur_i        (held_cur),
       .slot_sad_o   (slot_sad),
       .pred_valid_i (pred_request_q),
-      .pred_buffer_i(collect_buffer_q),
-      .pred_sel_i   (offset_sel(int'(pred_offset.x), int'(pred_offset.y))),
+      .pred_buffer_i(pred_buffer_q),
+      .pred_hot_i   (pred_hot_q),
       .pred_o       (pred)
   );
 
-  // Collect the finals of the four levels; the 16x16 prediction is sampled
-  // right after its level ends
-  assign pred_offset.x = collect_best_q[Part16x16].x - held_q[collect_buffer_q].best[Part16x16].x;
-  assign pred_offset.y = collect_best_q[Part16x16].y - held_q[collect_buffer_q].best[Part16x16].y;
+  // Collect the finals of the four levels. The 16x16 prediction is sampled right
+  // after its level ends; its select is decoded as the level-0 final is
+  // registered. The final lies within three quarter samples of the integer best,
+  // so four bits of the difference suffice.
+  assign pred_offset_x = 4'(final_vec[0].x - held_q[final_buffer].best[Part16x16].x);
+  assign pred_offset_y = 4'(final_vec[0].y - held_q[final_buffer].best[Part16x16].y);
+  assign pred_hot = sel_hot(offset_sel(int'(pred_offset_x), int'(pred_offset_y)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       collect_valid_q  <= 1'b0;
       collect_buffer_q <= 1'b0;
-      pred_request_q   <= 1'b0;
+      pred_request_q   <= '0;
     end else if (abort_i) begin
       collect_valid_q <= 1'b0;
-      pred_request_q  <= 1'b0;
+      pred_request_q  <= '0;
     end else begin
-      pred_request_q <= final_valid && (final_level == 2'd0);
+      pred_request_q <= {Quadrants{final_valid && (final_level == 2'd0)}};
       if (final_valid) collect_buffer_q <= final_buffer;
       if (final_valid && final_level == 2'd3) collect_valid_q <= 1'b1;
       else if (move) collect_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (final_valid && final_level == 2'd0) begin
+      pred_buffer_q <= final_buffer;
+      for (int quad = 0; quad < Quadrants; quad++) begin
+        pred_hot_q[quad][0] <= final_buffer ? '0 : pred_hot;
+        pred_hot_q[quad][1] <= final_buffer ? pred_hot : '0;
+      end
     end
   end
 
@@ -476,43 +519,67 @@ module wme_fme #(
     end
   end
 
-  // Result register and its credits: a pass starts only when its result will
-  // find room, so the collect registers are never overwritten
-  assign move = collect_valid_q && (!result_valid_q || result_ready_i) && !abort_i;
-  assign pop  = result_valid_q && result_ready_i;
+  // Two result entries and the credits. A pass starts only when its result will
+  // find room, so with the collect registers and at most one held result there is
+  // always an entry free: the move never waits for bip's ready.
+  assign move = collect_valid_q && !abort_i;
+  assign pop  = (result_count_q != 2'd0) && result_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      result_valid_q <= 1'b0;
+      result_count_q <= '0;
+      result_write_q <= 1'b0;
+      result_read_q <= '0;
       credits_q <= '0;
     end else if (abort_i) begin
-      result_valid_q <= 1'b0;
+      result_count_q <= '0;
+      result_write_q <= 1'b0;
+      result_read_q <= '0;
       credits_q <= '0;
     end else begin
-      if (move) result_valid_q <= 1'b1;
-      else if (pop) result_valid_q <= 1'b0;
+      result_count_q <= result_count_q + 2'(move) - 2'(pop);
+      if (move) result_write_q <= !result_write_q;
+      if (pop) result_read_q <= ~result_read_q;
       credits_q <= credits_q + 2'(pass_start) - 2'(pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (move) begin
-      result_q.search <= held_q[collect_buffer_q].search;
-      result_q.cost_pred <= held_q[collect_buffer_q].cost_pred;
-      result_q.best <= collect_best_q;
-      result_q.cost <= collect_cost_q;
-      result_q.cur <= held_q[collect_buffer_q].cur;
-      result_q.pred <= pred;
+    for (int entry = 0; entry < ResultEntries; entry++) begin
+      if (move && result_write_q == 1'(entry)) begin
+        result_q[entry].search <= held_q[collect_buffer_q].search;
+        result_q[entry].cost_pred <= held_q[collect_buffer_q].cost_pred;
+        result_q[entry].best <= collect_best_q;
+        result_q[entry].cost <= collect_cost_q;
+        result_q[entry].cur <= held_q[collect_buffer_q].cur;
+        result_q[entry].pred <= pred;
+      end
     end
   end
 
-  assign result_valid_o = result_valid_q;
-  assign result_o = result_q;
+  // Output of the entry at the read pointer
+  assign result_valid_o = result_count_q != 2'd0;
+  assign result_o.search = result_q[result_read_q[0]].search;
+  assign result_o.cost_pred = result_q[result_read_q[0]].cost_pred;
+  assign result_o.best = result_q[result_read_q[1]].best;
+  assign result_o.cost = result_q[result_read_q[1]].cost;
+  assign result_o.cur = result_q[result_read_q[2]].cur;
+  assign result_o.pred = result_q[result_read_q[3]].pred;
 
-  assign idle_o = (buffer_state_q == {BufferFree, BufferFree}) && !geometry_valid &&
-      !fetch_active_q &&
-      !read_valid_q && !tag1_valid_q && !tag2_valid_q && !filter_busy && !select_busy &&
-      !collect_valid_q && !result_valid_q && !pred_request_q && !shared_busy_q;
+  // Idle is registered. From an idle state only an accepted search makes us busy,
+  // so an offered ime result counts as busy and the registered idle is never high
+  // in a cycle where the state is busy. It falls and rises one cycle late.
+  assign busy = (buffer_state_q != {BufferFree, BufferFree}) || geometry_valid ||
+      fetch_active_q || read_valid_q || tag1_valid_q || tag2_valid_q || filter_busy ||
+      select_busy || collect_valid_q || (result_count_q != 2'd0) || (pred_request_q != '0) ||
+      shared_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) idle_q <= 1'b1;
+    else idle_q <= !busy && !ime_result_valid_i;
+  end
+
+  assign idle_o = idle_q;
 
 `ifndef SYNTHESIS
   if (seg_first_step(
@@ -535,8 +602,40 @@ module wme_fme #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) ime_result_valid_i |-> !$isunknown(
       ime_result_i.search
   ));
+  no_accept_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !accept);
   no_ready_in_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !ime_result_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_i && $past(abort_i) |-> !ime_result_ready_o);
+  ready_follows_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ime_result_ready_o |-> in_ready_next);
+  idle_follows_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !busy);
+  idle_holds_no_search :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      idle_o |-> buffer_state_q == {BufferFree, BufferFree});
+  result_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) move |-> result_count_q < 2'd2);
+  result_count_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_count_q <= 2'(ResultEntries) && result_count_q <= credits_q);
+  result_pointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (result_count_q == 2'd1) == (result_write_q != result_read_q[0]));
+  result_read_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_read_q == '0 || result_read_q == '1);
+  pred_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_request_q == '0 || pred_request_q == '1);
+  pred_select_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_request_q[0] |-> pred_hot_q == {Quadrants{pred_hot_q[0]}});
+  pred_offset_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      final_valid && final_level == 2'd0 |->
+      mv_comp_t'(pred_offset_x) == final_vec[0].x - held_q[final_buffer].best[Part16x16].x &&
+      mv_comp_t'(pred_offset_y) == final_vec[0].y - held_q[final_buffer].best[Part16x16].y);
   credits_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credits_q <= 2'd2);
   read_rows_in_window :

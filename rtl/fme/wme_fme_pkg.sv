@@ -216,6 +216,56 @@ package wme_fme_pkg;
     return sel;
   endfunction
 
+  // Decoded sample selects. Each of the two even positions is one-hot over the 5x5
+  // half-pel indices (row * SelPositions + col), so a lane picks its samples with an
+  // AND-OR and needs no decode of its own.
+  localparam int unsigned SelPositions = 5;
+  localparam int unsigned HotPositions = SelPositions * SelPositions;
+
+  typedef logic [HotPositions-1:0] position_hot_t;
+
+  typedef struct packed {
+    position_hot_t second;
+    position_hot_t first;
+  } sample_hot_t;
+
+  function automatic sample_hot_t sel_hot(sample_sel_t sel);
+    sample_hot_t hot;
+    hot = '0;
+    for (int row = 0; row < SelPositions; row++) begin
+      for (int col = 0; col < SelPositions; col++) begin
+        hot.first[row*SelPositions+col] = (sel.row1 == SelWidth'(row)) &&
+            (sel.col1 == SelWidth'(col));
+        hot.second[row*SelPositions+col] = (sel.row2 == SelWidth'(row)) &&
+            (sel.col2 == SelWidth'(col));
+      end
+    end
+    return hot;
+  endfunction
+
+  // Lane regions. The 16x16 lanes split into four 8x8 quadrants, and each quadrant
+  // reads six plane views: both copies of levels 0 and 1 and the shared copy of
+  // levels 2 and 3. The selects are registered once per quadrant and view.
+  localparam int unsigned Quadrants = 4;
+  localparam int unsigned QuadViews = 6;
+  localparam int unsigned QuadSize = BlockSize / 2;
+
+  function automatic logic [1:0] view_level(int unsigned view);
+    return (view < 4) ? 2'(view / 2) : 2'(view - 2);
+  endfunction
+
+  function automatic logic view_copy(int unsigned view);
+    return (view < 4) ? 1'(view % 2) : 1'b0;
+  endfunction
+
+  function automatic int unsigned quad_x0(int unsigned quad);
+    return (quad % 2) * QuadSize;
+  endfunction
+
+  function automatic int unsigned quad_y0(int unsigned quad);
+    return (quad / 2) * QuadSize;
+  endfunction
+
   // Vector-cost table index of one component difference
   function automatic logic [5:0] diff_index(diff_t diff);
     diff_t magnitude;

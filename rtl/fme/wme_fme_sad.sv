@@ -36,21 +36,24 @@ module wme_fme_sad
     input logic                         lane_valid_i,
     input logic        [           1:0] lane_level_i,
     input logic                         lane_buffer_i,
-    input sample_sel_t [LevelSlots-1:0] lane_sel_i,
-    input block_t      [           1:0] cur_i,
+    input sample_hot_t [ Quadrants-1:0][QuadViews-1:0] lane_hot_i,
+    input block_t      [           1:0]                cur_i,
 
     // Partition SADs, four cycles after the candidate
     output logic [LevelSlots-1:0][SadWidth-1:0] slot_sad_o,
 
-    // 16x16 prediction, one cycle after the request
-    input  logic        pred_valid_i,
-    input  logic        pred_buffer_i,
-    input  sample_sel_t pred_sel_i,
-    output block_t      pred_o
+    // 16x16 prediction, one cycle after the request; valid and selects come once
+    // per quadrant, the selects once per plane copy
+    input  logic        [Quadrants-1:0]      pred_valid_i,
+    input  logic                             pred_buffer_i,
+    input  sample_hot_t [Quadrants-1:0][1:0] pred_hot_i,
+    output block_t                           pred_o
 );
 
   localparam int unsigned Quads = BlockSize / 4;
-  localparam int unsigned QuadSumWidth = 12;
+  localparam int unsigned Pairs = BlockSize / 2;
+  localparam int unsigned PairWidth = 9;
+  localparam int unsigned StripSumWidth = 13;
 
   int_plane_t int_plane[2][NumPartitions];
   hor_plane_t hor_plane[2][NumPartitions];
@@ -64,11 +67,12 @@ module wme_fme_sad
 
   logic stage3_valid_q;
   logic [1:0] stage3_level_q;
-  block_t stage3_diff_q;
+  logic [BlockSize-1:0][Pairs-1:0][PairWidth-1:0] stage3_pair_q;
 
+  // Sums over 8x4 strips, two per quadrant
   logic stage4_valid_q;
   logic [1:0] stage4_level_q;
-  logic [Quads-1:0][Quads-1:0][QuadSumWidth-1:0] stage4_quad_q;
+  logic [Quads-1:0][1:0][StripSumWidth-1:0] stage4_strip_q;
 
   logic [LevelSlots-1:0][SadWidth-1:0] slot_sad_q;
   block_t pred_q;
@@ -135,12 +139,21 @@ module wme_fme_sad
     endcase
   endfunction
 
-  function automatic pixel_t sample (logic buffer, part_t part, int unsigned x, int unsigned y,
-                                     sample_sel_t sel);
-    pixel_t first;
-    pixel_t second;
-    first  = grid(buffer, part, 2 * y + int'(sel.row1), 2 * x + int'(sel.col1));
-    second = grid(buffer, part, 2 * y + int'(sel.row2), 2 * x + int'(sel.col2));
+  // One even position picked by a one-hot select; an all-zero select gives zero
+  function automatic pixel_t pick(logic copy, part_t part, int unsigned x, int unsigned y,
+                                  position_hot_t hot);
+    pixel_t value;
+    value = '0;
+    for (int row = 0; row < SelPositions; row++) begin
+      for (int col = 0; col < SelPositions; col++) begin
+        value |= {$bits(pixel_t){hot[row*SelPositions+col]}} &
+            grid(copy, part, 2 * y + row, 2 * x + col);
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic pixel_t average(pixel_t first, pixel_t second);
     return pixel_t'((9'(first) + 9'(second) + 9'd1) >> 1);
   endfunction
 
@@ -158,32 +171,28 @@ module wme_fme_sad
     end
   end
 
-  // Every lane knows its partition at each level, so only the buffer, the level
-  // and the shared position selects are dynamic
+  // Every lane knows its partition in each view, so the decoded selects of its
+  // quadrant are all it needs; views of other levels and copies select nothing
   for (genvar y = 0; y < BlockSize; y++) begin : gen_lane_row
     for (genvar x = 0; x < BlockSize; x++) begin : gen_lane
-      localparam int unsigned Slot1 = lane_slot(2'd1, x, y);
-      localparam int unsigned Slot2 = lane_slot(2'd2, x, y);
-      localparam int unsigned Slot3 = lane_slot(2'd3, x, y);
-      localparam int unsigned Part1 = level_part(2'd1, Slot1);
-      localparam int unsigned Part2 = level_part(2'd2, Slot2);
-      localparam int unsigned Part3 = level_part(2'd3, Slot3);
+      localparam int unsigned Quad = (y / QuadSize) * 2 + x / QuadSize;
 
       pixel_t lane_sample;
 
       always_comb begin
-        unique case (lane_level_i)
-          2'd0: lane_sample = sample (lane_buffer_i, part_t'(Part16x16), x, y, lane_sel_i[0]);
-          2'd1:
-          lane_sample = sample (lane_buffer_i, part_t'(Part1), x - part_x0(Part1),
-                                y - part_y0(Part1), lane_sel_i[Slot1]);
-          2'd2:
-          lane_sample = sample (lane_buffer_i, part_t'(Part2), x - part_x0(Part2),
-                                y - part_y0(Part2), lane_sel_i[Slot2]);
-          default:
-          lane_sample = sample (lane_buffer_i, part_t'(Part3), x - part_x0(Part3),
-                                y - part_y0(Part3), lane_sel_i[Slot3]);
-        endcase
+        pixel_t first;
+        pixel_t second;
+        first  = '0;
+        second = '0;
+        for (int view = 0; view < QuadViews; view++) begin
+          int unsigned part;
+          part = level_part(view_level(view), lane_slot(view_level(view), x, y));
+          first |= pick(view_copy(view), part_t'(part), x - part_x0(part), y - part_y0(part),
+                        lane_hot_i[Quad][view].first);
+          second |= pick(view_copy(view), part_t'(part), x - part_x0(part), y - part_y0(part),
+                         lane_hot_i[Quad][view].second);
+        end
+        lane_sample = average(first, second);
       end
 
       always_ff @(posedge clk_i) begin
@@ -192,7 +201,7 @@ module wme_fme_sad
     end
   end
 
-  // Stage 3: absolute differences
+  // Stage 3: absolute differences, added in horizontal pairs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage3_valid_q <= 1'b0;
     else if (flush_i) stage3_valid_q <= 1'b0;
@@ -203,18 +212,23 @@ module wme_fme_sad
     if (stage2_valid_q) begin
       stage3_level_q <= stage2_level_q;
       for (int y = 0; y < BlockSize; y++) begin
-        for (int x = 0; x < BlockSize; x++) begin
-          pixel_t current;
-          pixel_t predicted;
-          current   = cur_i[stage2_buffer_q][y][x];
-          predicted = stage2_sample_q[y][x];
-          stage3_diff_q[y][x] <= (current > predicted) ? current - predicted : predicted - current;
+        for (int pair = 0; pair < Pairs; pair++) begin
+          logic [PairWidth-1:0] sum;
+          sum = '0;
+          for (int x = 2 * pair; x < 2 * pair + 2; x++) begin
+            pixel_t current;
+            pixel_t predicted;
+            current = cur_i[stage2_buffer_q][y][x];
+            predicted = stage2_sample_q[y][x];
+            sum += PairWidth'((current > predicted) ? current - predicted : predicted - current);
+          end
+          stage3_pair_q[y][pair] <= sum;
         end
       end
     end
   end
 
-  // Stage 4: 4x4 sums
+  // Stage 4: 8x4 strip sums; every partition is a union of strips
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage4_valid_q <= 1'b0;
     else if (flush_i) stage4_valid_q <= 1'b0;
@@ -224,70 +238,55 @@ module wme_fme_sad
   always_ff @(posedge clk_i) begin
     if (stage3_valid_q) begin
       stage4_level_q <= stage3_level_q;
-      for (int quad_y = 0; quad_y < Quads; quad_y++) begin
-        for (int quad_x = 0; quad_x < Quads; quad_x++) begin
-          logic [QuadSumWidth-1:0] sum;
+      for (int strip_y = 0; strip_y < Quads; strip_y++) begin
+        for (int strip_x = 0; strip_x < 2; strip_x++) begin
+          logic [StripSumWidth-1:0] sum;
           sum = '0;
-          for (int y = 0; y < 4; y++) begin
-            for (int x = 0; x < 4; x++) begin
-              sum += QuadSumWidth'(stage3_diff_q[4*quad_y+y][4*quad_x+x]);
+          for (int y = 4 * strip_y; y < 4 * strip_y + 4; y++) begin
+            for (int pair = 4 * strip_x; pair < 4 * strip_x + 4; pair++) begin
+              sum += StripSumWidth'(stage3_pair_q[y][pair]);
             end
           end
-          stage4_quad_q[quad_y][quad_x] <= sum;
+          stage4_strip_q[strip_y][strip_x] <= sum;
         end
       end
     end
   end
 
-  // Stage 5: SADs of the level's partitions
+  // Stage 5: SADs of the level's partitions. Each slot sums its strips in one tree
+  // rather than through the 8x8 sums, to keep the stage short.
   always_ff @(posedge clk_i) begin
     if (stage4_valid_q) begin
-      logic [1:0][1:0][SadWidth-1:0] eighth;
-      for (int half_y = 0; half_y < 2; half_y++) begin
-        for (int half_x = 0; half_x < 2; half_x++) begin
-          eighth[half_y][half_x] = SadWidth'(stage4_quad_q[2*half_y][2*half_x]) +
-              SadWidth'(stage4_quad_q[2*half_y][2*half_x+1]) +
-              SadWidth'(stage4_quad_q[2*half_y+1][2*half_x]) +
-              SadWidth'(stage4_quad_q[2*half_y+1][2*half_x+1]);
+      for (int slot = 0; slot < LevelSlots; slot++) begin
+        logic [SadWidth-1:0] sum;
+        sum = '0;
+        for (int strip_y = 0; strip_y < Quads; strip_y++) begin
+          for (int strip_x = 0; strip_x < 2; strip_x++) begin
+            if (slot_exists(stage4_level_q, slot) &&
+                lane_slot(stage4_level_q, 8 * strip_x, 4 * strip_y) == slot) begin
+              sum += SadWidth'(stage4_strip_q[strip_y][strip_x]);
+            end
+          end
         end
+        slot_sad_q[slot] <= sum;
       end
-      unique case (stage4_level_q)
-        2'd0: begin
-          slot_sad_q[0] <= eighth[0][0] + eighth[0][1] + eighth[1][0] + eighth[1][1];
-          slot_sad_q[1] <= '0;
-          slot_sad_q[2] <= '0;
-          slot_sad_q[3] <= '0;
-        end
-        2'd1: begin
-          slot_sad_q[0] <= eighth[0][0] + eighth[0][1];
-          slot_sad_q[1] <= eighth[1][0] + eighth[1][1];
-          slot_sad_q[2] <= '0;
-          slot_sad_q[3] <= '0;
-        end
-        2'd2: begin
-          slot_sad_q[0] <= eighth[0][0] + eighth[1][0];
-          slot_sad_q[1] <= eighth[0][1] + eighth[1][1];
-          slot_sad_q[2] <= '0;
-          slot_sad_q[3] <= '0;
-        end
-        default: begin
-          slot_sad_q[0] <= eighth[0][0];
-          slot_sad_q[1] <= eighth[0][1];
-          slot_sad_q[2] <= eighth[1][0];
-          slot_sad_q[3] <= eighth[1][1];
-        end
-      endcase
     end
   end
 
   assign slot_sad_o = slot_sad_q;
 
   // Prediction of the reported 16x16 vector
-  always_ff @(posedge clk_i) begin
-    if (pred_valid_i) begin
-      for (int y = 0; y < BlockSize; y++) begin
-        for (int x = 0; x < BlockSize; x++) begin
-          pred_q[y][x] <= sample (pred_buffer_i, part_t'(Part16x16), x, y, pred_sel_i);
+  for (genvar y = 0; y < BlockSize; y++) begin : gen_pred_row
+    for (genvar x = 0; x < BlockSize; x++) begin : gen_pred
+      localparam int unsigned Quad = (y / QuadSize) * 2 + x / QuadSize;
+
+      always_ff @(posedge clk_i) begin
+        if (pred_valid_i[Quad]) begin
+          pred_q[y][x] <= average(
+              pick(1'b0, part_t'(Part16x16), x, y, pred_hot_i[Quad][0].first) |
+              pick(1'b1, part_t'(Part16x16), x, y, pred_hot_i[Quad][1].first),
+              pick(1'b0, part_t'(Part16x16), x, y, pred_hot_i[Quad][0].second) |
+              pick(1'b1, part_t'(Part16x16), x, y, pred_hot_i[Quad][1].second));
         end
       end
     end
@@ -297,7 +296,7 @@ module wme_fme_sad
 
 `ifndef SYNTHESIS
   localparam int unsigned MaxDiff = 255;
-  localparam int unsigned QuadPixels = 16;
+  localparam int unsigned StripPixels = 32;
 
   // SAD register stage, followed for the checks
   logic stage5_valid_q;
@@ -310,7 +309,7 @@ module wme_fme_sad
       pred_valid_q   <= 1'b0;
     end else begin
       stage5_valid_q <= stage4_valid_q && !flush_i;
-      pred_valid_q   <= pred_valid_i && !flush_i;
+      pred_valid_q   <= pred_valid_i[0] && !flush_i;
     end
   end
 
@@ -326,12 +325,12 @@ module wme_fme_sad
     endcase
   endfunction
 
-  for (genvar quad_y = 0; quad_y < Quads; quad_y++) begin : gen_quad_row
-    for (genvar quad_x = 0; quad_x < Quads; quad_x++) begin : gen_quad
-      quad_in_range :
+  for (genvar strip_y = 0; strip_y < Quads; strip_y++) begin : gen_strip_row
+    for (genvar strip_x = 0; strip_x < 2; strip_x++) begin : gen_strip
+      strip_in_range :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        stage4_valid_q && !$isunknown(stage4_quad_q[quad_y][quad_x]) |->
-          32'(stage4_quad_q[quad_y][quad_x]) <= MaxDiff * QuadPixels);
+        stage4_valid_q && !$isunknown(stage4_strip_q[strip_y][strip_x]) |->
+          32'(stage4_strip_q[strip_y][strip_x]) <= MaxDiff * StripPixels);
     end
   end
 
@@ -401,7 +400,15 @@ module wme_fme_sad
 
   prediction_reads_filled_plane :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    pred_valid_i |-> plane_done_q[Part16x16][pred_buffer_i]);
+    pred_valid_i[0] |-> plane_done_q[Part16x16][pred_buffer_i]);
+
+  // The prediction selects of each quadrant name one position of the filled copy
+  for (genvar quad = 0; quad < Quadrants; quad++) begin : gen_pred_checks
+    prediction_selects_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_valid_i[quad] |-> $onehot(pred_hot_i[quad][pred_buffer_i].first) &&
+        $onehot(pred_hot_i[quad][pred_buffer_i].second) && pred_hot_i[quad][!pred_buffer_i] == '0);
+  end
 
   lane_level_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -31,7 +31,7 @@ module wme_fme_select
     output logic                                       lane_valid_o,
     output logic        [           1:0]               lane_level_o,
     output logic                                       lane_buffer_o,
-    output sample_sel_t [LevelSlots-1:0]               lane_sel_o,
+    output sample_hot_t [ Quadrants-1:0][QuadViews-1:0] lane_hot_o,
     input  logic        [LevelSlots-1:0][SadWidth-1:0] slot_sad_i,
 
     // Final vectors of a level
@@ -66,7 +66,8 @@ module wme_fme_select
   // Stage valids and candidate fields, index 1 to 6
   logic [Stages:1] valid_q;
   cand_t [Stages:1] cand_q;
-  sample_sel_t [LevelSlots-1:0] lane_sel_q;
+  // Equal copies serve separate lane quadrants and must stay apart in synthesis
+  (* keep *) sample_hot_t [Quadrants-1:0][QuadViews-1:0] lane_hot_q;
   mv_diff_t [LevelSlots-1:0] diff_q;
   logic [LevelSlots-1:0][1:0][TableWidth-1:0] entry_q;
   lambda_cost_t [LevelSlots-1:0][1:0] product_q;
@@ -76,6 +77,7 @@ module wme_fme_select
 
   cand_t cand0;
   sample_sel_t [LevelSlots-1:0] sel0;
+  sample_hot_t [Quadrants-1:0][QuadViews-1:0] hot0;
   mv_diff_t [LevelSlots-1:0] diff0;
 
   cand_key_t [1:0][NumPartitions-1:0] int_key_q;
@@ -145,6 +147,20 @@ module wme_fme_select
       diff0[slot].x = pred_diff_i[pass_buffer_q][part].x + diff_t'(offset_x);
       diff0[slot].y = pred_diff_i[pass_buffer_q][part].y + diff_t'(offset_y);
     end
+
+    // Decoded selects per quadrant and plane view; views of other levels and of
+    // the other buffer's copy stay zero
+    for (int quad = 0; quad < Quadrants; quad++) begin
+      for (int view = 0; view < QuadViews; view++) begin
+        logic [1:0] level;
+        level = view_level(view);
+        if (cand0.level == level && (level >= 2'd2 || pass_buffer_q == view_copy(view))) begin
+          hot0[quad][view] = sel_hot(sel0[lane_slot(level, quad_x0(quad), quad_y0(quad))]);
+        end else begin
+          hot0[quad][view] = '0;
+        end
+      end
+    end
   end
 
   // Candidate pipeline
@@ -156,7 +172,7 @@ module wme_fme_select
 
   always_ff @(posedge clk_i) begin
     cand_q[1] <= cand0;
-    lane_sel_q <= sel0;
+    lane_hot_q <= hot0;
     diff_q <= diff0;
     for (int stage = 2; stage <= Stages; stage++) cand_q[stage] <= cand_q[stage-1];
   end
@@ -164,7 +180,7 @@ module wme_fme_select
   assign lane_valid_o = valid_q[1];
   assign lane_level_o = cand_q[1].level;
   assign lane_buffer_o = cand_q[1].buffer;
-  assign lane_sel_o = lane_sel_q;
+  assign lane_hot_o = lane_hot_q;
 
   // Vector costs: table entries, lambda products, then the sum
   always_ff @(posedge clk_i) begin
@@ -264,6 +280,35 @@ module wme_fme_select
         cost_q[slot]
     ));
   end
+  // Every copy of the lane selects matches the decode of the candidate's own
+  // select, and exactly one view of a quadrant is active
+  sample_sel_t [LevelSlots-1:0] sel_check_q;
+  logic [1:0] level_check_q;
+  logic buffer_check_q;
+
+  always_ff @(posedge clk_i) begin
+    sel_check_q <= sel0;
+    level_check_q <= cand0.level;
+    buffer_check_q <= pass_buffer_q;
+  end
+
+  for (genvar quad = 0; quad < Quadrants; quad++) begin : gen_quad_check
+    for (genvar view = 0; view < QuadViews; view++) begin : gen_view_check
+      localparam logic [1:0] Level = view_level(view);
+      localparam int unsigned Slot = lane_slot(Level, quad_x0(quad), quad_y0(quad));
+      localparam bit Shared = !part_double(level_part(Level, Slot));
+      lane_copy_decoded :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          valid_q[1] |-> lane_hot_q[quad][view] ==
+          ((level_check_q == Level && (Shared || buffer_check_q == view_copy(view))) ?
+          sel_hot(sel_check_q[Slot]) : '0));
+    end
+
+    lane_one_view :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[1] |-> $countones(lane_hot_q[quad]) == 2);
+  end
+
   // A running pass takes exactly PassCycles cycles
   pass_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
