@@ -210,18 +210,22 @@ module wme_fme #(
   // Fetch sequencer: one window read a cycle over the 56 steps of a search
   assign fetch_last = fetch_step_q == StepWidth'(NumReads - 1);
 
-  // The ready is registered, one cycle behind the state that allows it. Once that
-  // state holds it lasts until a search is accepted, so the registered ready is
-  // never high where the state forbids it. It can still be high in the first cycle
-  // of an abort, which is harmless because neither ime nor we take a handshake
-  // while abort is high.
+  // The ready is registered. Once the state allows a search it stays so until one
+  // is accepted, so the registered ready is never high where the state forbids it.
+  // The shared planes, which normally come free last, are looked ahead by a cycle
+  // so that the accept rule keeps its cycle of margin; the other terms count one
+  // cycle late. The ready can still be high in the first cycle of an abort, which
+  // is harmless because neither ime nor we take a handshake while abort is high.
   assign in_ready_next = (buffer_state_q[fetch_ptr_q] == BufferFree) && !geometry_valid &&
       (!fetch_active_q || fetch_last) && !shared_busy_q;
   assign accept = ime_result_valid_i && in_ready_q && !abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) in_ready_q <= 1'b0;
-    else in_ready_q <= in_ready_next && !accept && !abort_i;
+    else
+      in_ready_q <= (buffer_state_q[fetch_ptr_q] == BufferFree) && !geometry_valid &&
+          (!fetch_active_q || fetch_last) && (!shared_busy_q || share_free) && !accept &&
+          !abort_i;
   end
 
   assign ime_result_ready_o = in_ready_q;

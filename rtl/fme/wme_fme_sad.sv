@@ -62,7 +62,8 @@ module wme_fme_sad
 
   logic stage2_valid_q;
   logic [1:0] stage2_level_q;
-  logic stage2_buffer_q;
+  // Buffer select of the current block, one copy per quadrant
+  (* keep *) logic [Quadrants-1:0] stage2_buffer_q;
   block_t stage2_sample_q;
 
   logic stage3_valid_q;
@@ -167,7 +168,7 @@ module wme_fme_sad
   always_ff @(posedge clk_i) begin
     if (lane_valid_i) begin
       stage2_level_q  <= lane_level_i;
-      stage2_buffer_q <= lane_buffer_i;
+      stage2_buffer_q <= {Quadrants{lane_buffer_i}};
     end
   end
 
@@ -218,7 +219,7 @@ module wme_fme_sad
           for (int x = 2 * pair; x < 2 * pair + 2; x++) begin
             pixel_t current;
             pixel_t predicted;
-            current = cur_i[stage2_buffer_q][y][x];
+            current = cur_i[stage2_buffer_q[(y/QuadSize)*2+x/QuadSize]][y][x];
             predicted = stage2_sample_q[y][x];
             sum += PairWidth'((current > predicted) ? current - predicted : predicted - current);
           end
@@ -409,6 +410,10 @@ module wme_fme_sad
       pred_valid_i[quad] |-> $onehot(pred_hot_i[quad][pred_buffer_i].first) &&
         $onehot(pred_hot_i[quad][pred_buffer_i].second) && pred_hot_i[quad][!pred_buffer_i] == '0);
   end
+
+  stage2_buffer_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage2_valid_q |-> stage2_buffer_q == '0 || stage2_buffer_q == '1);
 
   lane_level_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
