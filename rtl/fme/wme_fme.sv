@@ -609,8 +609,9 @@ module wme_fme #(
   no_accept_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !accept);
   no_ready_in_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      abort_i && $past(abort_i) |-> !ime_result_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i && $past(
+      abort_i
+  ) |-> !ime_result_ready_o);
   ready_follows_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ime_result_ready_o |-> in_ready_next);
   idle_follows_state :

@@ -33,11 +33,11 @@ module wme_fme_sad
     input pixel_t     [FetchRows-1:0][StripHalf-1:0] dia_rows_i,
 
     // Candidate of one level
-    input logic                         lane_valid_i,
-    input logic        [           1:0] lane_level_i,
-    input logic                         lane_buffer_i,
-    input sample_hot_t [ Quadrants-1:0][QuadViews-1:0] lane_hot_i,
-    input block_t      [           1:0]                cur_i,
+    input logic                                       lane_valid_i,
+    input logic        [          1:0]                lane_level_i,
+    input logic                                       lane_buffer_i,
+    input sample_hot_t [Quadrants-1:0][QuadViews-1:0] lane_hot_i,
+    input block_t      [          1:0]                cur_i,
 
     // Partition SADs, four cycles after the candidate
     output logic [LevelSlots-1:0][SadWidth-1:0] slot_sad_o,
@@ -147,7 +147,7 @@ module wme_fme_sad
     value = '0;
     for (int row = 0; row < SelPositions; row++) begin
       for (int col = 0; col < SelPositions; col++) begin
-        value |= {$bits(pixel_t){hot[row*SelPositions+col]}} &
+        value |= {$bits(pixel_t) {hot[row*SelPositions+col]}} &
             grid(copy, part, 2 * y + row, 2 * x + col);
       end
     end
@@ -186,12 +186,16 @@ module wme_fme_sad
         first  = '0;
         second = '0;
         for (int view = 0; view < QuadViews; view++) begin
+          logic copy;
           int unsigned part;
+          int unsigned local_x;
+          int unsigned local_y;
+          copy = view_copy(view);
           part = level_part(view_level(view), lane_slot(view_level(view), x, y));
-          first |= pick(view_copy(view), part_t'(part), x - part_x0(part), y - part_y0(part),
-                        lane_hot_i[Quad][view].first);
-          second |= pick(view_copy(view), part_t'(part), x - part_x0(part), y - part_y0(part),
-                         lane_hot_i[Quad][view].second);
+          local_x = x - part_x0(part);
+          local_y = y - part_y0(part);
+          first |= pick(copy, part_t'(part), local_x, local_y, lane_hot_i[Quad][view].first);
+          second |= pick(copy, part_t'(part), local_x, local_y, lane_hot_i[Quad][view].second);
         end
         lane_sample = average(first, second);
       end
@@ -219,7 +223,7 @@ module wme_fme_sad
           for (int x = 2 * pair; x < 2 * pair + 2; x++) begin
             pixel_t current;
             pixel_t predicted;
-            current = cur_i[stage2_buffer_q[(y/QuadSize)*2+x/QuadSize]][y][x];
+            current   = cur_i[stage2_buffer_q[(y/QuadSize)*2+x/QuadSize]][y][x];
             predicted = stage2_sample_q[y][x];
             sum += PairWidth'((current > predicted) ? current - predicted : predicted - current);
           end
@@ -263,10 +267,10 @@ module wme_fme_sad
         sum = '0;
         for (int strip_y = 0; strip_y < Quads; strip_y++) begin
           for (int strip_x = 0; strip_x < 2; strip_x++) begin
-            if (slot_exists(stage4_level_q, slot) &&
-                lane_slot(stage4_level_q, 8 * strip_x, 4 * strip_y) == slot) begin
-              sum += SadWidth'(stage4_strip_q[strip_y][strip_x]);
-            end
+            logic member;
+            member = slot_exists(stage4_level_q, slot) &&
+                (lane_slot(stage4_level_q, 8 * strip_x, 4 * strip_y) == slot);
+            if (member) sum += SadWidth'(stage4_strip_q[strip_y][strip_x]);
           end
         end
         slot_sad_q[slot] <= sum;
@@ -281,14 +285,20 @@ module wme_fme_sad
     for (genvar x = 0; x < BlockSize; x++) begin : gen_pred
       localparam int unsigned Quad = (y / QuadSize) * 2 + x / QuadSize;
 
-      always_ff @(posedge clk_i) begin
-        if (pred_valid_i[Quad]) begin
-          pred_q[y][x] <= average(
-              pick(1'b0, part_t'(Part16x16), x, y, pred_hot_i[Quad][0].first) |
-              pick(1'b1, part_t'(Part16x16), x, y, pred_hot_i[Quad][1].first),
-              pick(1'b0, part_t'(Part16x16), x, y, pred_hot_i[Quad][0].second) |
-              pick(1'b1, part_t'(Part16x16), x, y, pred_hot_i[Quad][1].second));
+      pixel_t first;
+      pixel_t second;
+
+      always_comb begin
+        first  = '0;
+        second = '0;
+        for (int copy = 0; copy < 2; copy++) begin
+          first |= pick(1'(copy), part_t'(Part16x16), x, y, pred_hot_i[Quad][copy].first);
+          second |= pick(1'(copy), part_t'(Part16x16), x, y, pred_hot_i[Quad][copy].second);
         end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (pred_valid_i[Quad]) pred_q[y][x] <= average(first, second);
       end
     end
   end

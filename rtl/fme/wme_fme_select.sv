@@ -28,11 +28,11 @@ module wme_fme_select
     input logic     [CostTableEntries-1:0][   TableWidth-1:0] cost_table_i,
 
     // Lanes
-    output logic                                       lane_valid_o,
-    output logic        [           1:0]               lane_level_o,
-    output logic                                       lane_buffer_o,
+    output logic                                        lane_valid_o,
+    output logic        [           1:0]                lane_level_o,
+    output logic                                        lane_buffer_o,
     output sample_hot_t [ Quadrants-1:0][QuadViews-1:0] lane_hot_o,
-    input  logic        [LevelSlots-1:0][SadWidth-1:0] slot_sad_i,
+    input  logic        [LevelSlots-1:0][ SadWidth-1:0] slot_sad_i,
 
     // Final vectors of a level
     output logic                   final_valid_o,
@@ -297,16 +297,20 @@ module wme_fme_select
       localparam logic [1:0] Level = view_level(view);
       localparam int unsigned Slot = lane_slot(Level, quad_x0(quad), quad_y0(quad));
       localparam bit Shared = !part_double(level_part(Level, Slot));
+      logic active;
+      sample_hot_t expected;
+      assign active   = level_check_q == Level && (Shared || buffer_check_q == view_copy(view));
+      assign expected = active ? sel_hot(sel_check_q[Slot]) : '0;
+
       lane_copy_decoded :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          valid_q[1] |-> lane_hot_q[quad][view] ==
-          ((level_check_q == Level && (Shared || buffer_check_q == view_copy(view))) ?
-          sel_hot(sel_check_q[Slot]) : '0));
+          valid_q[1] |-> lane_hot_q[quad][view] == expected);
     end
 
     lane_one_view :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_q[1] |-> $countones(lane_hot_q[quad]) == 2);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[1] |-> $countones(
+        lane_hot_q[quad]
+    ) == 2);
   end
 
   // A running pass takes exactly PassCycles cycles
