@@ -541,6 +541,32 @@ For the whole design, ``make synth`` gave 1.88 million cells, 216,000 registers 
 figure after also holds the other changes of the release (next-stripe fills, the
 double-buffered cost table of ime and the per-result vector costs of bip).
 
+fme is some 415 um on a side after layout, and at the slow corner a wire across half
+of it costs several hundred picoseconds even with repeaters. The first layout of the
+unit missed setup by 695 ps, on paths where one register or input fanned out over the
+whole unit. So every such signal now comes from a register placed near its loads:
+
+- The filter settings (taps, length, shift) are registered where they enter the
+  filter and copied once per filter row and stage, with the rounding constant
+  decoded ahead. The copies trail the configuration by two cycles, which is safe
+  because the filter may only change while the block is idle. The geometry
+  registers its filter margin and applies it the cycle after accept.
+- The select of the 16x16 prediction is decoded to one-hot in the cycle the level-0
+  final is registered and copied per quadrant of the prediction registers. The lane
+  selects are decoded in ``wme_fme_select`` and copied per quadrant and plane view,
+  so the sample muxes of ``wme_fme_sad`` need no decode.
+- The result goes into one of two entries, so moving it never waits on bip's ready
+  in the same cycle. The credit rule still lets a pass start only when its result
+  will find an entry.
+- ``idle_o`` and ``ime_result_ready_o`` are registers. The idle register counts an
+  offered ime result as busy, so it is never high while the unit holds or is being
+  handed a search, and it rises one cycle late. ctl only ends an abort or a job on
+  idle, so a late idle delays them by a cycle. The ready looks a cycle ahead at the
+  shared planes and keeps the accept at cycle 21. It can be high in the first cycle
+  of an abort, when neither side takes a handshake.
+
+Synthesis keeps the copies apart because they carry the ``keep`` attribute.
+
 wme_bip
 ~~~~~~~
 
