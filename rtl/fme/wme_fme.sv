@@ -144,12 +144,13 @@ module wme_fme #(
 
   // Results
   localparam int unsigned ResultEntries = 2;
-  localparam int unsigned ReadCopies = 4;
+  localparam int unsigned ReadCopies = 2 + 2 * BlockSize;
   logic [1:0] credits_q;
   fme_result_t [ResultEntries-1:0] result_q;
   logic [1:0] result_count_q;
   logic result_write_q;
-  // One read pointer per group of result fields, to bound the load of each
+  // One read pointer for the search fields, one for the costs and one for each
+  // row of the current block and of the prediction, to bound the load of each
   (* keep *) logic [ReadCopies-1:0] result_read_q;
   logic collect_valid_q;
   logic collect_buffer_q;
@@ -567,8 +568,10 @@ module wme_fme #(
   assign result_o.cost_pred = result_q[result_read_q[0]].cost_pred;
   assign result_o.best = result_q[result_read_q[1]].best;
   assign result_o.cost = result_q[result_read_q[1]].cost;
-  assign result_o.cur = result_q[result_read_q[2]].cur;
-  assign result_o.pred = result_q[result_read_q[3]].pred;
+  for (genvar row = 0; row < BlockSize; row++) begin : gen_result_rows
+    assign result_o.cur[row] = result_q[result_read_q[2+row]].cur[row];
+    assign result_o.pred[row] = result_q[result_read_q[2+BlockSize+row]].pred[row];
+  end
 
   // Idle is registered. From an idle state only an accepted search makes us busy,
   // so an offered ime result counts as busy and the registered idle is never high
