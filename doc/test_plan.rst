@@ -184,6 +184,13 @@ ones expected to hit the row's points; other tests may hit them as well.
    * - Filter lengths 0 and 1, which use no taps
      - none
      - order_short_filter
+   * - Filter corners: taps of 127 and -128 on every position and alternating, shifts 0
+       to 15, every length from 0 to 15, usual filters at shifts 0 and 15, on pictures of
+       all 255, all 0, 0/255 checkerboards and stripes and random, with the current
+       picture taken from the reference at a quarter-pel vector so that filtered samples
+       decide the reported costs
+     - none
+     - filter_extreme
    * - Source failed taken from an invalid producer but not passed on through a
        producer that only has source failed
      - ``status_source_failed``, ``producer_later``

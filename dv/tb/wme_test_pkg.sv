@@ -1419,6 +1419,7 @@ package wme_test_pkg;
     `include "wme_tests_cover.svh"
     `include "wme_tests_fill.svh"
     `include "wme_tests_hang.svh"
+    `include "wme_tests_filter.svh"
 
     task run(string name);
       int count;
@@ -1470,6 +1471,7 @@ package wme_test_pkg;
           if (!found) run_cover(name, found);
           if (!found) run_fill(name, found);
           if (!found) run_hang(name, found);
+          if (!found) run_filter(name, found);
           env.check(found, {"unknown test ", name});
         end
       endcase
