@@ -496,17 +496,20 @@ or both; the least key is the half-pel best. The quarter pass compares the half-
 best with its eight neighbours at ±1 quarter pel; the least key is reported.
 
 Samples at fractional positions come from the filter with taps ``c[k]``, k = -3 to 4
-(FILTER_TAPS bytes 0 to 7), length N and shift s. Only taps with
-``-(N/2 - 1) <= k <= N/2`` are used; the others count as zero. With ``I`` the
+(FILTER_TAPS bytes 0 to 7), length N and shift s. Here N/2 is the integer quotient,
+and every N from 0 to 15 is allowed. Only taps with ``-(N/2 - 1) <= k <= N/2`` are
+used; the others count as zero, so N from 8 to 15 uses all eight taps. With ``I`` the
 replicated reference:
 
 * ``Hraw(x, y) = sum c[k] I(x + k, y)``; horizontal half sample ``H = clip((Hraw + 2^(s-1)) >> s)``
-  at (x + 1/2, y), where the rounding term is zero when s is zero
+  at (x + 1/2, y)
 * vertical half sample ``V = clip((sum c[k] I(x, y + k) + 2^(s-1)) >> s)`` at (x, y + 1/2)
 * diagonal half sample ``D = clip((sum c[m] Hraw(x, y + m) + 2^(2s-1)) >> 2s)`` at
   (x + 1/2, y + 1/2)
 
-where ``clip`` limits to 0 to 255 and ``>>`` is arithmetic. At a quarter position (a, b),
+where ``clip`` limits to 0 to 255, ``>>`` is arithmetic and every rounding term is
+zero when s is zero. Sums are exact: Hraw needs 19 bits with sign and the diagonal sum
+29. At a quarter position (a, b),
 in quarter units, with one or both components odd, the sample is the rounded average
 ``(S1 + S2 + 1) >> 1`` of two even positions: (a - 1, b) and (a + 1, b) when only a is
 odd; (a, b - 1) and (a, b + 1) when only b is odd; (a - 1, b - 1) and (a + 1, b + 1)
