@@ -43,42 +43,34 @@ second attempts at these shapes, and the figures below are the best of them.
 Targets and checks not met
 --------------------------
 
-- Layout (``make pnr``) of ``wme_fme``: the whole unit (1.43 million cells after
-  layout) routes with no DRC fault and meets hold at both corners and setup at the
-  fast corner, but misses setup at the slow corner by 695 ps (total negative slack
-  20,104 ns). At the end of the flow the worst path runs from the filter length field of the
-  engine configuration (a register of ctl) through the filter to its stage-4
-  registers, with 900 ps of the cycle given to the input by the unit budget. At global
-  routing the worst path started at the result stage's buffer select
-  (``collect_buffer_q``), which fans out to thousands of registers across the unit.
-  Synthesis of the unit alone times it at 38 ps to spare without wires. One layout
-  attempt was made. The fix belongs in the RTL (a local registered copy of the filter
-  settings, and copies of the wide selects near their loads) and has not been made.
-- Layout of ``wme_swm`` does not route clean at full size. About 18,000 to 20,000
-  spacing faults remain beside the pins of its 112 register files after detailed
-  routing. Two placements were tried (macros in columns 4 um apart, then 12 um
-  apart, which cut the global-route overflow from 1,634 to 95). There is no routed
-  timing; the estimate after global routing was 41.9 ps of setup slack.
-- The equivalence check (``make equiv``) proves the routed netlists of eight units.
-  ``wme_fme`` gets no answer: its flat reference is about 347 million in the
-  checker's measure of size, over its default limit of 2^27, and with the limit
-  raised every proof ran out of a 9 to 16 GB memory budget. ``wme_swm`` has no routed
-  netlist; its synthesized netlist was proved equal to its RTL before the last
-  window-memory change.
-- Because of the two layouts above, the whole design has no routed timing; the eight
-  other units meet 2080 ps at both corners with routed wires (``syn/layout``).
+- Layout (``make pnr``) of ``wme_fme`` is not met after two attempts. The first
+  (RTL 64c9807) routed with no DRC fault and met hold at both corners and setup at
+  the fast corner, but missed setup at the slow corner by 695.2 ps (total -20,104 ns),
+  on paths where the filter settings, the result stage's buffer select and the lane
+  selects fanned out over the whole unit. The second (RTL 3349c30, the RTL of this
+  release) registers and copies those signals near their loads and met setup and
+  hold at global routing (slow-corner setup 25.5 ps, total 0, by the flow's
+  global-route estimate), but global routing left 67,449 overflows with 36.5% of the
+  die above capacity, and detailed routing started with 528,081 violations. The
+  router was killed in its first iteration when the machine ran out of memory (19 GB
+  for the router, with a synthesis run beside it). There is no routed netlist of this
+  RTL. We think, without having measured it, that the one-hot lane
+  selects, copied per quadrant and plane view, multiply the select wires into every
+  sample multiplexer. The next attempt should keep the copies but send encoded
+  selects, and lower the unit's utilization.
+- The equivalence check (``make equiv``) proves the routed netlists of the nine units
+  that route. ``wme_fme`` has no routed netlist of the RTL of this release, and its
+  flat reference is too large for the checker in one piece (about 347 million in its
+  measure of size against a default limit of 2^27).
+- Because of ``wme_fme``, the whole design has no routed timing. The nine other units
+  meet 2080 ps at both corners with routed wires (``syn/layout``).
 - Full-size synthesis (``make synth``) meets 2080 ps by the synthesis tool's estimate
-  only, with 31 ps to spare.
+  only, with 52 ps to spare.
 - The 90% occupancy target is met on the ladder workload (``top_perf_occupancy_45``,
   93.6%) and on top-rung Level C+ and unpaired jobs, but not on the wide single-window
   ranges above, and not on top-rung Level C jobs (``top_perf_top_c_42``: 83.7% busy,
   72.1 cycles per search, read-port bound 92.8%). Level C pairs three windows in most
   jobs, so the ring rotation leaves only one ring to the next stripe.
-- The last full ``.ci/run`` (28 minutes on 8 cores) passed lint, test, elab, formal and
-  mutants but failed in coverage, whose summary requires every test to be named in the
-  test plan and found eight ``hang_lead*`` tests unnamed. The plan now names them and
-  the summary, rerun on that run's coverage data, passes. The whole ``.ci/run`` was not
-  run again after that change.
 - The window memory's slot-reuse check is bounded (20 cycles). PDR proves two of its
   properties (``slot_by_number``, ``pointers_match_shadow``) without a bound, but
   k-induction at depth 2 with yices and with bitwuzla, and PDR on the two reuse
@@ -112,5 +104,6 @@ Weaknesses
   19 cycles at 300 cycles of response latency.
 - wdma's eight-entry record queue is wide enough that synthesis maps it to nine
   128-word register-file macros, which wastes area.
-- A plain ``make pnr`` also lays out ``wme_fme``, which takes about 12 GB of memory at
-  detailed routing and some 40 minutes on four cores.
+- A plain ``make pnr`` also lays out ``wme_fme``, which took about 12 GB of memory in
+  detailed routing with the RTL of the first attempt and more than 19 GB with the RTL
+  of this release, and about an hour on six cores.

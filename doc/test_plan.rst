@@ -518,11 +518,11 @@ data until the next read. They return x for a read of a word written at the same
 and x on an enable or an enabled address spoils the read data or the whole memory, so
 a netlist that relies on either shows it.
 
-Measured by ``make gl`` on the netlist of ``make synth`` from the last RTL commit
-(1,413,303 cells, 165,543 of them registers). gl_one_block_4 passed all 262 checks in
-31 s of wall time with a peak of 2.7 GB, gl_reset_x passed in 4 s with 1.6 GB, and
-rtl_reset_x passed. The same runs took 61 s and 9 s on a busier machine. The netlist
-of the RTL before the last wme_swm changes passed them as well.
+Measured by ``make gl`` on the netlist of ``make synth`` from the RTL of this release
+(1,310,805 cells, 171,514 of them registers): all four runs pass. gl_one_block_4
+passed all 262 checks in 58 s of wall time with a peak of 3.0 GB, gl_reset_x passed in
+7 s with 2.1 GB, and rtl_reset_x and rtl_macros_one_block_4 passed. The netlists of
+earlier RTL passed them as well.
 rtl_macros_one_block_4 failed at first. The record queue of wdma has eight entries
 but enough bits for the register-file macros, and the RAM wrappers took the macro's
 7-bit address from bits 6 to 0 of a 3-bit address, so the simulation wrote and read x
@@ -538,17 +538,21 @@ synthesized netlist was rebuilt byte for byte from the RTL named in the check.
 =========  ===========  ==============
 Unit       Result       Checker time
 =========  ===========  ==============
-wme_rdma   proved       3 s
-wme_wdma   proved       4 s
-wme_cur    proved       6 s
-wme_ctl    proved       14 s
-wme_bip    proved       17 s
-wme_sched  proved       19 s
-wme_mvp    proved       34 s
-wme_ime    proved       63 s
-wme_fme    no answer    139 s
-wme_swm    not checked  no routed netlist yet
+wme_rdma   proved       8 s
+wme_wdma   proved       9 s
+wme_cur    proved       13 s
+wme_swm    proved       47 s
+wme_sched  proved       53 s
+wme_ime    proved       75 s
+wme_ctl    proved       94 s
+wme_bip    proved       110 s
+wme_mvp    proved       113 s
+wme_fme    not checked  no routed netlist of this RTL
 =========  ===========  ==============
+
+These are the routed netlists of the RTL of this release, checked on a machine busy
+with a layout run, with one thread and a 3 GB budget (wme_swm and wme_ime: two
+threads, 5 GB). The first layout of wme_fme (RTL 64c9807) got no answer in 139 s.
 
 Each run also synthesizes the unit again, which takes from a few seconds to about
 eight minutes for wme_fme. The reference of wme_fme is 346,782,968 in the checker's

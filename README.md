@@ -9,7 +9,8 @@ memory; all picture, record and ring traffic goes through one AXI4 128-bit maste
 
 This is version 1.0 of the RTL. Its features are complete and every test of the
 suite passes apart from the occupancy shapes listed in the known issues. Layout
-sign-off is not complete: two of the ten units do not yet pass layout (see
+sign-off is not complete: nine of the ten units pass layout, and the fractional
+search unit (wme_fme) does not after two attempts (see
 [Layout and netlists](#layout-and-netlists)).
 
 ```
@@ -131,20 +132,21 @@ run's data passes, but the whole `.ci/run` was not run again.
 ## Layout and netlists
 
 `make synth` maps the full-size design to ASAP7 at the slow corner with the
-register-file macros: 1.41 million cells (165,543 registers), 242,191 um2, and the
-2080 ps clock met with 31 ps to spare by the synthesis tool's layout estimate (before
-the fractional search was time-shared: 1.88 million cells, 216,000 registers).
+register-file macros: 1.31 million cells (171,514 registers), 238,881 um2, and the
+2080 ps clock met with 52 ps to spare by the synthesis tool's layout estimate.
 
 `make pnr` lays out each of the ten units on its own at full size from one
-configuration and one set of port budgets (`syn/layout`). Eight units (ctl, sched,
-rdma, wdma, cur, mvp, ime, bip) route with every net connected, no router DRC fault
-and positive setup and hold slack at the slow and fast corners with extracted wires;
-the least setup slack is 22.1 ps (cur, slow corner) and the least hold slack 3.5 ps
-(rdma, fast corner). `wme_fme` routes clean but misses setup at the slow corner by
-695 ps, and `wme_swm` does not route clean beside its register-file pins, so the
-whole design has no routed timing yet. `make equiv` proves the routed netlists of
-the eight units equal to their RTL; wme_fme got no answer within the checker's memory
-and wme_swm has no routed netlist. The synthesized full-size netlist passes the
+configuration and one set of port budgets (`syn/layout`). Nine units (ctl, sched,
+rdma, wdma, swm, cur, mvp, ime, bip) route with every net connected, no router DRC
+fault and positive setup and hold slack at the slow and fast corners with extracted
+wires; the least setup slack is 22.1 ps (cur, slow corner) and the least hold slack
+3.5 ps (rdma, fast corner). `make equiv` proves each of their routed netlists equal
+to its RTL. `wme_fme` was laid out twice. The first attempt routed clean but missed
+setup at the slow corner by 695 ps. The second, on the RTL of this release, met
+timing at global routing (25.5 ps to spare by the flow's estimate) but was too
+congested to route in detail, so the whole design has no routed timing and wme_fme
+no routed netlist. The port budgets leave 100 ps between units for the wires of the
+full chip, which no run has checked. The synthesized full-size netlist passes the
 one-block test in the simulator (`make gl`), and started from unknown state it
 leaves reset with every control output known. Figures per unit are in
 [syn/layout/README.rst](syn/layout/README.rst) and
