@@ -59,9 +59,17 @@ Targets and checks not met
   sample multiplexer. The next attempt should keep the copies but send encoded
   selects, and lower the unit's utilization.
 - The equivalence check (``make equiv``) proves the routed netlists of the nine units
-  that route. ``wme_fme`` has no routed netlist of the RTL of this release, and its
-  flat reference is too large for the checker in one piece (about 347 million in its
-  measure of size against a default limit of 2^27).
+  that route. ``wme_fme`` has no routed netlist of the RTL of this release, so its
+  check has not been run. For the first layout (RTL 64c9807), ``make equiv`` now
+  proves the routed netlist equal to the synthesized one, register by register, but
+  not the synthesized netlist equal to the RTL: the flat reference (347 million in
+  the checker's measure of size at 64c9807, 160 million at 3349c30, against a limit
+  of 2^27) does not fit the checker's memory, and the multiplexed plane reads of
+  ``wme_fme_sad`` make up most of it. A proof in parts, with fme synthesized with its
+  four submodules kept, proved geometry, select, filter and the top with the
+  submodules as boxes at both commits, but not ``wme_fme_sad`` (out of time after
+  420 s, 39,231 points undecided). That proof is not part of ``make equiv``, and the
+  checker does not compose the parts itself.
 - Because of ``wme_fme``, the whole design has no routed timing. The nine other units
   meet 2080 ps at both corners with routed wires (``syn/layout``).
 - Full-size synthesis (``make synth``) meets 2080 ps by the synthesis tool's estimate
