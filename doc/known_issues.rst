@@ -95,6 +95,17 @@ Deviations
 Weaknesses
 ----------
 
+- The RTL of this release simulates far more slowly than the one before it. We put
+  this down to the one-hot lane selects and the copies added to ``wme_fme`` for timing.
+  ``unit_fme_s1`` took 39 s of wall time (97 s of CPU) against 13 s (22 s), the two run
+  side by side on one machine. The test step of ``.ci/run`` took 48 minutes on 8 cores,
+  and under Verilator's coverage each performance test takes more than 14 minutes. The
+  last ``.ci/run`` (commit d975727) had passed lint, test, elab, formal and mutants and
+  was still in coverage after 88 minutes, so this release has no complete ``.ci/run``
+  of its own. The run before these changes took 28 minutes, against the half hour that
+  CI aims at. Encoded selects, which the next layout attempt needs anyway, should
+  bring the time down again.
+
 - ``top_perf_top_32_46`` (32 read bursts) went from 101.0 to 103.5 cycles per search
   with next-stripe fills, the double-buffered cost table and the new fractional
   search; which change costs the 2.5 cycles has not been isolated. The read-port bound

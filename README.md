@@ -123,11 +123,12 @@ every one of the test plan's 137 functional cover points is hit. `make formal` p
 the read engine's burst tracking and the bounded wait of each read client by
 k-induction at depth 4, and checks the window memory's slot reuse for 20 cycles (cover
 at depth 14). Of the 30 mutants of `dv/mutants`, 26 are killed by their tests, three
-are proved equivalent by eqy on every run and one is waived. The whole `.ci/run` took
-28 minutes on 8 cores with every target running at once (`make -j`). That run
-failed only in the coverage run's check that every test is named in the test plan
-(eight `hang_lead*` tests); the plan was fixed afterwards and its summary rerun on that
-run's data passes, but the whole `.ci/run` was not run again.
+are proved equivalent by eqy on every run and one is waived. The coverage figures are
+those of the RTL before the last fractional-search changes. On the RTL of this release
+`.ci/run` passed lint, test (170 passed, 7 known failures), elab, formal and mutants,
+but its coverage step was still running after 88 minutes, because this RTL simulates
+far more slowly (see the known issues). Before these changes the whole `.ci/run` took
+28 minutes on 8 cores with every target running at once (`make -j`).
 
 ## Layout and netlists
 
