@@ -101,7 +101,7 @@ Weaknesses
   side by side on one machine. The test step of ``.ci/run`` took 48 minutes on 8 cores,
   and under Verilator's coverage each performance test takes more than 14 minutes. The
   last ``.ci/run`` (commit d975727) had passed lint, test, elab, formal and mutants and
-  was still in coverage after 88 minutes, so this release has no complete ``.ci/run``
+  was still in coverage after 100 minutes, so this release has no complete ``.ci/run``
   of its own. The run before these changes took 28 minutes, against the half hour that
   CI aims at. Encoded selects, which the next layout attempt needs anyway, should
   bring the time down again.

@@ -126,7 +126,7 @@ at depth 14). Of the 30 mutants of `dv/mutants`, 26 are killed by their tests, t
 are proved equivalent by eqy on every run and one is waived. The coverage figures are
 those of the RTL before the last fractional-search changes. On the RTL of this release
 `.ci/run` passed lint, test (170 passed, 7 known failures), elab, formal and mutants,
-but its coverage step was still running after 88 minutes, because this RTL simulates
+but its coverage step was still running after 100 minutes, because this RTL simulates
 far more slowly (see the known issues). Before these changes the whole `.ci/run` took
 28 minutes on 8 cores with every target running at once (`make -j`).
 
