@@ -144,6 +144,18 @@ verdict_of() {
   esac
 }
 
+# Runs one job in the output folder and sets rc and seconds
+run_job() {
+  local job=$1 log=$2 start
+  start=$(date +%s)
+  set +e
+  (cd "$out" && eqcheck --config "$job") > "$out/$log" 2>&1
+  rc=$?
+  set -e
+  seconds=$(($(date +%s) - start))
+  grep -h 'Verdict' "$out/$log" | tail -1 || true
+}
+
 # Routed against synthesized netlist, register by register
 steps=""
 if $two_step; then
@@ -162,13 +174,7 @@ if $two_step; then
     echo "report_json: 'report_gates.json'"
     echo "log_file: 'eqcheck_gates.log'"
   } > "$out/job_gates.yaml"
-  start=$(date +%s)
-  set +e
-  (cd "$out" && eqcheck --config job_gates.yaml) > "$out/run_gates.log" 2>&1
-  rc=$?
-  set -e
-  seconds=$(($(date +%s) - start))
-  grep -h 'Verdict' "$out/run_gates.log" | tail -1 || true
+  run_job job_gates.yaml run_gates.log
   steps="routed netlist against the synthesized one $(verdict_of $rc) in $seconds s, register by register"
   if [ $rc -ne 0 ]; then
     echo "$unit: $(verdict_of $rc) ($steps; synthesized netlist against the RTL not run; $described)" |
@@ -201,14 +207,7 @@ fi
   echo "log_file: 'eqcheck.log'"
 } > "$out/job.yaml"
 
-start=$(date +%s)
-set +e
-(cd "$out" && eqcheck --config job.yaml) > "$out/run.log" 2>&1
-rc=$?
-set -e
-seconds=$(($(date +%s) - start))
-
-grep -h 'Verdict' "$out/run.log" | tail -1 || true
+run_job job.yaml run.log
 echo "$unit: $steps$(verdict_of $rc) in $seconds s, golden_x $golden_x ($described; layout netlist $rebuilt)" |
   tee "$out/verdict.txt"
 exit $rc
