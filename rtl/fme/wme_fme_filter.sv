@@ -5,8 +5,9 @@
 // diagonal planes of its strip (112 interpolated samples). The diagonal plane
 // filters the unrounded horizontal sums two stages later. Every
 // filter sum is a carry-save tree over the partial products of its eight taps, so
-// only the sum and carry are registered and the one carry-propagate add of each
-// sum sits in the next stage.
+// only the sum and carry are registered. The next stage adds them together with the
+// rounding term, shifts and clips, and registers the 8-bit sample, because the
+// samples have a whole cycle of wire ahead of them to the planes.
 module wme_fme_filter
   import wme_pkg::*;
   import wme_fme_pkg::*;
@@ -56,10 +57,13 @@ module wme_fme_filter
   // One partial product per tap and multiplier bit, reduced by 4:2 compressors
   localparam int unsigned Operands = NumTaps * TapWidth;
   localparam int unsigned CompressLevels = $clog2(Operands) - 1;
+  // A horizontal or vertical sum plus its rounding term needs one bit more than the sum
+  localparam int unsigned PairWidth = HrawWidth + 1;
   // Eight products of a horizontal sum and a tap
   localparam int unsigned DiaSumWidth = HrawWidth + TapWidth + $clog2(NumTaps);
 
   typedef logic signed [HrawWidth-1:0] hraw_t;
+  typedef logic signed [PairWidth-1:0] pair_sum_t;
   typedef logic signed [DiaSumWidth-1:0] dia_sum_t;
   typedef logic signed [DrawWidth-1:0] draw_t;
   typedef logic [TapWidth-1:0] tap_t;
@@ -70,7 +74,7 @@ module wme_fme_filter
   // large, times its shift; these constants take the excess off, modulo the sum width
   localparam int unsigned PixelExcessSum = NumTaps * (2 ** PixelWidth - 1) * 2 ** (TapWidth - 1);
   localparam int unsigned SampleExcessSum = NumTaps * (2 ** TapWidth - 1) * 2 ** (HrawWidth - 1);
-  localparam draw_t PixelExcess = draw_t'(-PixelExcessSum) & draw_t'(2 ** HrawWidth - 1);
+  localparam draw_t PixelExcess = draw_t'(-PixelExcessSum) & draw_t'(2 ** PairWidth - 1);
   localparam draw_t SampleExcess = draw_t'(-SampleExcessSum) & draw_t'(2 ** DiaSumWidth - 1);
 
   typedef struct packed {
@@ -79,9 +83,9 @@ module wme_fme_filter
   } draw_pair_t;
 
   typedef struct packed {
-    hraw_t carry;
-    hraw_t sum;
-  } hraw_pair_t;
+    pair_sum_t carry;
+    pair_sum_t sum;
+  } pixel_pair_t;
 
   typedef struct packed {
     dia_sum_t carry;
@@ -130,14 +134,15 @@ module wme_fme_filter
 
   logic stage2_valid_q;
   fetch_tag_t stage2_tag_q;
-  hraw_pair_t [FetchRows-1:0][StripHalf-1:0] stage2_hor_q;
-  hraw_pair_t [FetchRows-1:0][StripInt-1:0] stage2_ver_q;
+  pixel_pair_t [FetchRows-1:0][StripHalf-1:0] stage2_hor_q;
+  pixel_pair_t [FetchRows-1:0][StripInt-1:0] stage2_ver_q;
   pixel_t [FetchRows-1:0][StripInt-1:0] stage2_int_q;
 
   logic stage3_valid_q;
   fetch_tag_t stage3_tag_q;
   hraw_t [FetchRows-1:0][StripHalf-1:0] stage3_hraw_q;
-  hraw_t [FetchRows-1:0][StripInt-1:0] stage3_vraw_q;
+  pixel_t [FetchRows-1:0][StripHalf-1:0] stage3_hor_q;
+  pixel_t [FetchRows-1:0][StripInt-1:0] stage3_ver_q;
   pixel_t [FetchRows-1:0][StripInt-1:0] stage3_int_q;
   hraw_t [HistoryRows-1:0][StripHalf-1:0] hraw_history_q;
   hraw_t [WindowRows-1:0][StripHalf-1:0] hraw_window;
@@ -150,7 +155,7 @@ module wme_fme_filter
   /* verilator lint_off UNUSEDSIGNAL */  // the row shift is spent in stage 1, the last flag in fme
   fetch_tag_t stage5_tag_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  draw_t [FetchRows-1:0][StripHalf-1:0] stage5_draw_q;
+  pixel_t [FetchRows-1:0][StripHalf-1:0] stage5_dia_q;
 
   // Taps outside the filter length count as zero, all of them below length 2
   assign half_length = length_i >> 1;
@@ -230,8 +235,8 @@ module wme_fme_filter
   // pixel bit gives 2^7 instead of zero, so every product is 2^7 too large and one
   // constant takes the excess of all of them off. The constant rides in free high
   // bits of the first product.
-  function automatic hraw_pair_t pixel_sum(pixel_t [NumTaps-1:0] pixels,
-                                           tap_t [NumTaps-1:0] weights);
+  function automatic pixel_pair_t pixel_sum(pixel_t [NumTaps-1:0] pixels,
+                                            tap_t [NumTaps-1:0] weights);
     operands_t operands;
     draw_pair_t pair;
     for (int tap = 0; tap < NumTaps; tap++) begin
@@ -244,7 +249,7 @@ module wme_fme_filter
     end
     operands[0] = operands[0] | PixelExcess;
     pair = compress(operands);
-    return '{carry: hraw_t'(pair.carry), sum: hraw_t'(pair.sum)};
+    return '{carry: pair_sum_t'(pair.carry), sum: pair_sum_t'(pair.sum)};
   endfunction
 
   // Partial products of signed horizontal sums and signed taps, one per tap bit,
@@ -283,13 +288,37 @@ module wme_fme_filter
     return spread;
   endfunction
 
-  function automatic pixel_t round_clip(draw_t value, logic [ShiftWidth:0] shift,
-                                        logic [RoundWidth-1:0] half);
-    draw_t rounded;
-    rounded = (value + draw_t'(half)) >>> shift;
-    if (rounded < 0) return '0;
-    if (rounded > 255) return 8'd255;
-    return pixel_t'(rounded);
+  // Sum, carry and rounding term in one 3:2 step and one carry-propagate add
+  function automatic draw_t add_three(draw_t first, draw_t second, draw_t third);
+    draw_t sum;
+    draw_t carry;
+    sum   = first ^ second ^ third;
+    carry = ((first & second) | (first & third) | (second & third)) << 1;
+    return sum + carry;
+  endfunction
+
+  function automatic pixel_t shift_clip(draw_t value, logic [ShiftWidth:0] shift);
+    draw_t shifted;
+    shifted = value >>> shift;
+    if (shifted < 0) return '0;
+    if (shifted > 255) return 8'd255;
+    return pixel_t'(shifted);
+  endfunction
+
+  function automatic pixel_t pixel_round(pixel_pair_t pair, round_t round);
+    pair_sum_t total;
+    total = pair_sum_t'(add_three(draw_t'(unsigned'(pair.sum)), draw_t'(unsigned'(pair.carry)),
+                                  draw_t'(round.half)));
+    return shift_clip(draw_t'(total), {1'b0, round.shift});
+  endfunction
+
+  // The total keeps the width of the diagonal sum. It can wrap only at s = 15, where
+  // every diagonal sample clips to zero whether it wraps or not.
+  function automatic pixel_t diagonal_round(dia_pair_t pair, round_t round);
+    dia_sum_t total;
+    total = dia_sum_t'(add_three(draw_t'(unsigned'(pair.sum)), draw_t'(unsigned'(pair.carry)),
+                                 draw_t'(double_half(round.half))));
+    return shift_clip(draw_t'(total), {round.shift, 1'b0});
   endfunction
 
   // Stage 1: rows aligned to the requested rows after the row clamp. The strip's
@@ -354,7 +383,7 @@ module wme_fme_filter
     end
   end
 
-  // Stage 3: sums
+  // Stage 3: sums and rounded horizontal and vertical samples
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage3_valid_q <= 1'b0;
     else if (flush_i) stage3_valid_q <= 1'b0;
@@ -367,10 +396,12 @@ module wme_fme_filter
       stage3_int_q <= stage2_int_q;
       for (int row = 0; row < FetchRows; row++) begin
         for (int col = 0; col < StripHalf; col++) begin
-          stage3_hraw_q[row][col] <= stage2_hor_q[row][col].sum + stage2_hor_q[row][col].carry;
+          stage3_hraw_q[row][col] <= hraw_t'(stage2_hor_q[row][col].sum) +
+              hraw_t'(stage2_hor_q[row][col].carry);
+          stage3_hor_q[row][col] <= pixel_round(stage2_hor_q[row][col], hor_round[row]);
         end
         for (int col = 0; col < StripInt; col++) begin
-          stage3_vraw_q[row][col] <= stage2_ver_q[row][col].sum + stage2_ver_q[row][col].carry;
+          stage3_ver_q[row][col] <= pixel_round(stage2_ver_q[row][col], ver_round[row]);
         end
       end
     end
@@ -406,16 +437,8 @@ module wme_fme_filter
       ver_enable_o[row] = (ver_row >= 0) && (ver_row < HalfDim);
       ver_index_o[row] = row_index_t'(ver_row);
       int_rows_o[row] = stage3_int_q[row];
-      for (int col = 0; col < StripHalf; col++) begin
-        hor_rows_o[row][col] = round_clip(draw_t'(stage3_hraw_q[row][col]),
-                                          {1'b0, hor_round[row].shift},
-                                          RoundWidth'(hor_round[row].half));
-      end
-      for (int col = 0; col < StripInt; col++) begin
-        ver_rows_o[row][col] = round_clip(draw_t'(stage3_vraw_q[row][col]),
-                                          {1'b0, ver_round[row].shift},
-                                          RoundWidth'(ver_round[row].half));
-      end
+      hor_rows_o[row] = stage3_hor_q[row];
+      ver_rows_o[row] = stage3_ver_q[row];
     end
   end
 
@@ -440,7 +463,7 @@ module wme_fme_filter
     end
   end
 
-  // Stage 5: diagonal sums
+  // Stage 5: rounded diagonal samples
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage5_valid_q <= 1'b0;
     else if (flush_i) stage5_valid_q <= 1'b0;
@@ -452,9 +475,7 @@ module wme_fme_filter
       stage5_tag_q <= stage4_tag_q;
       for (int row = 0; row < FetchRows; row++) begin
         for (int col = 0; col < StripHalf; col++) begin
-          dia_sum_t sum;
-          sum = stage4_dia_q[row][col].sum + stage4_dia_q[row][col].carry;
-          stage5_draw_q[row][col] <= draw_t'(sum);
+          stage5_dia_q[row][col] <= diagonal_round(stage4_dia_q[row][col], dia_round[row]);
         end
       end
     end
@@ -471,10 +492,7 @@ module wme_fme_filter
       ver_row = FetchRows * int'(stage5_tag_q.read) + row - HistoryRows;
       dia_enable_o[row] = (ver_row >= 0) && (ver_row < HalfDim);
       dia_index_o[row] = row_index_t'(ver_row);
-      for (int col = 0; col < StripHalf; col++) begin
-        dia_rows_o[row][col] = round_clip(stage5_draw_q[row][col], {dia_round[row].shift, 1'b0},
-                                          double_half(dia_round[row].half));
-      end
+      dia_rows_o[row] = stage5_dia_q[row];
     end
   end
 
