@@ -149,6 +149,9 @@ module wme_fme #(
   fme_result_t [ResultEntries-1:0] result_q;
   logic [1:0] result_count_q;
   logic result_write_q;
+  logic out_valid_q;
+  fme_result_t out_q;
+  logic load_out;
   // One read pointer for the search fields, one for the costs and one for each
   // row of the current block and of the prediction, to bound the load of each
   (* keep *) logic [ReadCopies-1:0] result_read_q;
@@ -524,27 +527,36 @@ module wme_fme #(
     end
   end
 
-  // Two result entries and the credits. A pass starts only when its result will
-  // find room, so with the collect registers and at most one held result there is
-  // always an entry free: the move never waits for bip's ready.
+  // Two result entries, an output register and the credits. A pass starts only
+  // when its result will find room, so with the collect registers and at most one
+  // other result held there is always an entry free: the move never waits for
+  // bip's ready. The output register loads only from registered state, and bip's
+  // ready reaches only the valid and the credits, because the result bus runs to
+  // the far edge of the unit. A result waits one cycle in its entry, and the
+  // output is empty for a cycle after each pop.
   assign move = collect_valid_q && !abort_i;
-  assign pop  = (result_count_q != 2'd0) && result_ready_i;
+  assign load_out = !out_valid_q && (result_count_q != 2'd0) && !abort_i;
+  assign pop  = out_valid_q && result_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_count_q <= '0;
       result_write_q <= 1'b0;
       result_read_q <= '0;
+      out_valid_q <= 1'b0;
       credits_q <= '0;
     end else if (abort_i) begin
       result_count_q <= '0;
       result_write_q <= 1'b0;
       result_read_q <= '0;
+      out_valid_q <= 1'b0;
       credits_q <= '0;
     end else begin
-      result_count_q <= result_count_q + 2'(move) - 2'(pop);
+      result_count_q <= result_count_q + 2'(move) - 2'(load_out);
       if (move) result_write_q <= !result_write_q;
-      if (pop) result_read_q <= ~result_read_q;
+      if (load_out) result_read_q <= ~result_read_q;
+      if (load_out) out_valid_q <= 1'b1;
+      else if (pop) out_valid_q <= 1'b0;
       credits_q <= credits_q + 2'(pass_start) - 2'(pop);
     end
   end
@@ -562,23 +574,30 @@ module wme_fme #(
     end
   end
 
-  // Output of the entry at the read pointer
-  assign result_valid_o = result_count_q != 2'd0;
-  assign result_o.search = result_q[result_read_q[0]].search;
-  assign result_o.cost_pred = result_q[result_read_q[0]].cost_pred;
-  assign result_o.best = result_q[result_read_q[1]].best;
-  assign result_o.cost = result_q[result_read_q[1]].cost;
-  for (genvar row = 0; row < BlockSize; row++) begin : gen_result_rows
-    assign result_o.cur[row] = result_q[result_read_q[2+row]].cur[row];
-    assign result_o.pred[row] = result_q[result_read_q[2+BlockSize+row]].pred[row];
+  // Output register, loaded from the entry at the read pointer
+  always_ff @(posedge clk_i) begin
+    if (load_out) begin
+      out_q.search <= result_q[result_read_q[0]].search;
+      out_q.cost_pred <= result_q[result_read_q[0]].cost_pred;
+      out_q.best <= result_q[result_read_q[1]].best;
+      out_q.cost <= result_q[result_read_q[1]].cost;
+      for (int row = 0; row < BlockSize; row++) begin
+        out_q.cur[row] <= result_q[result_read_q[2+row]].cur[row];
+        out_q.pred[row] <= result_q[result_read_q[2+BlockSize+row]].pred[row];
+      end
+    end
   end
+
+  assign result_valid_o = out_valid_q;
+  assign result_o = out_q;
 
   // Idle is registered. From an idle state only an accepted search makes us busy,
   // so an offered ime result counts as busy and the registered idle is never high
   // in a cycle where the state is busy. It falls and rises one cycle late.
   assign busy = (buffer_state_q != {BufferFree, BufferFree}) || geometry_valid ||
       fetch_active_q || read_valid_q || tag1_valid_q || tag2_valid_q || filter_busy ||
-      select_busy || collect_valid_q || (result_count_q != 2'd0) || (pred_request_q != '0) ||
+      select_busy || collect_valid_q || (result_count_q != 2'd0) || out_valid_q ||
+      (pred_request_q != '0) ||
       shared_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -626,7 +645,7 @@ module wme_fme #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) move |-> result_count_q < 2'd2);
   result_count_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_count_q <= 2'(ResultEntries) && result_count_q <= credits_q);
+      result_count_q <= 2'(ResultEntries) && result_count_q + 2'(out_valid_q) <= credits_q);
   result_pointers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (result_count_q == 2'd1) == (result_write_q != result_read_q[0]));
