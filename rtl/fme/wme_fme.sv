@@ -125,7 +125,7 @@ module wme_fme #(
   logic lane_valid;
   logic [1:0] lane_level;
   logic lane_buffer;
-  sample_hot_t [Quadrants-1:0][QuadViews-1:0] lane_hot;
+  view_sel_t [Quadrants-1:0][QuadViews-1:0] lane_view;
   logic [LevelSlots-1:0][SadWidth-1:0] slot_sad;
   logic final_valid;
   logic [1:0] final_level;
@@ -161,11 +161,11 @@ module wme_fme #(
   cost_t [NumPartitions-1:0] collect_cost_q;
   logic signed [3:0] pred_offset_x;
   logic signed [3:0] pred_offset_y;
-  sample_hot_t pred_hot;
+  sample_sel_t pred_sel;
   // Copies of the prediction request and selects, one per quadrant of the
   // prediction registers; synthesis must not join them
   (* keep *) logic [Quadrants-1:0] pred_request_q;
-  (* keep *) sample_hot_t [Quadrants-1:0][1:0] pred_hot_q;
+  (* keep *) view_sel_t [Quadrants-1:0][1:0] pred_view_q;
   logic pred_buffer_q;
   block_t pred;
   logic move;
@@ -437,7 +437,7 @@ module wme_fme #(
       .lane_valid_o  (lane_valid),
       .lane_level_o  (lane_level),
       .lane_buffer_o (lane_buffer),
-      .lane_hot_o    (lane_hot),
+      .lane_view_o   (lane_view),
       .slot_sad_i    (slot_sad),
       .final_valid_o (final_valid),
       .final_level_o (final_level),
@@ -473,22 +473,22 @@ module wme_fme #(
       .lane_valid_i (lane_valid),
       .lane_level_i (lane_level),
       .lane_buffer_i(lane_buffer),
-      .lane_hot_i   (lane_hot),
+      .lane_view_i  (lane_view),
       .cur_i        (held_cur),
       .slot_sad_o   (slot_sad),
       .pred_valid_i (pred_request_q),
       .pred_buffer_i(pred_buffer_q),
-      .pred_hot_i   (pred_hot_q),
+      .pred_view_i  (pred_view_q),
       .pred_o       (pred)
   );
 
   // Collect the finals of the four levels. The 16x16 prediction is sampled right
-  // after its level ends; its select is decoded as the level-0 final is
+  // after its level ends; its select is formed as the level-0 final is
   // registered. The final lies within three quarter samples of the integer best,
   // so four bits of the difference suffice.
   assign pred_offset_x = 4'(final_vec[0].x - held_q[final_buffer].best[Part16x16].x);
   assign pred_offset_y = 4'(final_vec[0].y - held_q[final_buffer].best[Part16x16].y);
-  assign pred_hot = sel_hot(offset_sel(int'(pred_offset_x), int'(pred_offset_y)));
+  assign pred_sel = offset_sel(int'(pred_offset_x), int'(pred_offset_y));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -510,8 +510,9 @@ module wme_fme #(
     if (final_valid && final_level == 2'd0) begin
       pred_buffer_q <= final_buffer;
       for (int quad = 0; quad < Quadrants; quad++) begin
-        pred_hot_q[quad][0] <= final_buffer ? '0 : pred_hot;
-        pred_hot_q[quad][1] <= final_buffer ? pred_hot : '0;
+        for (int copy = 0; copy < 2; copy++) begin
+          pred_view_q[quad][copy] <= '{active: final_buffer == 1'(copy), sel: pred_sel};
+        end
       end
     end
   end
@@ -536,7 +537,7 @@ module wme_fme #(
   // output is empty for a cycle after each pop.
   assign move = collect_valid_q && !abort_i;
   assign load_out = !out_valid_q && (result_count_q != 2'd0) && !abort_i;
-  assign pop  = out_valid_q && result_ready_i;
+  assign pop = out_valid_q && result_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -582,7 +583,7 @@ module wme_fme #(
       out_q.best <= result_q[result_read_q[1]].best;
       out_q.cost <= result_q[result_read_q[1]].cost;
       for (int row = 0; row < BlockSize; row++) begin
-        out_q.cur[row] <= result_q[result_read_q[2+row]].cur[row];
+        out_q.cur[row]  <= result_q[result_read_q[2+row]].cur[row];
         out_q.pred[row] <= result_q[result_read_q[2+BlockSize+row]].pred[row];
       end
     end
@@ -657,7 +658,7 @@ module wme_fme #(
       pred_request_q == '0 || pred_request_q == '1);
   pred_select_copies :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pred_request_q[0] |-> pred_hot_q == {Quadrants{pred_hot_q[0]}});
+      pred_request_q[0] |-> pred_view_q == {Quadrants{pred_view_q[0]}});
   pred_offset_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       final_valid && final_level == 2'd0 |->

@@ -216,32 +216,13 @@ package wme_fme_pkg;
     return sel;
   endfunction
 
-  // Decoded sample selects. Each of the two even positions is one-hot over the 5x5
-  // half-pel indices (row * SelPositions + col), so a lane picks its samples with an
-  // AND-OR and needs no decode of its own.
-  localparam int unsigned SelPositions = 5;
-  localparam int unsigned HotPositions = SelPositions * SelPositions;
-
-  typedef logic [HotPositions-1:0] position_hot_t;
-
+  // Select of one plane view: the two even positions as indices, and whether the
+  // view is read at all. Views of other levels and of the other buffer's copy stay
+  // inactive, so a lane ORs its views without a priority.
   typedef struct packed {
-    position_hot_t second;
-    position_hot_t first;
-  } sample_hot_t;
-
-  function automatic sample_hot_t sel_hot(sample_sel_t sel);
-    sample_hot_t hot;
-    hot = '0;
-    for (int row = 0; row < SelPositions; row++) begin
-      for (int col = 0; col < SelPositions; col++) begin
-        hot.first[row*SelPositions+col] = (sel.row1 == SelWidth'(row)) &&
-            (sel.col1 == SelWidth'(col));
-        hot.second[row*SelPositions+col] = (sel.row2 == SelWidth'(row)) &&
-            (sel.col2 == SelWidth'(col));
-      end
-    end
-    return hot;
-  endfunction
+    logic active;
+    sample_sel_t sel;
+  } view_sel_t;
 
   // Lane regions. The 16x16 lanes split into four 8x8 quadrants, and each quadrant
   // reads six plane views: both copies of levels 0 and 1 and the shared copy of

@@ -36,18 +36,18 @@ module wme_fme_sad
     input logic                                       lane_valid_i,
     input logic        [          1:0]                lane_level_i,
     input logic                                       lane_buffer_i,
-    input sample_hot_t [Quadrants-1:0][QuadViews-1:0] lane_hot_i,
-    input block_t      [          1:0]                cur_i,
+    input view_sel_t [Quadrants-1:0][QuadViews-1:0] lane_view_i,
+    input block_t    [          1:0]                cur_i,
 
     // Partition SADs, four cycles after the candidate
     output logic [LevelSlots-1:0][SadWidth-1:0] slot_sad_o,
 
     // 16x16 prediction, one cycle after the request; valid and selects come once
     // per quadrant, the selects once per plane copy
-    input  logic        [Quadrants-1:0]      pred_valid_i,
-    input  logic                             pred_buffer_i,
-    input  sample_hot_t [Quadrants-1:0][1:0] pred_hot_i,
-    output block_t                           pred_o
+    input  logic      [Quadrants-1:0]      pred_valid_i,
+    input  logic                           pred_buffer_i,
+    input  view_sel_t [Quadrants-1:0][1:0] pred_view_i,
+    output block_t                         pred_o
 );
 
   localparam int unsigned Quads = BlockSize / 4;
@@ -140,18 +140,11 @@ module wme_fme_sad
     endcase
   endfunction
 
-  // One even position picked by a one-hot select; an all-zero select gives zero
+  // One even position of a view; an inactive view gives zero
   function automatic pixel_t pick(logic copy, part_t part, int unsigned x, int unsigned y,
-                                  position_hot_t hot);
-    pixel_t value;
-    value = '0;
-    for (int row = 0; row < SelPositions; row++) begin
-      for (int col = 0; col < SelPositions; col++) begin
-        value |= {$bits(pixel_t) {hot[row*SelPositions+col]}} &
-            grid(copy, part, 2 * y + row, 2 * x + col);
-      end
-    end
-    return value;
+                                  logic active, logic [SelWidth-1:0] row,
+                                  logic [SelWidth-1:0] col);
+    return active ? grid(copy, part, 2 * y + int'(row), 2 * x + int'(col)) : '0;
   endfunction
 
   function automatic pixel_t average(pixel_t first, pixel_t second);
@@ -172,8 +165,8 @@ module wme_fme_sad
     end
   end
 
-  // Every lane knows its partition in each view, so the decoded selects of its
-  // quadrant are all it needs; views of other levels and copies select nothing
+  // Every lane knows its partition in each view, so the selects of its quadrant
+  // are all it needs; views of other levels and copies are inactive
   for (genvar y = 0; y < BlockSize; y++) begin : gen_lane_row
     for (genvar x = 0; x < BlockSize; x++) begin : gen_lane
       localparam int unsigned Quad = (y / QuadSize) * 2 + x / QuadSize;
@@ -194,8 +187,10 @@ module wme_fme_sad
           part = level_part(view_level(view), lane_slot(view_level(view), x, y));
           local_x = x - part_x0(part);
           local_y = y - part_y0(part);
-          first |= pick(copy, part_t'(part), local_x, local_y, lane_hot_i[Quad][view].first);
-          second |= pick(copy, part_t'(part), local_x, local_y, lane_hot_i[Quad][view].second);
+          first |= pick(copy, part_t'(part), local_x, local_y, lane_view_i[Quad][view].active,
+                        lane_view_i[Quad][view].sel.row1, lane_view_i[Quad][view].sel.col1);
+          second |= pick(copy, part_t'(part), local_x, local_y, lane_view_i[Quad][view].active,
+                         lane_view_i[Quad][view].sel.row2, lane_view_i[Quad][view].sel.col2);
         end
         lane_sample = average(first, second);
       end
@@ -292,8 +287,10 @@ module wme_fme_sad
         first  = '0;
         second = '0;
         for (int copy = 0; copy < 2; copy++) begin
-          first |= pick(1'(copy), part_t'(Part16x16), x, y, pred_hot_i[Quad][copy].first);
-          second |= pick(1'(copy), part_t'(Part16x16), x, y, pred_hot_i[Quad][copy].second);
+          first |= pick(1'(copy), part_t'(Part16x16), x, y, pred_view_i[Quad][copy].active,
+                        pred_view_i[Quad][copy].sel.row1, pred_view_i[Quad][copy].sel.col1);
+          second |= pick(1'(copy), part_t'(Part16x16), x, y, pred_view_i[Quad][copy].active,
+                         pred_view_i[Quad][copy].sel.row2, pred_view_i[Quad][copy].sel.col2);
         end
       end
 
@@ -413,12 +410,12 @@ module wme_fme_sad
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     pred_valid_i[0] |-> plane_done_q[Part16x16][pred_buffer_i]);
 
-  // The prediction selects of each quadrant name one position of the filled copy
+  // The prediction of each quadrant reads the filled copy alone
   for (genvar quad = 0; quad < Quadrants; quad++) begin : gen_pred_checks
     prediction_selects_copy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pred_valid_i[quad] |-> $onehot(pred_hot_i[quad][pred_buffer_i].first) &&
-        $onehot(pred_hot_i[quad][pred_buffer_i].second) && pred_hot_i[quad][!pred_buffer_i] == '0);
+      pred_valid_i[quad] |-> pred_view_i[quad][pred_buffer_i].active &&
+        !pred_view_i[quad][!pred_buffer_i].active);
   end
 
   stage2_buffer_copies :

@@ -28,11 +28,11 @@ module wme_fme_select
     input logic     [CostTableEntries-1:0][   TableWidth-1:0] cost_table_i,
 
     // Lanes
-    output logic                                        lane_valid_o,
-    output logic        [           1:0]                lane_level_o,
-    output logic                                        lane_buffer_o,
-    output sample_hot_t [ Quadrants-1:0][QuadViews-1:0] lane_hot_o,
-    input  logic        [LevelSlots-1:0][ SadWidth-1:0] slot_sad_i,
+    output logic                                      lane_valid_o,
+    output logic      [           1:0]                lane_level_o,
+    output logic                                      lane_buffer_o,
+    output view_sel_t [ Quadrants-1:0][QuadViews-1:0] lane_view_o,
+    input  logic      [LevelSlots-1:0][ SadWidth-1:0] slot_sad_i,
 
     // Final vectors of a level
     output logic                   final_valid_o,
@@ -67,7 +67,7 @@ module wme_fme_select
   logic [Stages:1] valid_q;
   cand_t [Stages:1] cand_q;
   // Equal copies serve separate lane quadrants and must stay apart in synthesis
-  (* keep *) sample_hot_t [Quadrants-1:0][QuadViews-1:0] lane_hot_q;
+  (* keep *) view_sel_t [Quadrants-1:0][QuadViews-1:0] lane_view_q;
   mv_diff_t [LevelSlots-1:0] diff_q;
   logic [LevelSlots-1:0][1:0][TableWidth-1:0] entry_q;
   lambda_cost_t [LevelSlots-1:0][1:0] product_q;
@@ -77,7 +77,7 @@ module wme_fme_select
 
   cand_t cand0;
   sample_sel_t [LevelSlots-1:0] sel0;
-  sample_hot_t [Quadrants-1:0][QuadViews-1:0] hot0;
+  view_sel_t [Quadrants-1:0][QuadViews-1:0] view0;
   mv_diff_t [LevelSlots-1:0] diff0;
 
   cand_key_t [1:0][NumPartitions-1:0] int_key_q;
@@ -148,17 +148,15 @@ module wme_fme_select
       diff0[slot].y = pred_diff_i[pass_buffer_q][part].y + diff_t'(offset_y);
     end
 
-    // Decoded selects per quadrant and plane view; views of other levels and of
-    // the other buffer's copy stay zero
+    // Selects per quadrant and plane view; views of other levels and of the other
+    // buffer's copy are inactive
     for (int quad = 0; quad < Quadrants; quad++) begin
       for (int view = 0; view < QuadViews; view++) begin
         logic [1:0] level;
         level = view_level(view);
-        if (cand0.level == level && (level >= 2'd2 || pass_buffer_q == view_copy(view))) begin
-          hot0[quad][view] = sel_hot(sel0[lane_slot(level, quad_x0(quad), quad_y0(quad))]);
-        end else begin
-          hot0[quad][view] = '0;
-        end
+        view0[quad][view].active = cand0.level == level &&
+            (level >= 2'd2 || pass_buffer_q == view_copy(view));
+        view0[quad][view].sel = sel0[lane_slot(level, quad_x0(quad), quad_y0(quad))];
       end
     end
   end
@@ -172,15 +170,15 @@ module wme_fme_select
 
   always_ff @(posedge clk_i) begin
     cand_q[1] <= cand0;
-    lane_hot_q <= hot0;
+    lane_view_q <= view0;
     diff_q <= diff0;
     for (int stage = 2; stage <= Stages; stage++) cand_q[stage] <= cand_q[stage-1];
   end
 
-  assign lane_valid_o = valid_q[1];
-  assign lane_level_o = cand_q[1].level;
+  assign lane_valid_o  = valid_q[1];
+  assign lane_level_o  = cand_q[1].level;
   assign lane_buffer_o = cand_q[1].buffer;
-  assign lane_hot_o = lane_hot_q;
+  assign lane_view_o   = lane_view_q;
 
   // Vector costs: table entries, lambda products, then the sum
   always_ff @(posedge clk_i) begin
@@ -280,8 +278,8 @@ module wme_fme_select
         cost_q[slot]
     ));
   end
-  // Every copy of the lane selects matches the decode of the candidate's own
-  // select, and exactly one view of a quadrant is active
+  // Every copy of the lane selects matches the candidate's own select, and
+  // exactly one view of a quadrant is active
   sample_sel_t [LevelSlots-1:0] sel_check_q;
   logic [1:0] level_check_q;
   logic buffer_check_q;
@@ -293,24 +291,25 @@ module wme_fme_select
   end
 
   for (genvar quad = 0; quad < Quadrants; quad++) begin : gen_quad_check
+    logic [QuadViews-1:0] view_active;
+
     for (genvar view = 0; view < QuadViews; view++) begin : gen_view_check
       localparam logic [1:0] Level = view_level(view);
       localparam int unsigned Slot = lane_slot(Level, quad_x0(quad), quad_y0(quad));
       localparam bit Shared = !part_double(level_part(Level, Slot));
       logic active;
-      sample_hot_t expected;
-      assign active   = level_check_q == Level && (Shared || buffer_check_q == view_copy(view));
-      assign expected = active ? sel_hot(sel_check_q[Slot]) : '0;
+      view_sel_t expected;
+      assign active = level_check_q == Level && (Shared || buffer_check_q == view_copy(view));
+      assign expected = '{active: active, sel: sel_check_q[Slot]};
+      assign view_active[view] = lane_view_q[quad][view].active;
 
-      lane_copy_decoded :
+      lane_copy_matches :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          valid_q[1] |-> lane_hot_q[quad][view] == expected);
+          valid_q[1] |-> lane_view_q[quad][view] == expected);
     end
 
     lane_one_view :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[1] |-> $countones(
-        lane_hot_q[quad]
-    ) == 2);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[1] |-> $onehot(view_active));
   end
 
   // A running pass takes exactly PassCycles cycles
