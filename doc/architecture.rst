@@ -551,13 +551,22 @@ whole unit. So every such signal now comes from a register placed near its loads
   decoded ahead. The copies trail the configuration by two cycles, which is safe
   because the filter may only change while the block is idle. The geometry
   registers its filter margin and applies it the cycle after accept.
-- The select of the 16x16 prediction is decoded to one-hot in the cycle the level-0
-  final is registered and copied per quadrant of the prediction registers. The lane
-  selects are decoded in ``wme_fme_select`` and copied per quadrant and plane view,
-  so the sample muxes of ``wme_fme_sad`` need no decode.
+- The select of the 16x16 prediction is formed in the cycle the level-0 final is
+  registered and copied per quadrant of the prediction registers. The lane selects
+  are registered in ``wme_fme_select`` once per quadrant and plane view, each as the
+  two positions' row and column indices and an active bit, so that every copy drives
+  the 64 lanes of one quadrant. An earlier version sent one-hot selects, 50 bits a
+  view in place of 13. It left global routing with 36.5% of the die over capacity
+  and simulated about three times more slowly.
 - The result goes into one of two entries, so moving it never waits on bip's ready
   in the same cycle. The credit rule still lets a pass start only when its result
-  will find an entry.
+  will find an entry. An output register is loaded from the entries, so bip's ready
+  reaches only the output valid and the credits. A result waits a cycle in its
+  entry, and the output stays empty for a cycle after each pop, which costs nothing
+  at one result in 64 cycles.
+- The filter rounds and clips its half- and quarter-pel samples a stage earlier and
+  registers the 8-bit values, so the plane rows leave the filter from flops. The
+  pair sums of the pixel filters carry one more bit to hold the rounding term.
 - ``idle_o`` and ``ime_result_ready_o`` are registers. The idle register counts an
   offered ime result as busy, so it is never high while the unit holds or is being
   handed a search, and it rises one cycle late. ctl only ends an abort or a job on
