@@ -125,7 +125,7 @@ module wme_fme #(
   logic lane_valid;
   logic [1:0] lane_level;
   logic lane_buffer;
-  sample_hot_t [Quadrants-1:0][QuadViews-1:0] lane_hot;
+  view_sel_t [Quadrants-1:0][QuadViews-1:0] lane_view;
   logic [LevelSlots-1:0][SadWidth-1:0] slot_sad;
   logic final_valid;
   logic [1:0] final_level;
@@ -149,6 +149,9 @@ module wme_fme #(
   fme_result_t [ResultEntries-1:0] result_q;
   logic [1:0] result_count_q;
   logic result_write_q;
+  logic out_valid_q;
+  fme_result_t out_q;
+  logic load_out;
   // One read pointer for the search fields, one for the costs and one for each
   // row of the current block and of the prediction, to bound the load of each
   (* keep *) logic [ReadCopies-1:0] result_read_q;
@@ -158,11 +161,11 @@ module wme_fme #(
   cost_t [NumPartitions-1:0] collect_cost_q;
   logic signed [3:0] pred_offset_x;
   logic signed [3:0] pred_offset_y;
-  sample_hot_t pred_hot;
+  sample_sel_t pred_sel;
   // Copies of the prediction request and selects, one per quadrant of the
   // prediction registers; synthesis must not join them
   (* keep *) logic [Quadrants-1:0] pred_request_q;
-  (* keep *) sample_hot_t [Quadrants-1:0][1:0] pred_hot_q;
+  (* keep *) view_sel_t [Quadrants-1:0][1:0] pred_view_q;
   logic pred_buffer_q;
   block_t pred;
   logic move;
@@ -434,7 +437,7 @@ module wme_fme #(
       .lane_valid_o  (lane_valid),
       .lane_level_o  (lane_level),
       .lane_buffer_o (lane_buffer),
-      .lane_hot_o    (lane_hot),
+      .lane_view_o   (lane_view),
       .slot_sad_i    (slot_sad),
       .final_valid_o (final_valid),
       .final_level_o (final_level),
@@ -470,22 +473,22 @@ module wme_fme #(
       .lane_valid_i (lane_valid),
       .lane_level_i (lane_level),
       .lane_buffer_i(lane_buffer),
-      .lane_hot_i   (lane_hot),
+      .lane_view_i  (lane_view),
       .cur_i        (held_cur),
       .slot_sad_o   (slot_sad),
       .pred_valid_i (pred_request_q),
       .pred_buffer_i(pred_buffer_q),
-      .pred_hot_i   (pred_hot_q),
+      .pred_view_i  (pred_view_q),
       .pred_o       (pred)
   );
 
   // Collect the finals of the four levels. The 16x16 prediction is sampled right
-  // after its level ends; its select is decoded as the level-0 final is
+  // after its level ends; its select is formed as the level-0 final is
   // registered. The final lies within three quarter samples of the integer best,
   // so four bits of the difference suffice.
   assign pred_offset_x = 4'(final_vec[0].x - held_q[final_buffer].best[Part16x16].x);
   assign pred_offset_y = 4'(final_vec[0].y - held_q[final_buffer].best[Part16x16].y);
-  assign pred_hot = sel_hot(offset_sel(int'(pred_offset_x), int'(pred_offset_y)));
+  assign pred_sel = offset_sel(int'(pred_offset_x), int'(pred_offset_y));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -507,8 +510,9 @@ module wme_fme #(
     if (final_valid && final_level == 2'd0) begin
       pred_buffer_q <= final_buffer;
       for (int quad = 0; quad < Quadrants; quad++) begin
-        pred_hot_q[quad][0] <= final_buffer ? '0 : pred_hot;
-        pred_hot_q[quad][1] <= final_buffer ? pred_hot : '0;
+        for (int copy = 0; copy < 2; copy++) begin
+          pred_view_q[quad][copy] <= '{active: final_buffer == 1'(copy), sel: pred_sel};
+        end
       end
     end
   end
@@ -524,27 +528,36 @@ module wme_fme #(
     end
   end
 
-  // Two result entries and the credits. A pass starts only when its result will
-  // find room, so with the collect registers and at most one held result there is
-  // always an entry free: the move never waits for bip's ready.
+  // Two result entries, an output register and the credits. A pass starts only
+  // when its result will find room, so with the collect registers and at most one
+  // other result held there is always an entry free: the move never waits for
+  // bip's ready. The output register loads only from registered state, and bip's
+  // ready reaches only the valid and the credits, because the result bus runs to
+  // the far edge of the unit. A result waits one cycle in its entry, and the
+  // output is empty for a cycle after each pop.
   assign move = collect_valid_q && !abort_i;
-  assign pop  = (result_count_q != 2'd0) && result_ready_i;
+  assign load_out = !out_valid_q && (result_count_q != 2'd0) && !abort_i;
+  assign pop = out_valid_q && result_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_count_q <= '0;
       result_write_q <= 1'b0;
       result_read_q <= '0;
+      out_valid_q <= 1'b0;
       credits_q <= '0;
     end else if (abort_i) begin
       result_count_q <= '0;
       result_write_q <= 1'b0;
       result_read_q <= '0;
+      out_valid_q <= 1'b0;
       credits_q <= '0;
     end else begin
-      result_count_q <= result_count_q + 2'(move) - 2'(pop);
+      result_count_q <= result_count_q + 2'(move) - 2'(load_out);
       if (move) result_write_q <= !result_write_q;
-      if (pop) result_read_q <= ~result_read_q;
+      if (load_out) result_read_q <= ~result_read_q;
+      if (load_out) out_valid_q <= 1'b1;
+      else if (pop) out_valid_q <= 1'b0;
       credits_q <= credits_q + 2'(pass_start) - 2'(pop);
     end
   end
@@ -562,23 +575,30 @@ module wme_fme #(
     end
   end
 
-  // Output of the entry at the read pointer
-  assign result_valid_o = result_count_q != 2'd0;
-  assign result_o.search = result_q[result_read_q[0]].search;
-  assign result_o.cost_pred = result_q[result_read_q[0]].cost_pred;
-  assign result_o.best = result_q[result_read_q[1]].best;
-  assign result_o.cost = result_q[result_read_q[1]].cost;
-  for (genvar row = 0; row < BlockSize; row++) begin : gen_result_rows
-    assign result_o.cur[row] = result_q[result_read_q[2+row]].cur[row];
-    assign result_o.pred[row] = result_q[result_read_q[2+BlockSize+row]].pred[row];
+  // Output register, loaded from the entry at the read pointer
+  always_ff @(posedge clk_i) begin
+    if (load_out) begin
+      out_q.search <= result_q[result_read_q[0]].search;
+      out_q.cost_pred <= result_q[result_read_q[0]].cost_pred;
+      out_q.best <= result_q[result_read_q[1]].best;
+      out_q.cost <= result_q[result_read_q[1]].cost;
+      for (int row = 0; row < BlockSize; row++) begin
+        out_q.cur[row]  <= result_q[result_read_q[2+row]].cur[row];
+        out_q.pred[row] <= result_q[result_read_q[2+BlockSize+row]].pred[row];
+      end
+    end
   end
+
+  assign result_valid_o = out_valid_q;
+  assign result_o = out_q;
 
   // Idle is registered. From an idle state only an accepted search makes us busy,
   // so an offered ime result counts as busy and the registered idle is never high
   // in a cycle where the state is busy. It falls and rises one cycle late.
   assign busy = (buffer_state_q != {BufferFree, BufferFree}) || geometry_valid ||
       fetch_active_q || read_valid_q || tag1_valid_q || tag2_valid_q || filter_busy ||
-      select_busy || collect_valid_q || (result_count_q != 2'd0) || (pred_request_q != '0) ||
+      select_busy || collect_valid_q || (result_count_q != 2'd0) || out_valid_q ||
+      (pred_request_q != '0) ||
       shared_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -626,7 +646,7 @@ module wme_fme #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) move |-> result_count_q < 2'd2);
   result_count_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_count_q <= 2'(ResultEntries) && result_count_q <= credits_q);
+      result_count_q <= 2'(ResultEntries) && result_count_q + 2'(out_valid_q) <= credits_q);
   result_pointers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (result_count_q == 2'd1) == (result_write_q != result_read_q[0]));
@@ -638,7 +658,7 @@ module wme_fme #(
       pred_request_q == '0 || pred_request_q == '1);
   pred_select_copies :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pred_request_q[0] |-> pred_hot_q == {Quadrants{pred_hot_q[0]}});
+      pred_request_q[0] |-> pred_view_q == {Quadrants{pred_view_q[0]}});
   pred_offset_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       final_valid && final_level == 2'd0 |->
