@@ -54,6 +54,10 @@ CORE_UTILIZATION_wme_bip = 22
 CORE_UTILIZATION_wme_wdma = 25
 CORE_UTILIZATION_wme_mvp = 24
 CORE_UTILIZATION_wme_swm = 20
+
+# fme's lanes read 25 plane positions of six views each, so the die gets room for
+# those wires
+CORE_UTILIZATION_wme_fme = 40
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(WME_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
