@@ -125,26 +125,32 @@ module wme_fme_sad
     end
   end
 
-  // Half-pel grid of a partition: even indices are integer samples, odd ones
-  // the half samples between them
-  function automatic pixel_t grid(logic buffer, part_t part, int unsigned row, int unsigned col);
-    logic copy;
-    copy = part_double(int'(part)) ? buffer : 1'b0;
-    unique case ({
-      row[0], col[0]
-    })
-      2'b00:   return int_plane[copy][part][row/2][col/2];
-      2'b01:   return hor_plane[copy][part][row/2][col/2];
-      2'b10:   return ver_plane[copy][part][row/2][col/2];
-      default: return dia_plane[copy][part][row/2][col/2];
-    endcase
+  // Whole-sample step of a half-pel index (0 to 4) within the plane it selects:
+  // 0, 1 or 2 for the even indices and 0 or 1 for the odd ones. Spelling it out
+  // keeps every plane read to exactly the positions an index can name.
+  function automatic int unsigned plane_step(logic [SelWidth-1:0] index);
+    if (index[0]) return int'(index[1]);
+    return index[2] ? 2 : int'(index[1]);
   endfunction
 
-  // One even position of a view; an inactive view gives zero
+  // One even position of a view at lane (x, y) of the partition; an inactive view
+  // gives zero
   function automatic pixel_t pick(logic copy, part_t part, int unsigned x, int unsigned y,
                                   logic active, logic [SelWidth-1:0] row,
                                   logic [SelWidth-1:0] col);
-    return active ? grid(copy, part, 2 * y + int'(row), 2 * x + int'(col)) : '0;
+    int unsigned plane_row;
+    int unsigned plane_col;
+    if (!active) return '0;
+    plane_row = y + plane_step(row);
+    plane_col = x + plane_step(col);
+    unique case ({
+      row[0], col[0]
+    })
+      2'b00:   return int_plane[copy][part][plane_row][plane_col];
+      2'b01:   return hor_plane[copy][part][plane_row][plane_col];
+      2'b10:   return ver_plane[copy][part][plane_row][plane_col];
+      default: return dia_plane[copy][part][plane_row][plane_col];
+    endcase
   endfunction
 
   function automatic pixel_t average(pixel_t first, pixel_t second);
