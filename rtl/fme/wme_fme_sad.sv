@@ -33,9 +33,9 @@ module wme_fme_sad
     input pixel_t     [FetchRows-1:0][StripHalf-1:0] dia_rows_i,
 
     // Candidate of one level
-    input logic                                       lane_valid_i,
-    input logic        [          1:0]                lane_level_i,
-    input logic                                       lane_buffer_i,
+    input logic                                     lane_valid_i,
+    input logic      [          1:0]                lane_level_i,
+    input logic                                     lane_buffer_i,
     input view_sel_t [Quadrants-1:0][QuadViews-1:0] lane_view_i,
     input block_t    [          1:0]                cur_i,
 
@@ -125,31 +125,29 @@ module wme_fme_sad
     end
   end
 
-  // Whole-sample step of a half-pel index (0 to 4) within the plane it selects:
-  // 0, 1 or 2 for the even indices and 0 or 1 for the odd ones. Spelling it out
-  // keeps every plane read to exactly the positions an index can name.
-  function automatic int unsigned plane_step(logic [SelWidth-1:0] index);
-    if (index[0]) return int'(index[1]);
-    return index[2] ? 2 : int'(index[1]);
-  endfunction
-
   // One even position of a view at lane (x, y) of the partition; an inactive view
-  // gives zero
+  // gives zero. A half-pel index (0 to 4) steps 0, 1 or 2 whole samples in the
+  // integer rows or columns and 0 or 1 in the half ones, and each read is written
+  // with its own step so that it takes exactly the positions an index can name.
   function automatic pixel_t pick(logic copy, part_t part, int unsigned x, int unsigned y,
                                   logic active, logic [SelWidth-1:0] row,
                                   logic [SelWidth-1:0] col);
-    int unsigned plane_row;
-    int unsigned plane_col;
+    int unsigned int_row;
+    int unsigned int_col;
+    int unsigned half_row;
+    int unsigned half_col;
     if (!active) return '0;
-    plane_row = y + plane_step(row);
-    plane_col = x + plane_step(col);
+    int_row  = y + (row[2] ? 2 : int'(row[1]));
+    int_col  = x + (col[2] ? 2 : int'(col[1]));
+    half_row = y + int'(row[1]);
+    half_col = x + int'(col[1]);
     unique case ({
       row[0], col[0]
     })
-      2'b00:   return int_plane[copy][part][plane_row][plane_col];
-      2'b01:   return hor_plane[copy][part][plane_row][plane_col];
-      2'b10:   return ver_plane[copy][part][plane_row][plane_col];
-      default: return dia_plane[copy][part][plane_row][plane_col];
+      2'b00:   return int_plane[copy][part][int_row][int_col];
+      2'b01:   return hor_plane[copy][part][int_row][half_col];
+      2'b10:   return ver_plane[copy][part][half_row][int_col];
+      default: return dia_plane[copy][part][half_row][half_col];
     endcase
   endfunction
 
