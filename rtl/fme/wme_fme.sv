@@ -188,8 +188,11 @@ module wme_fme #(
     incoming.lambda = job_table_i[ime_result_i.search.slot].job.lambda;
   end
 
+  // While the ready is high the buffer at the write pointer is free, so it takes
+  // whatever ime offers in every such cycle and keeps the search accepted. That
+  // way the late valid drives no enable of these registers.
   always_ff @(posedge clk_i) begin
-    if (accept) held_q[fetch_ptr_q] <= incoming;
+    if (in_ready_q) held_q[fetch_ptr_q] <= incoming;
   end
 
   // Geometry of the search accepted in the previous cycle

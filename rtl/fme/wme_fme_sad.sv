@@ -1,9 +1,9 @@
 // Difference lanes of the half- and quarter-pel passes. The planes live here, two
 // copies for levels 0 and 1 and one shared copy for levels 2 and 3; every cycle the
-// 256 lanes sample one candidate offset for
-// each partition of one level, average the two even positions it names, and
-// reduce the differences to the SADs of the level's partitions four cycles
-// later. A separate sampler forms the 16x16 prediction at the final vector.
+// 256 lanes sample the two even positions of one candidate offset for each
+// partition of one level, average them in the next stage with the difference, and
+// reduce the differences to the SADs of the level's partitions four cycles later.
+// A separate sampler forms the 16x16 prediction at the final vector in two cycles.
 module wme_fme_sad
   import wme_pkg::*;
   import wme_fme_pkg::*;
@@ -42,7 +42,7 @@ module wme_fme_sad
     // Partition SADs, four cycles after the candidate
     output logic [LevelSlots-1:0][SadWidth-1:0] slot_sad_o,
 
-    // 16x16 prediction, one cycle after the request; valid and selects come once
+    // 16x16 prediction, two cycles after the request; valid and selects come once
     // per quadrant, the selects once per plane copy
     input  logic      [Quadrants-1:0]      pred_valid_i,
     input  logic                           pred_buffer_i,
@@ -64,7 +64,8 @@ module wme_fme_sad
   logic [1:0] stage2_level_q;
   // Buffer select of the current block, one copy per quadrant
   (* keep *) logic [Quadrants-1:0] stage2_buffer_q;
-  block_t stage2_sample_q;
+  block_t stage2_first_q;
+  block_t stage2_second_q;
 
   logic stage3_valid_q;
   logic [1:0] stage3_level_q;
@@ -76,6 +77,9 @@ module wme_fme_sad
   logic [Quads-1:0][1:0][StripSumWidth-1:0] stage4_strip_q;
 
   logic [LevelSlots-1:0][SadWidth-1:0] slot_sad_q;
+  block_t pred_first_q;
+  block_t pred_second_q;
+  logic [Quadrants-1:0] pred_average_q;
   block_t pred_q;
 
   // Plane storage; a shared copy sits at index 0 and serves both buffers
@@ -175,11 +179,10 @@ module wme_fme_sad
     for (genvar x = 0; x < BlockSize; x++) begin : gen_lane
       localparam int unsigned Quad = (y / QuadSize) * 2 + x / QuadSize;
 
-      pixel_t lane_sample;
+      pixel_t first;
+      pixel_t second;
 
       always_comb begin
-        pixel_t first;
-        pixel_t second;
         first  = '0;
         second = '0;
         for (int view = 0; view < QuadViews; view++) begin
@@ -196,16 +199,18 @@ module wme_fme_sad
           second |= pick(copy, part_t'(part), local_x, local_y, lane_view_i[Quad][view].active,
                          lane_view_i[Quad][view].sel.row2, lane_view_i[Quad][view].sel.col2);
         end
-        lane_sample = average(first, second);
       end
 
       always_ff @(posedge clk_i) begin
-        if (lane_valid_i) stage2_sample_q[y][x] <= lane_sample;
+        if (lane_valid_i) begin
+          stage2_first_q[y][x]  <= first;
+          stage2_second_q[y][x] <= second;
+        end
       end
     end
   end
 
-  // Stage 3: absolute differences, added in horizontal pairs
+  // Stage 3: averages and absolute differences, added in horizontal pairs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage3_valid_q <= 1'b0;
     else if (flush_i) stage3_valid_q <= 1'b0;
@@ -223,7 +228,7 @@ module wme_fme_sad
             pixel_t current;
             pixel_t predicted;
             current   = cur_i[stage2_buffer_q[(y/QuadSize)*2+x/QuadSize]][y][x];
-            predicted = stage2_sample_q[y][x];
+            predicted = average(stage2_first_q[y][x], stage2_second_q[y][x]);
             sum += PairWidth'((current > predicted) ? current - predicted : predicted - current);
           end
           stage3_pair_q[y][pair] <= sum;
@@ -299,9 +304,20 @@ module wme_fme_sad
       end
 
       always_ff @(posedge clk_i) begin
-        if (pred_valid_i[Quad]) pred_q[y][x] <= average(first, second);
+        if (pred_valid_i[Quad]) begin
+          pred_first_q[y][x]  <= first;
+          pred_second_q[y][x] <= second;
+        end
+        if (pred_average_q[Quad]) pred_q[y][x] <= average(pred_first_q[y][x], pred_second_q[y][x]);
       end
     end
+  end
+
+  // The average of the prediction follows its samples a cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pred_average_q <= '0;
+    else if (flush_i) pred_average_q <= '0;
+    else pred_average_q <= pred_valid_i;
   end
 
   assign pred_o = pred_q;
@@ -321,7 +337,7 @@ module wme_fme_sad
       pred_valid_q   <= 1'b0;
     end else begin
       stage5_valid_q <= stage4_valid_q && !flush_i;
-      pred_valid_q   <= pred_valid_i[0] && !flush_i;
+      pred_valid_q   <= pred_average_q[0] && !flush_i;
     end
   end
 
