@@ -558,6 +558,13 @@ whole unit. So every such signal now comes from a register placed near its loads
   the 64 lanes of one quadrant. An earlier version sent one-hot selects, 50 bits a
   view in place of 13. It left global routing with 36.5% of the die over capacity
   and simulated about three times more slowly.
+- Each lane registers the two even positions of its candidate, and the average is
+  formed in the difference stage, so the path from a select copy holds only the
+  multiplexers. The prediction registers its two positions in the same way and
+  averages them a cycle later, two cycles after the request.
+- While the input ready is high, the held search registers at the write pointer load
+  whatever ime offers in every cycle and keep the one accepted. ime's valid arrives
+  late in the cycle, and this way it drives none of their enables.
 - The result goes into one of two entries, so moving it never waits on bip's ready
   in the same cycle. The credit rule still lets a pass start only when its result
   will find an entry. An output register is loaded from the entries, so bip's ready
