@@ -29,7 +29,7 @@ test:
 mutants:
 	+dv/mutants/run_mutants.sh $(BUILD)/mutants
 
-# Line and branch coverage of rtl/ in Verilator over every test
+# Line and branch coverage of rtl/ in Verilator over the tests
 coverage:
 	+dv/coverage/run_coverage.sh $(BUILD)/coverage '$(FILTER)'
 

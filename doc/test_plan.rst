@@ -382,6 +382,13 @@ its own. The script fails when a test does not build or pass, when line or branc
 coverage of ``rtl/`` is below 90%, or when a cover point of the table in Features and
 tests is never hit (below).
 
+Two groups of tests are left out of the coverage run (``COVERAGE_SKIP`` in the script):
+the performance tests (``top_perf_*``) and the top-level tests at 32 read bursts, which
+need a build of their own. Both repeat the traffic of shorter tests, and together they
+took about a third of the run's CPU time. On commit b507370, the results merged with and
+without them gave the same lines (987 of 994), branches (1,064 of 1,080) and cover
+points (137 of 137). ``make test`` still runs them in the simulator.
+
 A point counts once per source location and is covered when any instance reached it in
 any test, so a FIFO branch hit in one FIFO instance is covered for all of them. Only
 files under ``rtl/`` count. Verilator's random generator is not the simulator's, so a

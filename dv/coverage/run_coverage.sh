@@ -20,6 +20,12 @@ rm -rf "$out/dat" "$out/log" "$out/annotated" "$out/verdicts"
 mkdir -p "$out/obj" "$out/dat" "$out/log" "$out/verdicts"
 start=$(date +%s)
 
+# Left out: the long measurement tests and the top-level runs at 32 read bursts,
+# which need a build of their own. They repeat the traffic of other tests, and with
+# and without them the run measured the same lines, branches and cover points.
+# make test still runs them.
+skip=${COVERAGE_SKIP-'^(top_perf_|top_fill_[a-z]+_32_)'}
+
 # Test lines, then seed 1 of every unit testbench the list leaves out
 {
   grep -vE '^\s*(#|$)' dv/tests.list
@@ -28,7 +34,8 @@ start=$(date +%s)
     grep -qE "^\S+\s+$files\s" dv/tests.list ||
       echo "unit_${unit}_s1 $files tb_wme_$unit 1 -"
   done
-} | grep -E "^\S*($filter)" | sed 's/[[:space:]]*$//' >"$out/tests.txt"
+} | grep -E "^\S*($filter)" | grep -vE "${skip:-^$}" | sed 's/[[:space:]]*$//' >"$out/tests.txt"
+echo "left out of coverage (COVERAGE_SKIP): $skip"
 
 # Parameter overrides (-G) select a build, plusargs go to the run
 build_name() {

@@ -81,7 +81,8 @@ make -k -j"$(nproc)" lint test elab coverage formal mutants
 `dv/tests.list` once and runs its unit and top-level tests from that build in the
 simulator, longest first, then projects the measured targets. `make elab` runs the
 structural check (no latch, loop, undriven or multiply driven net). `make coverage`
-measures line and branch coverage of `rtl/` in Verilator over the same tests, and
+measures line and branch coverage of `rtl/` in Verilator over the same tests, less
+the performance tests and the 32-burst runs (see the test plan), and
 `make formal` runs the SymbiYosys jobs of `dv/formal/`. `make mutants` applies each
 one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test.
 Under `make -j` the targets share the cores. `FILTER='regex'` picks tests by name.
