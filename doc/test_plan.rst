@@ -385,9 +385,10 @@ tests is never hit (below).
 Two groups of tests are left out of the coverage run (``COVERAGE_SKIP`` in the script):
 the performance tests (``top_perf_*``) and the top-level tests at 32 read bursts, which
 need a build of their own. Both repeat the traffic of shorter tests, and together they
-took about a third of the run's CPU time. On commit b507370, the results merged with and
-without them gave the same lines (987 of 994), branches (1,064 of 1,080) and cover
-points (137 of 137). ``make test`` still runs them in the simulator.
+took 56% of the CPU time of the run's tests, not counting the builds. On commit b507370,
+the results merged with and without them gave the same lines (987 of 994), branches
+(1,064 of 1,080) and cover points (137 of 137). ``make test`` still runs them in the
+simulator.
 
 A point counts once per source location and is covered when any instance reached it in
 any test, so a FIFO branch hit in one FIFO instance is covered for all of them. Only
