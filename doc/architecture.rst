@@ -320,17 +320,17 @@ boundary.
    * - ``top_range_merged96_65``
      - merged ±96 by ±24
      - 51.7% busy
-     - 66.8% busy
+     - 66.4% busy
      - 79.0%
    * - ``top_range_p48_61``, ``_p40_63``, ``_p33_64``
      - one reference, ±48, ±40, ±33 by ±24
      - 69.8%, 69.5%, 69.7% busy
-     - 70.9%, 70.8%, 70.8% busy
+     - 70.8%, 70.8%, 70.9% busy
      - 79.0%
    * - ``top_range_b48_62``
      - two references, ±48 by ±24 (two chained windows)
      - 80.1% busy
-     - 79.6% busy
+     - 79.4% busy
      - 90.5%
 
 Units

@@ -113,14 +113,14 @@ column says where the RTL already behaved as proposed.
      - medium
      - Jobs with at most two distinct references and a range above ±32 get chained
        windows.
-     - ``top_range_p48_61`` measures 70.9% busy, ``top_range_b48_62`` 79.6% and ``top_range_merged96_65`` 66.8%, against 90%: the fix lifts the single-window case from about 29%, but the target is missed and listed in the known issues (the single-reference shape is bound by the read port)
+     - ``top_range_p48_61`` measures 70.8% busy, ``top_range_b48_62`` 79.4% and ``top_range_merged96_65`` 66.4%, against 90%: the fix lifts the single-window case from about 29%, but the target is missed and listed in the known issues (the single-reference shape is bound by the read port)
    * - 13
      - The 85% target leaves under three cycles per top-rung search for stripe starts,
        bip handoff and level switches.
      - medium
      - Every fme cycle budgeted within 64 per search; stripe-start fills prefetched
        during the previous stripe's last columns.
-     - ``top_perf_top_41`` reports 64.0 cycles per search, 11.3 cycles per stripe and 6.9 per job separately; projected load 81.8% of 480 MHz
+     - ``top_perf_top_41`` reports 64.0 cycles per search, 11.5 cycles per stripe and 2.0 per job separately; projected load 81.8% of 480 MHz
    * - 14
      - Sixteen jobs fill the completion ring while the interrupt handler is late; job 17
        overwrites entry 0 and job 1's status is lost, because the plan had no read index

@@ -17,24 +17,24 @@ the job reads per search at the AXI port, at the 13.1 bytes per cycle that
 Next-stripe fills (window sets, ring rotation, fills ahead) were the first and
 second attempts at these shapes, and the figures below are the best of them.
 
-- ``top_range_p48_61``: a single-reference job at ±48 by ±24 keeps the array busy 70.9%
+- ``top_range_p48_61``: a single-reference job at ±48 by ±24 keeps the array busy 70.8%
   of stripe cycles (69.8% before next-stripe fills) against a read-port bound of
   79.0%. The job reads about 995 bytes per search, 627 of them reference, because the
   80-row window is read again for every 32-row stripe, and the chained ring is full
   at every stripe start, so the next stripe gains little space to fill ahead.
 - ``top_range_p40_63``: the same job at ±40 reads the same tile columns and measures
   70.8% against the same bound.
-- ``top_range_p33_64``: the same job at ±33 measures 70.8%.
+- ``top_range_p33_64``: the same job at ±33 measures 70.9%.
 - ``top_range_b48_62``: the two-reference job at ±48 by ±24 (two chained windows,
-  all four windows in use) reaches 79.6% busy against a bound of 90.5%. Its rings are
+  all four windows in use) reaches 79.4% busy against a bound of 90.5%. Its rings are
   shared from stripe to stripe, so fills ahead only start as slots are released, and
   the shared plane copy of the fractional search holds each window slot about 29
   cycles longer (80.4% with the earlier fractional search, 80.1% with every plane
   doubled).
-- ``top_fill_b40_139``: the same shape at ±40 by ±24 reaches 80.1% against 90.5%. It
+- ``top_fill_b40_139``: the same shape at ±40 by ±24 reaches 79.9% against 90.5%. It
   reads 868 bytes per search, 66.3 port cycles against 60 array cycles.
-- ``top_fill_b33_140``: the same shape at ±33 by ±24 reaches 79.6% against 90.5%.
-- ``top_range_merged96_65``: the merged window at ±96 by ±24 reaches 66.8% busy
+- ``top_fill_b33_140``: the same shape at ±33 by ±24 reaches 79.5% against 90.5%.
+- ``top_range_merged96_65``: the merged window at ±96 by ±24 reaches 66.4% busy
   (51.7% before next-stripe fills) against a bound of 79.0%. The next stripe fills
   the other window set ahead, but only about two of the 13 columns it needs arrive
   before the current stripe ends, because the current stripe's own reads already

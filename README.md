@@ -108,13 +108,13 @@ share that the bytes read per search allow at the 13.1 bytes per cycle of
 | Reference bytes, Level C+ against Level C | at least 30% fewer | 32.4% fewer | `top_perf_top_41`, `top_perf_top_c_42` |
 | Reference bytes, pairing against independent | at least 20% fewer | 26.6% fewer | `top_perf_top_41`, `top_perf_top_nopair_43` |
 | Read bandwidth at 300-cycle latency, 64 / 32 bursts | | 13.1 / 6.6 bytes per cycle | `unit_rdma_s1`, `unit_rdma_32_s3` |
-| Job overhead, top rungs at 20 blocks wide | | 6.9 cycles a job (271 before the double-buffered cost table and fills across jobs) | `top_perf_top_41` |
+| Job overhead, top rungs at 20 blocks wide | | 2.0 cycles a job (271 before the double-buffered cost table and fills across jobs) | `top_perf_top_41` |
 | Top rungs, Level C: cycles per search, busy, bound | | 72.1, 83.7%, 92.8% | `top_perf_top_c_42` |
 | Top rungs, pairing off: cycles per search, busy | | 64.0, 92.4% | `top_perf_top_nopair_43` |
 | Top rungs at 32 bursts: cycles per search, busy | | 103.5, 58.8% | `top_perf_top_32_46` |
-| SAD array busy, one reference at ±48 / ±40 / ±33 by ±24 (bound 79.0%) | at least 90% | 70.9% / 70.8% / 70.8% (missed) | `top_range_p48_61`, `_p40_63`, `_p33_64` |
-| SAD array busy, two references at ±48 / ±40 / ±33 by ±24 (bound 90.5%) | at least 90% | 79.6% / 80.1% / 79.6% (missed) | `top_range_b48_62`, `top_fill_b40_139`, `top_fill_b33_140` |
-| SAD array busy, merged ±96 by ±24 (bound 79.0%) | at least 90% | 66.8% (missed) | `top_range_merged96_65` |
+| SAD array busy, one reference at ±48 / ±40 / ±33 by ±24 (bound 79.0%) | at least 90% | 70.8% / 70.8% / 70.9% (missed) | `top_range_p48_61`, `_p40_63`, `_p33_64` |
+| SAD array busy, two references at ±48 / ±40 / ±33 by ±24 (bound 90.5%) | at least 90% | 79.4% / 79.9% / 79.5% (missed) | `top_range_b48_62`, `top_fill_b40_139`, `top_fill_b33_140` |
+| SAD array busy, merged ±96 by ±24 (bound 79.0%) | at least 90% | 66.4% (missed) | `top_range_merged96_65` |
 
 The top-rung tests run 720 rows by 320 pixels and the 960x540 test 540 rows by 128
 pixels.
