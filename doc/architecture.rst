@@ -536,9 +536,9 @@ after it. Slack is the synthesis tool's layout estimate.
      - 38 ps
 
 For the whole design, ``make synth`` gave 1.88 million cells, 216,000 registers and
-303,000 um2 before this change, with 45 ps to spare. On the RTL of this release it gives
-1,413,303 cells, 165,543 registers and 242,191 um2, with 31 ps to spare. The whole-design
-figure after also holds the other changes of the release (next-stripe fills, the
+303,000 um2 before this change, with 45 ps to spare, and 1,413,303 cells, 165,543
+registers and 242,191 um2 after it, with 31 ps to spare. The whole-design figure after
+also holds the other changes of the release (next-stripe fills, the
 double-buffered cost table of ime and the per-result vector costs of bip).
 
 fme is some 415 um on a side after layout, and at the slow corner a wire across half

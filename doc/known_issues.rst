@@ -73,7 +73,7 @@ Targets and checks not met
 - Because of ``wme_fme``, the whole design has no routed timing. The nine other units
   meet 2080 ps at both corners with routed wires (``syn/layout``).
 - Full-size synthesis (``make synth``) meets 2080 ps by the synthesis tool's estimate
-  only, with 52 ps to spare.
+  only, with 91 ps to spare.
 - The 90% occupancy target is met on the ladder workload (``top_perf_occupancy_45``,
   93.6%) and on top-rung Level C+ and unpaired jobs, but not on the wide single-window
   ranges above, and not on top-rung Level C jobs (``top_perf_top_c_42``: 83.7% busy,

@@ -527,9 +527,9 @@ and x on an enable or an enabled address spoils the read data or the whole memor
 a netlist that relies on either shows it.
 
 Measured by ``make gl`` on the netlist of ``make synth`` from the RTL of this release
-(1,310,805 cells, 171,514 of them registers): all four runs pass. gl_one_block_4
-passed all 262 checks in 58 s of wall time with a peak of 3.0 GB, gl_reset_x passed in
-7 s with 2.1 GB, and rtl_reset_x and rtl_macros_one_block_4 passed. The netlists of
+(1,298,492 cells, 180,158 of them registers): all four runs pass. gl_one_block_4
+passed all 262 checks in 47 s of wall time with a peak of 2.7 GB, gl_reset_x passed in
+7 s with 1.6 GB, and rtl_reset_x and rtl_macros_one_block_4 passed. The netlists of
 earlier RTL passed them as well.
 rtl_macros_one_block_4 failed at first. The record queue of wdma has eight entries
 but enough bits for the register-file macros, and the RAM wrappers took the macro's

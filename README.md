@@ -134,8 +134,8 @@ far more slowly (see the known issues). Before these changes the whole `.ci/run`
 ## Layout and netlists
 
 `make synth` maps the full-size design to ASAP7 at the slow corner with the
-register-file macros: 1.31 million cells (171,514 registers), 238,881 um2, and the
-2080 ps clock met with 52 ps to spare by the synthesis tool's layout estimate.
+register-file macros: 1.30 million cells (180,158 registers), 233,127 um2, and the
+2080 ps clock met with 91 ps to spare by the synthesis tool's layout estimate.
 
 `make pnr` lays out each of the ten units on its own at full size from one
 configuration and one set of port budgets (`syn/layout`). Nine units (ctl, sched,
