@@ -541,8 +541,9 @@ registers and 242,191 um2 after it, with 31 ps to spare. The whole-design figure
 also holds the other changes of the release (next-stripe fills, the
 double-buffered cost table of ime and the per-result vector costs of bip).
 
-fme is some 415 um on a side after layout, and at the slow corner a wire across half
-of it costs several hundred picoseconds even with repeaters. The first layout of the
+fme is some 575 um on a side in layout (a core of 330,000 um2 at 40% utilization), and
+at the slow corner a wire across half of it costs several hundred picoseconds even
+with repeaters. The first layout of the
 unit missed setup by 695 ps, on paths where one register or input fanned out over the
 whole unit. So every such signal now comes from a register placed near its loads:
 

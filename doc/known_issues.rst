@@ -43,21 +43,6 @@ second attempts at these shapes, and the figures below are the best of them.
 Targets and checks not met
 --------------------------
 
-- Layout (``make pnr``) of ``wme_fme`` is not met after two attempts. The first
-  (RTL 64c9807) routed with no DRC fault and met hold at both corners and setup at
-  the fast corner, but missed setup at the slow corner by 695.2 ps (total -20,104 ns),
-  on paths where the filter settings, the result stage's buffer select and the lane
-  selects fanned out over the whole unit. The second (RTL 3349c30, the RTL of this
-  release) registers and copies those signals near their loads and met setup and
-  hold at global routing (slow-corner setup 25.5 ps, total 0, by the flow's
-  global-route estimate), but global routing left 67,449 overflows with 36.5% of the
-  die above capacity, and detailed routing started with 528,081 violations. The
-  router was killed in its first iteration when the machine ran out of memory (19 GB
-  for the router, with a synthesis run beside it). There is no routed netlist of this
-  RTL. We think, without having measured it, that the one-hot lane
-  selects, copied per quadrant and plane view, multiply the select wires into every
-  sample multiplexer. The next attempt should keep the copies but send encoded
-  selects, and lower the unit's utilization.
 - The equivalence check (``make equiv``) proves the routed netlists of the nine units
   that route. ``wme_fme`` has no routed netlist of the RTL of this release, so its
   check has not been run. For the first layout (RTL 64c9807), ``make equiv`` now
@@ -70,10 +55,11 @@ Targets and checks not met
   submodules as boxes at both commits, but not ``wme_fme_sad`` (out of time after
   420 s, 39,231 points undecided). That proof is not part of ``make equiv``, and the
   checker does not compose the parts itself.
-- Because of ``wme_fme``, the whole design has no routed timing. The nine other units
-  meet 2080 ps at both corners with routed wires (``syn/layout``).
-- Full-size synthesis (``make synth``) meets 2080 ps by the synthesis tool's estimate
-  only, with 91 ps to spare.
+- The whole design is timed with routed wires unit by unit only. Each of the ten
+  units meets 2080 ps at both corners (``syn/layout``) against port budgets that leave
+  100 ps between units for the chip's own wires, which no run has checked. The whole
+  design is timed only by the synthesis tool's estimate (``make synth``), with 91 ps to
+  spare.
 - The 90% occupancy target is met on the ladder workload (``top_perf_occupancy_45``,
   93.6%) and on top-rung Level C+ and unpaired jobs, but not on the wide single-window
   ranges above, and not on top-rung Level C jobs (``top_perf_top_c_42``: 83.7% busy,
@@ -123,6 +109,7 @@ Weaknesses
   19 cycles at 300 cycles of response latency.
 - wdma's eight-entry record queue is wide enough that synthesis maps it to nine
   128-word register-file macros, which wastes area.
-- A plain ``make pnr`` also lays out ``wme_fme``, which took about 12 GB of memory in
-  detailed routing with the RTL of the first attempt and more than 19 GB with the RTL
-  of this release, and about an hour on six cores.
+- A plain ``make pnr`` also lays out ``wme_fme``, which took 18.6 GB of memory in
+  detailed routing and about 45 minutes on seven cores. The machine has 23 GB, so
+  nothing large may run beside it: the router and a clock-tree run were each killed
+  once for memory with a synthesis or coverage run beside them.

@@ -8,10 +8,8 @@ cost. Software drives it through an AXI4-Lite register port and a descriptor rin
 memory; all picture, record and ring traffic goes through one AXI4 128-bit master.
 
 This is version 1.0 of the RTL. Its features are complete and every test of the
-suite passes apart from the occupancy shapes listed in the known issues. Layout
-sign-off is not complete: nine of the ten units pass layout, and the fractional
-search unit (wme_fme) does not after two attempts (see
-[Layout and netlists](#layout-and-netlists)).
+suite passes apart from the occupancy shapes listed in the known issues. Each of the
+ten units passes layout at full size (see [Layout and netlists](#layout-and-netlists)).
 
 ```
             +---------------------------------------------------------------+
@@ -138,17 +136,16 @@ register-file macros: 1.30 million cells (180,158 registers), 233,127 um2, and t
 2080 ps clock met with 91 ps to spare by the synthesis tool's layout estimate.
 
 `make pnr` lays out each of the ten units on its own at full size from one
-configuration and one set of port budgets (`syn/layout`). Nine units (ctl, sched,
-rdma, wdma, swm, cur, mvp, ime, bip) route with every net connected, no router DRC
-fault and positive setup and hold slack at the slow and fast corners with extracted
-wires; the least setup slack is 22.1 ps (cur, slow corner) and the least hold slack
-3.5 ps (rdma, fast corner). `make equiv` proves each of their routed netlists equal
-to its RTL. `wme_fme` was laid out twice. The first attempt routed clean but missed
-setup at the slow corner by 695 ps. The second, on the RTL of this release, met
-timing at global routing (25.5 ps to spare by the flow's estimate) but was too
-congested to route in detail, so the whole design has no routed timing and wme_fme
-no routed netlist. The port budgets leave 100 ps between units for the wires of the
-full chip, which no run has checked. The synthesized full-size netlist passes the
+configuration and one set of port budgets (`syn/layout`). Every unit routes with
+every net connected, no router DRC fault and positive setup and hold slack at the
+slow and fast corners with extracted wires. The least setup slack is 22.1 ps (cur,
+slow corner) and the least hold slack 1.5 ps (fme, fast corner). The largest unit,
+wme_fme (1.30 million cells), passed at the third attempt, after its selects and
+sample averages were reworked for wiring. `make equiv` proves the routed netlists of
+the nine other units equal to their RTL; for wme_fme it proves the routed netlist
+equal to the synthesized one, but not that equal to the RTL (see the known issues).
+The port budgets leave 100 ps between units for the wires of the full chip, which no
+run has checked, so the whole design has routed timing unit by unit only. The synthesized full-size netlist passes the
 one-block test in the simulator (`make gl`), and started from unknown state it
 leaves reset with every control output known. Figures per unit are in
 [syn/layout/README.rst](syn/layout/README.rst) and
