@@ -44,8 +44,8 @@ Targets and checks not met
 --------------------------
 
 - The equivalence check (``make equiv``) proves the routed netlists of the nine units
-  that route. ``wme_fme`` has no routed netlist of the RTL of this release, so its
-  check has not been run. For the first layout (RTL 64c9807), ``make equiv`` now
+  that passed layout before it. The check of the routed ``wme_fme`` (RTL bdd2cfd) has
+  not been run yet. For the first layout (RTL 64c9807), ``make equiv`` now
   proves the routed netlist equal to the synthesized one, register by register, but
   not the synthesized netlist equal to the RTL: the flat reference (347 million in
   the checker's measure of size at 64c9807, 160 million at 3349c30, against a limit

@@ -142,8 +142,7 @@ slow and fast corners with extracted wires. The least setup slack is 22.1 ps (cu
 slow corner) and the least hold slack 1.5 ps (fme, fast corner). The largest unit,
 wme_fme (1.30 million cells), passed at the third attempt, after its selects and
 sample averages were reworked for wiring. `make equiv` proves the routed netlists of
-the nine other units equal to their RTL; for wme_fme it proves the routed netlist
-equal to the synthesized one, but not that equal to the RTL (see the known issues).
+the nine other units equal to their RTL; for wme_fme see the known issues.
 The port budgets leave 100 ps between units for the wires of the full chip, which no
 run has checked, so the whole design has routed timing unit by unit only. The synthesized full-size netlist passes the
 one-block test in the simulator (`make gl`), and started from unknown state it
