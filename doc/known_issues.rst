@@ -81,16 +81,15 @@ Deviations
 Weaknesses
 ----------
 
-- The RTL of this release simulates far more slowly than the one before it. We put
-  this down to the one-hot lane selects and the copies added to ``wme_fme`` for timing.
-  ``unit_fme_s1`` took 39 s of wall time (97 s of CPU) against 13 s (22 s), the two run
-  side by side on one machine. The test step of ``.ci/run`` took 48 minutes on 8 cores,
-  and under Verilator's coverage each performance test takes more than 14 minutes. The
-  last ``.ci/run`` (commit d975727) had passed lint, test, elab, formal and mutants and
-  was still in coverage after 100 minutes, so this release has no complete ``.ci/run``
-  of its own. The run before these changes took 28 minutes, against the half hour that
-  CI aims at. Encoded selects, which the next layout attempt needs anyway, should
-  bring the time down again.
+- ``.ci/run`` took 30 minutes 23 seconds on 8 cores (commit 83f4ab7), just over the
+  half hour it aims at. The coverage run is the longest target: its Verilator builds
+  took 23 minutes beside the other targets. The one-hot lane selects of the fractional
+  search had made the simulation about three times slower, and a run with them was
+  still in coverage after 100 minutes. With the encoded selects of this release,
+  ``unit_fme_s1`` compiles and runs in 9 s of wall time (40 s of CPU) against 17 s
+  (90 s) at 3349c30, one after the other on the same machine, and the coverage run
+  now leaves out the performance tests and the 32-burst top-level runs
+  (see the test plan).
 
 - ``top_perf_top_32_46`` (32 read bursts) went from 101.0 to 103.5 cycles per search
   with next-stripe fills, the double-buffered cost table and the new fractional

@@ -117,17 +117,15 @@ share that the bytes read per search allow at the 13.1 bytes per cycle of
 The top-rung tests run 720 rows by 320 pixels and the 960x540 test 540 rows by 128
 pixels.
 
-`make coverage` measures 99.3% of the RTL's lines and 98.6% of its branches, and
+`make coverage` measures 99.3% of the RTL's lines and 98.5% of its branches, and
 every one of the test plan's 137 functional cover points is hit. `make formal` proves
 the read engine's burst tracking and the bounded wait of each read client by
 k-induction at depth 4, and checks the window memory's slot reuse for 20 cycles (cover
 at depth 14). Of the 30 mutants of `dv/mutants`, 26 are killed by their tests, three
-are proved equivalent by eqy on every run and one is waived. The coverage figures are
-those of the RTL before the last fractional-search changes. On the RTL of this release
-`.ci/run` passed lint, test (170 passed, 7 known failures), elab, formal and mutants,
-but its coverage step was still running after 100 minutes, because this RTL simulates
-far more slowly (see the known issues). Before these changes the whole `.ci/run` took
-28 minutes on 8 cores with every target running at once (`make -j`).
+are proved equivalent by eqy on every run and one is waived. These figures are from
+`.ci/run` on a fresh clone of commit 83f4ab7 with an empty HOME, which passed every
+target in 30 minutes 23 seconds on 8 cores with all targets running at once
+(`make -j`). The commits after it change only documents.
 
 ## Layout and netlists
 
