@@ -106,7 +106,7 @@ column says where the RTL already behaved as proposed.
      - One carry-propagate add above about 16 bits per stage, carry-save SAD tree, lambda
        times table precomputed per job, pipelined reduction, multiplies in their own
        stage.
-     - ``make synth``: the full design meets 2080 ps at the slow corner with 14 ps to spare by the synthesis tool's layout estimate; static timing after layout: not yet covered
+     - ``make synth``: the full design meets 2080 ps at the slow corner with 91 ps to spare by the synthesis tool's layout estimate; ``make pnr``: each of the ten units meets 2080 ps at both corners with extracted wires (least setup slack 22.1 ps, cur, slow corner)
    * - 12
      - Ranges of ±33 to ±48 on one window: the region and the fme lag fill the ring, the
        new slot's fill is exposed and the array is about 29% busy.
