@@ -16,16 +16,23 @@ root=$(cd "$(dirname "$0")/.." && pwd -P)
 lib=$FLOW_HOME/platforms/asap7/lib/NLDM
 sdc=${EQ_SDC:-$root/syn/layout/wme_unit.sdc}
 budget=${EQ_BUDGET_S:-3600}
-memory=${EQ_RSS_GB:-10}
-max_size=${EQ_MAX_SIZE:-134217728}
-threads=${EQ_THREADS:-2}
 
-# The flat reference of wme_fme is too large for the checker's memory, so its
-# routed netlist is compared with the synthesized one gate by gate.
+# The flat reference of wme_fme is past the checker's default size and takes it
+# about 15 GB, so its routed netlist is first compared with the synthesized one
+# gate by gate, and the synthesized one with the RTL under a larger limit.
 two_step=false
 case " ${EQ_VIA_SYNTH-wme_fme} " in
   *" $unit "*) two_step=true ;;
 esac
+if $two_step; then
+  memory=${EQ_RSS_GB:-18}
+  max_size=${EQ_MAX_SIZE:-268435456}
+  threads=${EQ_THREADS:-4}
+else
+  memory=${EQ_RSS_GB:-10}
+  max_size=${EQ_MAX_SIZE:-134217728}
+  threads=${EQ_THREADS:-2}
+fi
 if $two_step && [ ! -s "$synth_netlist" ]; then
   echo "eqcheck.sh: $unit goes through its synthesized netlist, and none was given" >&2
   exit 5
