@@ -43,18 +43,6 @@ second attempts at these shapes, and the figures below are the best of them.
 Targets and checks not met
 --------------------------
 
-- The equivalence check (``make equiv``) proves the routed netlists of the nine units
-  that passed layout before it. The check of the routed ``wme_fme`` (RTL bdd2cfd) has
-  not been run yet. For the first layout (RTL 64c9807), ``make equiv`` now
-  proves the routed netlist equal to the synthesized one, register by register, but
-  not the synthesized netlist equal to the RTL: the flat reference (347 million in
-  the checker's measure of size at 64c9807, 160 million at 3349c30, against a limit
-  of 2^27) does not fit the checker's memory, and the multiplexed plane reads of
-  ``wme_fme_sad`` make up most of it. A proof in parts, with fme synthesized with its
-  four submodules kept, proved geometry, select, filter and the top with the
-  submodules as boxes at both commits, but not ``wme_fme_sad`` (out of time after
-  420 s, 39,231 points undecided). That proof is not part of ``make equiv``, and the
-  checker does not compose the parts itself.
 - The whole design is timed with routed wires unit by unit only. Each of the ten
   units meets 2080 ps at both corners (``syn/layout``) against port budgets that leave
   100 ps between units for the chip's own wires, which no run has checked. The whole
@@ -111,4 +99,5 @@ Weaknesses
 - A plain ``make pnr`` also lays out ``wme_fme``, which took 18.6 GB of memory in
   detailed routing and about 45 minutes on seven cores. The machine has 23 GB, so
   nothing large may run beside it: the router and a clock-tree run were each killed
-  once for memory with a synthesis or coverage run beside them.
+  once for memory with a synthesis or coverage run beside them. ``make equiv
+  UNIT=wme_fme`` takes about 24 minutes and 14.4 GB.

@@ -544,9 +544,9 @@ check sees an unknown output.
 Measured by ``make equiv`` on the routed netlists of ``make pnr``. In every unit the
 synthesized netlist was rebuilt byte for byte from the RTL named in the check.
 
-=========  ===========  ==============
+=========  ===========  ================
 Unit       Result       Checker time
-=========  ===========  ==============
+=========  ===========  ================
 wme_rdma   proved       8 s
 wme_wdma   proved       9 s
 wme_cur    proved       13 s
@@ -556,17 +556,21 @@ wme_ime    proved       75 s
 wme_ctl    proved       94 s
 wme_bip    proved       110 s
 wme_mvp    proved       113 s
-wme_fme    not checked  no routed netlist of this RTL
-=========  ===========  ==============
+wme_fme    proved       23 s and 1116 s
+=========  ===========  ================
 
-These are the routed netlists of the RTL of this release, checked on a machine busy
-with a layout run, with one thread and a 3 GB budget (wme_swm and wme_ime: two
-threads, 5 GB). The first layout of wme_fme (RTL 64c9807) got no answer in 139 s.
+These are the routed netlists of the RTL of this release. The nine smaller units were
+checked on a machine busy with a layout run, with one thread and a 3 GB budget
+(wme_swm and wme_ime: two threads, 5 GB). wme_fme is checked in two steps: its routed
+netlist against the synthesized one, register by register (23 s), and the synthesized
+netlist against the RTL (1116 s), with four threads, an 18 GB budget and a size
+limit of 2^28. Its reference is 195,680,854 in the checker's measure of size, above
+the default limit of 2^27, and the whole check took 23.5 minutes with a peak of
+14.4 GB. The references of earlier fme RTL were larger (346,782,968 at 64c9807,
+where a limit of 2^30 ran out of 16 GB), because their plane reads could pass the end
+of a plane.
 
 Each run also synthesizes the unit again, which takes from a few seconds to about
-eight minutes for wme_fme. The reference of wme_fme is 346,782,968 in the checker's
-measure of size, above its default limit of 2^27. With the limit raised to 2^30 the
-proof ran out of its memory budget of 16 GB, and of 9 to 12 GB in earlier tries with
-one or two threads, with and without the stages as hints and with registers paired.
+six minutes for wme_fme.
 A copy of the routed wme_cur netlist with the buffer of ``cur_cmd_ready_o`` changed to
 an inverter was found not equivalent in 167 s.

@@ -138,12 +138,13 @@ configuration and one set of port budgets (`syn/layout`). Every unit routes with
 every net connected, no router DRC fault and positive setup and hold slack at the
 slow and fast corners with extracted wires. The least setup slack is 22.1 ps (cur,
 slow corner) and the least hold slack 1.5 ps (fme, fast corner). The largest unit,
-wme_fme (1.30 million cells), passed at the third attempt, after its selects and
-sample averages were reworked for wiring. `make equiv` proves the routed netlists of
-the nine other units equal to their RTL; for wme_fme see the known issues.
-The port budgets leave 100 ps between units for the wires of the full chip, which no
-run has checked, so the whole design has routed timing unit by unit only. The synthesized full-size netlist passes the
-one-block test in the simulator (`make gl`), and started from unknown state it
-leaves reset with every control output known. Figures per unit are in
+wme_fme (957,000 cells after synthesis, 1.30 million after layout), passed at the
+third attempt, after its selects and sample averages were reworked for wiring.
+`make equiv` proves each routed netlist equal to its RTL (wme_fme in two steps,
+through its synthesized netlist). The port budgets leave 100 ps between units for
+the wires of the full chip, which no run has checked, so the whole design has routed
+timing unit by unit only. The synthesized full-size netlist passes the one-block
+test in the simulator (`make gl`), and started from unknown state it leaves reset
+with every control output known. Figures per unit are in
 [syn/layout/README.rst](syn/layout/README.rst) and
 [doc/test_plan.rst](doc/test_plan.rst).
