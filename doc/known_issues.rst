@@ -43,6 +43,15 @@ second attempts at these shapes, and the figures below are the best of them.
 Targets and checks not met
 --------------------------
 
+- ``.ci/run`` took 30 minutes 23 seconds on 8 cores (commit 83f4ab7), just over the
+  half hour it aims at. The coverage run is the longest target: its Verilator builds
+  took 23 minutes beside the other targets. The one-hot lane selects of the fractional
+  search had made the simulation about three times slower, and a run with them was
+  still in coverage after 100 minutes. With the encoded selects of this release,
+  ``unit_fme_s1`` compiles and runs in 9 s of wall time (40 s of CPU) against 17 s
+  (90 s) at 3349c30, one after the other on the same machine, and the coverage run
+  now leaves out the performance tests and the 32-burst top-level runs
+  (see the test plan).
 - The whole design is timed with routed wires unit by unit only. Each of the ten
   units meets 2080 ps at both corners (``syn/layout``) against port budgets that leave
   100 ps between units for the chip's own wires, which no run has checked. The whole
@@ -68,16 +77,6 @@ Deviations
 
 Weaknesses
 ----------
-
-- ``.ci/run`` took 30 minutes 23 seconds on 8 cores (commit 83f4ab7), just over the
-  half hour it aims at. The coverage run is the longest target: its Verilator builds
-  took 23 minutes beside the other targets. The one-hot lane selects of the fractional
-  search had made the simulation about three times slower, and a run with them was
-  still in coverage after 100 minutes. With the encoded selects of this release,
-  ``unit_fme_s1`` compiles and runs in 9 s of wall time (40 s of CPU) against 17 s
-  (90 s) at 3349c30, one after the other on the same machine, and the coverage run
-  now leaves out the performance tests and the 32-burst top-level runs
-  (see the test plan).
 
 - ``top_perf_top_32_46`` (32 read bursts) went from 101.0 to 103.5 cycles per search
   with next-stripe fills, the double-buffered cost table and the new fractional
