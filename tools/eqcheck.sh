@@ -25,6 +25,10 @@ case " ${EQ_VIA_SYNTH-wme_fme} " in
   *" $unit "*) two_step=true ;;
 esac
 if $two_step; then
+  if [ ! -s "$synth_netlist" ]; then
+    echo "eqcheck.sh: $unit goes through its synthesized netlist, and none was given" >&2
+    exit 5
+  fi
   memory=${EQ_RSS_GB:-18}
   max_size=${EQ_MAX_SIZE:-268435456}
   threads=${EQ_THREADS:-4}
@@ -32,10 +36,6 @@ else
   memory=${EQ_RSS_GB:-10}
   max_size=${EQ_MAX_SIZE:-134217728}
   threads=${EQ_THREADS:-2}
-fi
-if $two_step && [ ! -s "$synth_netlist" ]; then
-  echo "eqcheck.sh: $unit goes through its synthesized netlist, and none was given" >&2
-  exit 5
 fi
 
 [ -s "$netlist" ] || { echo "eqcheck.sh: no netlist at $netlist" >&2; exit 5; }
