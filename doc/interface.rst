@@ -5,7 +5,9 @@ Watzmann-ME searches the pictures of an adaptive-bitrate ladder for motion. Soft
 writes picture jobs into a descriptor ring in memory and rings a doorbell. The block
 fetches each job, searches every 16x16 block of its current picture (or pair of
 pictures) against each reference, writes one 64-byte record per block and reference,
-and then writes one completion entry per job into a completion ring. This document
+and then writes one completion entry per job into a completion ring. A job can
+also ask for the large partitions (32x32 up to 64x64), which are aggregated from
+the 16x16 SADs and written as area records after the block records of each search. This document
 defines everything that can be observed at the ports: the registers, the memory
 formats, the exact motion search result, the order of memory traffic where it matters,
 and the behaviour under errors, abort and reset. The reference model and the tests
@@ -106,6 +108,32 @@ Bits                            Field
 Partitions are numbered p = 0 to 8: 16x16; 16x8 top and bottom; 8x16 left and
 right; 8x8 top-left, top-right, bottom-left and bottom-right.
 
+Area fields
+~~~~~~~~~~~
+
+A search of a job with ``aggregate`` set also writes an area field of ``aw * ah``
+records of 64 bytes, with ``aw = ceil(bw/4)`` and ``ah = ceil(bh/4)`` (``bw`` and
+``bh`` are the blocks per row and the block rows of the record field). It follows
+the search's block records directly, so area (a, r) lies at
+``base + (bw * bh + r * aw + a) * 64``, where ``base`` is the search's record field.
+Software must reserve ``bw * bh + aw * ah`` records for such a search.
+
+==============================  ==================================================
+Bits                            Field
+==============================  ==================================================
+``32p+15 : 32p``                Vector x of area partition p, quarter pel, signed
+``32p+31 : 32p+16``             Vector y of area partition p, quarter pel, signed
+``288+21p+20 : 288+21p``        Cost of area partition p
+``477+p``                       Area partition p valid
+``511 : 486``                   Zero
+==============================  ==================================================
+
+Area partitions are numbered p = 0 to 8: 64x64; 64x32 top and bottom; 32x64 left
+and right; 32x32 top-left, top-right, bottom-left and bottom-right. Their vectors
+are integer vectors times four. The cost field holds the exact cost, which needs
+at most 21 bits (a 64x64 SAD below 2^20 plus a vector cost below 2^17). An invalid
+partition has vector, cost and valid bit zero.
+
 Descriptor
 ~~~~~~~~~~
 
@@ -125,6 +153,7 @@ Word     Bits      Field                   Meaning
 0        4         ``pairing``             Shared windows for equal references
 0        5         ``merged``              Merged windows, range x up to 96
 0        6         ``frac_enable``         Half- and quarter-pel refinement
+0        7         ``aggregate``           Area records of the large partitions
 0        15:8      ``pred_enable``         Predictor enables, bit i is predictor i
 0        17:16     ``refs_a``              References of picture A, 1 or 2
 0        19:18     ``refs_b``              References of picture B, 1 or 2, 0 without pair
@@ -175,7 +204,8 @@ Word  Bits    Field            Meaning
 0     23:16   ``status``       Status bits, below
 0     31:24   ``reason``       Validation reason code, zero for a valid job
 1     31:0    ``cookie``       Copied from the descriptor
-2+s   31:0    ``cost_sum[s]``  Sum of the 16x16 cost of every record of search s
+2+s   31:0    ``cost_sum[s]``  Sum of the 16x16 cost of every block record of
+                               search s
 6     31:0    ``bi_sum_a``     Sum of the bi-prediction cost of picture A
 7     31:0    ``bi_sum_b``     Sum of the bi-prediction cost of picture B
 ====  ======  ===============  ====================================================
@@ -188,13 +218,13 @@ Bit     Status                Meaning
 0       valid                 Always one
 1       invalid               The descriptor failed validation, no records written
 2       read error            SLVERR or DECERR on a picture or source read
-3       write error           SLVERR or DECERR on a record write
+3       write error           SLVERR or DECERR on a block or area record write
 4       source failed         A producer of this job is invalid or has a read or
                               write error
 ======  ====================  ======================================================
 
-Records of a job with a read or write error are undefined; the cost sums are still
-reported as computed.
+Block and area records of a job with a read or write error are undefined; the cost
+sums are still reported as computed. Area records never add to the sums.
 
 Registers
 ---------
@@ -204,7 +234,7 @@ All registers are 32 bits. Offsets are bytes from the slave base.
 ======  =====================  ======  ===========  ============================================
 Offset  Name                   Access  Reset        Fields
 ======  =====================  ======  ===========  ============================================
-0x000   ``ID``                 RO      0x574D0100   Block tag and version 1.0
+0x000   ``ID``                 RO      0x574D0101   Block tag and version 1.1
 0x004   ``CTRL``               RW      0            0 ENABLE, 1 ABORT (W1S), 2 INIT (W1),
                                                     3 CLEAR_COUNTERS (W1)
 0x008   ``STATUS``             RO      0            0 BUSY, 1 HALTED, 2 ABORTING,
@@ -327,6 +357,10 @@ Code    Reason        Rule that fails
                       than 0x80 outside -15 to -1 and 1 to 3; a negative offset naming an
                       entry of the same group whose layer is not lower; a positive offset
                       naming an entry that is not of the same group with a lower layer
+13      aggregate     aggregate set and level_cplus clear
+        level
+14      aggregate     aggregate set and a refinement region of more than 1,225 vectors,
+        region        ``(2 refine_x + 1) * (2 refine_y + 1) > 1225``
 ======  ============  ======================================================================
 
 A source is enabled when any of predictors 2 to 6 is enabled (spatial) or predictor 7
@@ -369,9 +403,12 @@ is written only when every such producer has finished its last record write and 
 status is known.
 
 Completion entries are written in ring order. A job's entry is written after every
-record write of the job has its response, and CMPL_PROD and the interrupt move after
-the entry's own response. The order of record writes within and across jobs is free,
-but a record is written once per job.
+block and area record write of the job has its response, and CMPL_PROD and the
+interrupt move after the entry's own response. The order of record writes within and
+across jobs is free, block and area records included, but each record is written
+once per job. The watermark that a consumer waits for counts block records only, so
+an area record write never releases a consumer, and a source field is always read
+from block records.
 
 Motion search
 -------------
@@ -531,6 +568,68 @@ cost ``SAD(cur, B) + mvcost(q0, P of list 0) + mvcost(q1, P of list 1)``. The li
 record carries this cost with bi valid set. List-0 records and records of pictures
 with one reference have bi valid clear and a zero bi cost.
 
+Partition aggregation
+~~~~~~~~~~~~~~~~~~~~~
+
+With ``aggregate`` set, every present search also reports the nine area partitions
+of each 64x64 area. They are integer-pel results built from the 16x16 SADs of the
+refinement regions, so they change no block record and need no extra search.
+Fractional refinement and bi-prediction do not apply to them.
+
+Area (a, r), for a below ``aw`` and r below ``ah``, holds the blocks (bx, by) with
+``4a <= bx <= 4a + 3`` and ``4r <= by <= 4r + 3``. A block exists when ``bx < bw``
+and ``by < bh``. The top two block rows of an area are one Level C+ stripe and its
+bottom two rows the next, which is why aggregation needs Level C+. Each area
+partition is a set of blocks:
+
+====  ============  ==============================================  ==============
+p     Partition     Blocks                                          Top-left block
+====  ============  ==============================================  ==============
+0     64x64         all sixteen                                     (4a, 4r)
+1     64x32 top     by = 4r and 4r + 1                              (4a, 4r)
+2     64x32 bottom  by = 4r + 2 and 4r + 3                          (4a, 4r + 2)
+3     32x64 left    bx = 4a and 4a + 1                              (4a, 4r)
+4     32x64 right   bx = 4a + 2 and 4a + 3                          (4a + 2, 4r)
+5     32x32 TL      bx = 4a and 4a + 1, by = 4r and 4r + 1          (4a, 4r)
+6     32x32 TR      bx = 4a + 2 and 4a + 3, by = 4r and 4r + 1      (4a + 2, 4r)
+7     32x32 BL      bx = 4a and 4a + 1, by = 4r + 2 and 4r + 3      (4a, 4r + 2)
+8     32x32 BR      bx = 4a + 2 and 4a + 3, by = 4r + 2 and 4r + 3  (4a + 2, 4r + 2)
+====  ============  ==============================================  ==============
+
+Let G(b) be the refinement region of block b for the search (the ``(2 rx + 1)`` by
+``(2 ry + 1)`` integer vectors placed as in Search range and candidates), and
+SAD16(b, v) the 16x16 SAD of block b at integer vector v. The SAD of a partition at
+v is the sum of SAD16(b, v) over its blocks. Predictors are not candidates of their
+own here. A predictor vector counts only as a member of the regions.
+
+The candidate sets are:
+
+* Partitions 1, 2 and 5 to 8 lie in one stripe. Their candidate set C(p) is the
+  intersection of G(b) over the partition's blocks.
+* The carried list L holds the ``min(4, |C(1)|)`` vectors of C(1) with the least
+  64x32-top keys, in increasing key order. L is empty when partition 1 is invalid.
+* C(0) is the vectors of L that lie in G(b) for each of the eight blocks of the
+  bottom stripe. C(3) is the vectors of L that lie in G(b) for each of the four
+  blocks of partition 7, and C(4) likewise with partition 8.
+
+A partition is valid when all its blocks exist and its candidate set is not empty.
+Because L is empty without a valid partition 1, partitions 0, 3 and 4 also need a
+valid 64x32 top.
+
+The cost predictor of a partition is the primary predictor P of its top-left block.
+Cost and key follow the Cost and key section with the partition's SAD and cost
+predictor. For the quarter-pel vector ``q = 4v`` the cost is ``SAD + mvcost(q, P)``,
+and the key orders by cost, then ``|q.x| + |q.y|``, then q.y, then q.x. Two different
+vectors never have equal keys, so L and every result are unique. Each valid
+partition reports the vector of its candidate set with the least key, as q, with its
+cost.
+
+For example, take ``rx = ry = 2``, so every region is 5 by 5, and an area whose top
+stripe blocks all have their region from (-2, -2) to (2, 2) except block
+(4a + 3, 4r + 1), whose region runs from (0, 1) to (4, 5). Then C(1) is the six
+vectors from (0, 1) to (2, 2) and L holds the four of them with the least 64x32-top
+keys, while partition 5 still has all 25 vectors of its blocks' common region.
+
 Traffic rules
 -------------
 
@@ -549,7 +648,8 @@ Errors
 ------
 
 A SLVERR or DECERR response on a picture or source read marks the job with read
-error; on a record write, write error. The job still runs to its end with the data
+error; on a block or area record write, write error. A job with read error still
+writes all its block and area records. The job still runs to its end with the data
 that arrived, and later jobs are unaffected. An error on a descriptor read or a
 completion write is a fault: the block sets FAULT_STATUS, FAULT_ADDR, HALTED and the
 FAULT interrupt, leaves CMPL_PROD and DESC_CONS unchanged, and stops fetching and
@@ -567,8 +667,9 @@ Abort
 
 Writing CTRL.ABORT sets STATUS.ABORTING and clears ENABLE. The block stops fetching
 descriptors and issuing reads and searches, drops the work of every job that has no
-completion entry yet, and discards read data that returns. Queued records whose write
-address has not been issued are dropped. A record whose write address was accepted
+completion entry yet, and discards read data that returns. Queued block and area
+records whose write address has not been issued are dropped, and so are area
+results still being aggregated. A record whose write address was accepted
 gets all its data beats. A beat first presented after the abort began carries WSTRB
 zero, and a beat already presented keeps its data and strobes until it is accepted, as
 AXI requires. A completion entry whose address was accepted is completed normally and

@@ -40,6 +40,14 @@ package wme_pkg;
   localparam int unsigned ReadTagWidth = 12;
   localparam int unsigned RecordBits = 512;
   localparam int unsigned CompletionBits = 256;
+  localparam int unsigned Sad16Width = 16;
+
+  // Partition aggregation
+  localparam int unsigned NumAreaPartitions = 9;
+  localparam int unsigned AreaBlocks = 4;
+  localparam int unsigned AreaCostWidth = 21;
+  localparam int unsigned AreaListLength = 4;
+  localparam int unsigned AggregateMaxCandidates = 1225;
 
   // Configuration
   typedef struct packed {
@@ -52,6 +60,7 @@ package wme_pkg;
     int unsigned WriteQueueDepth;
     int unsigned CurBlocks;
     int unsigned SourceRowBlocks;
+    int unsigned AreaQueueDepth;
   } wme_cfg_t;
 
   localparam wme_cfg_t WmeDefaultCfg = '{
@@ -63,7 +72,8 @@ package wme_pkg;
     WindowSlots: 8,
     WriteQueueDepth: 8,
     CurBlocks: 8,
-    SourceRowBlocks: 256
+    SourceRowBlocks: 256,
+    AreaQueueDepth: 6
   };
 
   // Fixed read latencies of the window ports, in cycles from request to data
@@ -98,6 +108,8 @@ package wme_pkg;
   typedef pixel_t [BlockSize-1:0][BlockSize-1:0] block_t;
   typedef logic [LambdaCostWidth-1:0] lambda_cost_t;
   typedef lambda_cost_t [CostTableEntries-1:0] lambda_table_t;
+  typedef logic [Sad16Width-1:0] sad16_t;
+  typedef logic [AreaCostWidth-1:0] area_cost_t;
 
   // Partition order of records, costs and minima
   typedef enum logic [3:0] {
@@ -111,6 +123,19 @@ package wme_pkg;
     Part8x8BottomLeft = 4'd7,
     Part8x8BottomRight = 4'd8
   } partition_e;
+
+  // Partition order of area records
+  typedef enum logic [3:0] {
+    Area64x64 = 4'd0,
+    Area64x32Top = 4'd1,
+    Area64x32Bottom = 4'd2,
+    Area32x64Left = 4'd3,
+    Area32x64Right = 4'd4,
+    Area32x32TopLeft = 4'd5,
+    Area32x32TopRight = 4'd6,
+    Area32x32BottomLeft = 4'd7,
+    Area32x32BottomRight = 4'd8
+  } area_partition_e;
 
   // Predictor order of the descriptor's enable mask
   typedef enum logic [2:0] {
@@ -157,7 +182,9 @@ package wme_pkg;
     ReasonScale = 8'd9,
     ReasonOwnField = 8'd10,
     ReasonDistance = 8'd11,
-    ReasonProducer = 8'd12
+    ReasonProducer = 8'd12,
+    ReasonAggregateLevel = 8'd13,
+    ReasonAggregateRegion = 8'd14
   } reason_e;
 
   // Decoded descriptor
@@ -354,6 +381,33 @@ package wme_pkg;
     block_coord_t rows_done;
     logic last;
   } record_t;
+
+  // 16x16 SADs of four adjacent region candidates, ime to agg. Every beat of a
+  // block's refinement region carries the block, its region and its cost predictor.
+  typedef struct packed {
+    slot_t slot;
+    search_id_t search;
+    block_coord_t bx;
+    block_coord_t by;
+    logic job_last;
+    mv_t cost_pred;
+    mv_t region;
+    logic [6:0] refine_x;
+    logic [4:0] refine_y;
+    mv_t vector;
+    logic [3:0] lanes;
+    logic first;
+    logic last;
+    sad16_t [3:0] sad;
+  } sad_beat_t;
+
+  // Area record, agg to wdma
+  typedef struct packed {
+    slot_t slot;
+    addr_t addr;
+    logic [RecordBits-1:0] data;
+    logic last;
+  } area_record_t;
 
   // Completion entry write, ctl to wdma
   typedef struct packed {
