@@ -76,7 +76,7 @@ for name in SIMPLE AO OA INVBUF; do
   libs+=(--lib "$(ls "$lib"/asap7sc7p5t_${name}_RVT_SS_nldm_*.lib.gz)")
 done
 libs+=(--lib "$lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
-libs+=(--lib "$lib/fakeregfile_128x64.lib" --lib "$lib/fakeram7_256x32.lib")
+libs+=(--lib "$lib/fakeregfile_128x64.lib" --lib "$lib/fakeregfile_32x46.lib" --lib "$lib/fakeram7_256x32.lib")
 (cd "$out/src" && WME_UNIT=$unit gatesyn --top "$unit" "${libs[@]}" --sdc "$sdc" --same-polarity \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --threads "$threads" -D WME_ASAP7_MACROS --stages "$out/in/st" \
@@ -94,7 +94,7 @@ if [ -n "$synth_netlist" ]; then
 fi
 
 # Reference with the macros as boxes
-macros=(--lib "$lib/fakeregfile_128x64.lib" --lib "$lib/fakeram7_256x32.lib")
+macros=(--lib "$lib/fakeregfile_128x64.lib" --lib "$lib/fakeregfile_32x46.lib" --lib "$lib/fakeram7_256x32.lib")
 (cd "$out/src" && gatesyn ref --top "$unit" "${macros[@]}" -D WME_ASAP7_MACROS \
   --findings "$out/in/ref.findings" -o "$out/in/ref.v" -f rtl/wme.f) > "$out/ref.log" 2>&1 || {
   echo "eqcheck.sh: no reference for $unit, see $out/ref.log" >&2

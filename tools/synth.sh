@@ -13,7 +13,7 @@ for name in SIMPLE AO OA INVBUF; do
   libs+=(--lib "$(ls $lib/asap7sc7p5t_${name}_RVT_SS_nldm_*.lib.gz)")
 done
 libs+=(--lib "$lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
-for macro in fakeregfile_128x64 fakeram7_256x32; do
+for macro in fakeregfile_128x64 fakeregfile_32x46 fakeram7_256x32; do
   libs+=(--lib "$lib/$macro.lib")
 done
 gatesyn --top "$top" "${libs[@]}" --sdc "$sdc" --same-polarity \
