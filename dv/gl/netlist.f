@@ -1,4 +1,5 @@
 rtl/wme_pkg.sv
 dv/gl/fakeregfile_128x64.sv
+dv/gl/fakeregfile_32x46.sv
 dv/gl/fakeram7_256x32.sv
 dv/gl/wme_top.sv

@@ -1,10 +1,13 @@
 // One-read one-write RAM wrapper with a registered read port.
 // Arrays above 4,096 bits map to the ASAP7 register-file macros when
 // WME_ASAP7_MACROS is defined; everything else is a behavioural array.
+// ShallowMacro puts an array of at most 32 words in 32 x 46 register files
+// rather than 128 x 64 ones.
 // A read of the address written in the same cycle returns undefined data.
 module wme_ram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 64,
+    parameter bit ShallowMacro = 1'b0,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
@@ -24,7 +27,43 @@ module wme_ram_1r1w #(
   localparam bit UseMacro = 1'b0;
 `endif
 
-  if (UseMacro) begin : gen_macro
+  if (UseMacro && ShallowMacro && Depth <= 32) begin : gen_shallow_macro
+    // Tiles of 32 words by 46 bits, side by side
+    localparam int unsigned MacroDepth = 32;
+    localparam int unsigned MacroWidth = 46;
+    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
+
+    logic [Cols*MacroWidth-1:0] write_wide;
+    logic [Cols*MacroWidth-1:0] read_wide;
+    logic [MacroAddrWidth-1:0] read_addr;
+    logic [MacroAddrWidth-1:0] write_addr;
+
+    assign read_addr  = MacroAddrWidth'(read_addr_i);
+    assign write_addr = MacroAddrWidth'(write_addr_i);
+    assign write_wide = (Cols * MacroWidth)'(write_data_i);
+
+    for (genvar col = 0; col < Cols; col++) begin : gen_col
+      fakeregfile_32x46 u_macro (
+          .rclk(clk_i),
+          .wclk(clk_i),
+          .ren_in(read_enable_i),
+          .raddr_in(read_addr),
+          .rdata_out(read_wide[col*MacroWidth+:MacroWidth]),
+          .wen_in(write_enable_i),
+          .waddr_in(write_addr),
+          .wdata_in(write_wide[col*MacroWidth+:MacroWidth]),
+          .wmask_in({MacroWidth{1'b1}})
+      );
+    end
+
+    assign read_data_o = read_wide[Width-1:0];
+
+    if (Cols * MacroWidth > Width) begin : gen_spare
+      logic unused_spare;
+      assign unused_spare = ^read_wide[Cols*MacroWidth-1:Width];
+    end
+  end else if (UseMacro) begin : gen_macro
     // Tiles of 128 words by 64 bits
     localparam int unsigned MacroDepth = 128;
     localparam int unsigned MacroWidth = 64;

@@ -1,8 +1,9 @@
-// Write engine of the AXI4 master. Records wait in a RAM queue and completion
-// entries are taken straight from ctl; each burst passes an address stage and then
-// a data stage, so the next address goes out while the current data is sent. Write
-// responses return in order on the single ID and are matched against a FIFO of
-// bursts, which moves the watermarks and reports finished jobs with their sums.
+// Write engine of the AXI4 master. Block records from bip and area records from agg
+// take turns into one RAM queue, and completion entries are taken straight from
+// ctl; each burst passes an address stage and then a data stage, so the next
+// address goes out while the current data is sent. Write responses return in order
+// on the single ID and are matched against a FIFO of bursts, which moves the
+// watermarks and reports a job done once its last block and area records are written.
 module wme_wdma #(
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg,
     parameter type axi_req_t = wme_pkg::axi_req_t,
@@ -13,10 +14,15 @@ module wme_wdma #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Records from bip
+    // Block records from bip
     input  logic             record_valid_i,
     output logic             record_ready_o,
     input  wme_pkg::record_t record_i,
+
+    // Area records from agg
+    input  logic                  area_valid_i,
+    output logic                  area_ready_o,
+    input  wme_pkg::area_record_t area_i,
 
     // Completion entries from ctl
     input  logic                       completion_valid_i,
@@ -28,6 +34,7 @@ module wme_wdma #(
     // Job bookkeeping
     input  logic                                          job_start_valid_i,
     input  wme_pkg::slot_t                                job_start_slot_i,
+    input  logic                                          job_start_aggregate_i,
     output logic                                          job_done_valid_o,
     output wme_pkg::job_done_t                            job_done_o,
     output wme_pkg::block_coord_t [wme_pkg::JobSlots-1:0] watermark_o,
@@ -62,6 +69,7 @@ module wme_wdma #(
   typedef logic [SumWidth-1:0] sum_t;
 
   typedef struct packed {
+    logic         area;
     slot_t        slot;
     logic         row_end;
     block_coord_t rows_done;
@@ -86,11 +94,17 @@ module wme_wdma #(
     return wide[SumWidth] ? '1 : wide[SumWidth-1:0];
   endfunction
 
+  // Source arbitration
+  logic area_turn_q;
+  logic record_push;
+  logic area_push;
+
   // Record queue
   queue_ptr_t queue_write_ptr_q;
   queue_ptr_t queue_read_ptr_q;
   queue_count_t queue_count_q;
-  logic record_push;
+  logic queue_room;
+  logic queue_push;
   logic queue_read;
   logic queue_read_pending_q;
   queue_entry_t queue_write_entry;
@@ -133,10 +147,18 @@ module wme_wdma #(
   write_count_t response_count;
   write_count_t w_owed_q;
   write_count_t b_owed_q;
+  logic record_response;
+  logic block_response;
+  logic last_block_response;
+  logic last_area_response;
+  logic job_finished;
 
   // Job state
   block_coord_t [JobSlots-1:0] watermark_q;
   logic [JobSlots-1:0] write_error_q;
+  logic [JobSlots-1:0] aggregate_q;
+  logic [JobSlots-1:0] block_last_q;
+  logic [JobSlots-1:0] area_last_q;
   sum_t [JobSlots-1:0][NumSearches-1:0] cost_sum_q;
   sum_t [JobSlots-1:0][1:0] bi_sum_q;
   logic job_done_valid_q;
@@ -152,14 +174,42 @@ module wme_wdma #(
   logic sum_bi_valid_q;
   cost_t sum_bi_cost_q;
 
+  // Source arbitration. One record enters the queue a cycle, so the two readies take
+  // turns, and both come from registers because bip's and agg's readies follow them.
+  // The turn passes to area records when one waits and the block source has just
+  // pushed or has nothing, and comes back after one area record. Under load the
+  // sources alternate, so neither holds the other off: agg's queue is short and ime
+  // stalls when it fills, and a stalled bip stalls the whole search pipeline.
+  assign record_ready_o = queue_room && !abort_i && !area_turn_q;
+  assign area_ready_o = queue_room && !abort_i && area_turn_q;
+  assign record_push = record_valid_i && record_ready_o;
+  assign area_push = area_valid_i && area_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      area_turn_q <= 1'b0;
+    end else if (abort_i) begin
+      area_turn_q <= 1'b0;
+    end else if (area_turn_q) begin
+      area_turn_q <= area_valid_i && !area_push;
+    end else begin
+      area_turn_q <= area_valid_i && (record_push || !record_valid_i);
+    end
+  end
+
   // Record queue. Nothing is accepted during an abort and the queued records are
   // dropped, because they have no write address on the bus yet.
-  assign record_ready_o = (queue_count_q != queue_count_t'(QueueDepth)) && !abort_i;
-  assign record_push = record_valid_i && record_ready_o;
-  assign queue_write_entry = '{
+  assign queue_room = (queue_count_q != queue_count_t'(QueueDepth));
+  assign queue_push = record_push || area_push;
+  assign queue_write_entry = area_turn_q ? '{
+          addr: area_i.addr,
+          data: area_i.data,
+          info: '{area: 1'b1, slot: area_i.slot, row_end: 1'b0, rows_done: '0, last: area_i.last}
+      } : '{
           addr: record_i.addr,
           data: record_i.data,
           info: '{
+              area: 1'b0,
               slot: record_i.slot,
               row_end: record_i.row_end,
               rows_done: record_i.rows_done,
@@ -180,7 +230,7 @@ module wme_wdma #(
         queue_read_ptr_q <= '0;
         queue_count_q <= '0;
       end else begin
-        if (record_push) begin
+        if (queue_push) begin
           queue_write_ptr_q <= (queue_write_ptr_q == queue_ptr_t'(QueueDepth - 1)) ?
               '0 : queue_write_ptr_q + 1'b1;
         end
@@ -188,21 +238,27 @@ module wme_wdma #(
           queue_read_ptr_q <= (queue_read_ptr_q == queue_ptr_t'(QueueDepth - 1)) ?
               '0 : queue_read_ptr_q + 1'b1;
         end
-        if (record_push && !queue_read) queue_count_q <= queue_count_q + 1'b1;
-        else if (queue_read && !record_push) queue_count_q <= queue_count_q - 1'b1;
+        if (queue_push && !queue_read) queue_count_q <= queue_count_q + 1'b1;
+        else if (queue_read && !queue_push) queue_count_q <= queue_count_q - 1'b1;
       end
     end
   end
 
+  // The default queue is eight entries of 565 bits. In 128 x 64 register files it
+  // took nine macros with eight of their 128 words in use, while thirteen 32 x 46
+  // register files hold it in under half the area. Flops cost more than either at
+  // this size, and a queue small enough for flops would stall bip sooner whenever
+  // the write channel stalls.
   wme_ram_1r1w #(
       .Depth(QueueDepth),
-      .Width($bits(queue_entry_t))
+      .Width($bits(queue_entry_t)),
+      .ShallowMacro(1'b1)
   ) u_queue (
       .clk_i(clk_i),
       .read_enable_i(queue_read),
       .read_addr_i(queue_read_ptr_q),
       .read_data_o(queue_read_entry),
-      .write_enable_i(record_push),
+      .write_enable_i(queue_push),
       .write_addr_i(queue_write_ptr_q),
       .write_data_i(queue_write_entry)
   );
@@ -353,8 +409,20 @@ module wme_wdma #(
     end
   end
 
-  // Sum stage. Costs are summed as records enter the queue; the last record of a
-  // job is long summed by the time its response arrives.
+  // Responses of a job's records. Only block records move the watermark, and a job
+  // is done when the responses of its last block record and, if it aggregates, of
+  // its last area record have both arrived, in either order.
+  assign record_response = b_handshake && !response_info.completion && !abort_i;
+  assign block_response = record_response && !response_info.record.area;
+  assign last_block_response = block_response && response_info.record.last;
+  assign last_area_response = record_response && response_info.record.area &&
+      response_info.record.last;
+  assign job_finished = (last_block_response && (!aggregate_q[response_info.record.slot] ||
+      area_last_q[response_info.record.slot])) || (last_area_response &&
+      aggregate_q[response_info.record.slot] && block_last_q[response_info.record.slot]);
+
+  // Sum stage. Block record costs are summed as records enter the queue; the last
+  // record of a job is long summed by the time its response arrives.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_valid_q <= 1'b0;
@@ -378,6 +446,9 @@ module wme_wdma #(
     if (!rst_ni) begin
       watermark_q <= '0;
       write_error_q <= '0;
+      aggregate_q <= '0;
+      block_last_q <= '0;
+      area_last_q <= '0;
       cost_sum_q <= '0;
       bi_sum_q <= '0;
     end else begin
@@ -390,15 +461,18 @@ module wme_wdma #(
               saturating_add(bi_sum_q[sum_slot_q][sum_search_q[1]], sum_bi_cost_q);
         end
       end
-      if (b_handshake && !response_info.completion && !abort_i) begin
-        if (b_error) write_error_q[response_info.record.slot] <= 1'b1;
-        if (response_info.record.row_end) begin
-          watermark_q[response_info.record.slot] <= response_info.record.rows_done;
-        end
+      if (record_response && b_error) write_error_q[response_info.record.slot] <= 1'b1;
+      if (block_response && response_info.record.row_end) begin
+        watermark_q[response_info.record.slot] <= response_info.record.rows_done;
       end
+      if (last_block_response) block_last_q[response_info.record.slot] <= 1'b1;
+      if (last_area_response) area_last_q[response_info.record.slot] <= 1'b1;
       if (job_start_valid_i) begin
         watermark_q[job_start_slot_i] <= '0;
         write_error_q[job_start_slot_i] <= 1'b0;
+        aggregate_q[job_start_slot_i] <= job_start_aggregate_i;
+        block_last_q[job_start_slot_i] <= 1'b0;
+        area_last_q[job_start_slot_i] <= 1'b0;
         cost_sum_q[job_start_slot_i] <= '0;
         bi_sum_q[job_start_slot_i] <= '0;
       end
@@ -410,8 +484,7 @@ module wme_wdma #(
       job_done_valid_q <= 1'b0;
       completion_done_valid_q <= 1'b0;
     end else begin
-      job_done_valid_q <= b_handshake && !response_info.completion &&
-          response_info.record.last && !abort_i;
+      job_done_valid_q <= job_finished;
       completion_done_valid_q <= b_handshake && response_info.completion &&
           !response_info.dropped;
     end
@@ -451,11 +524,13 @@ module wme_wdma #(
   logic aw_waiting;
   logic w_waiting;
   logic record_waiting;
+  logic area_waiting;
   logic completion_waiting;
 
   assign aw_waiting = mem_req_o.aw_valid && !mem_rsp_i.aw_ready;
   assign w_waiting = mem_req_o.w_valid && !mem_rsp_i.w_ready;
   assign record_waiting = record_valid_i && !record_ready_o && !abort_i;
+  assign area_waiting = area_valid_i && !area_ready_o && !abort_i;
   assign completion_waiting = completion_valid_i && !completion_ready_o && !abort_i;
 
   aw_valid_held :
@@ -464,6 +539,8 @@ module wme_wdma #(
   assert property (w_waiting |=> mem_req_o.w_valid && $stable(mem_req_o.w));
   record_valid_held :
   assert property (record_waiting |=> abort_i || (record_valid_i && $stable(record_i)));
+  area_valid_held :
+  assert property (area_waiting |=> abort_i || (area_valid_i && $stable(area_i)));
   completion_valid_held :
   assert property (completion_waiting |=>
       abort_i || (completion_valid_i && $stable(completion_i)));
@@ -482,7 +559,19 @@ module wme_wdma #(
   queue_in_range :
   assert property (queue_count_q <= queue_count_t'(QueueDepth));
   ready_unless_full :
-  assert property (!record_ready_o |-> abort_i || queue_count_q == queue_count_t'(QueueDepth));
+  assert property (!record_ready_o |->
+      abort_i || area_turn_q || queue_count_q == queue_count_t'(QueueDepth));
+  area_ready_unless_full :
+  assert property (!area_ready_o |->
+      abort_i || !area_turn_q || queue_count_q == queue_count_t'(QueueDepth));
+  one_push :
+  assert property (!(record_ready_o && area_ready_o));
+  area_turn_given :
+  assert property (area_waiting && (record_push || !record_valid_i) |=> area_turn_q);
+  block_turn_given :
+  assert property (area_push |=> !area_turn_q);
+  area_of_aggregating_job :
+  assert property (area_push && !job_start_valid_i |-> aggregate_q[area_i.slot]);
   completion_strobes :
   assert property (mem_req_o.w_valid && w_completion_q && !w_dropped_q |->
       mem_req_o.w.strb == '1);
@@ -498,6 +587,18 @@ module wme_wdma #(
   assert property (b_handshake && response_info.dropped |=> !completion_done_valid_o);
   strobes_whole :
   assert property (mem_req_o.w_valid |-> mem_req_o.w.strb == '1 || mem_req_o.w.strb == '0);
+  watermark_by_block_only :
+  assert property (!job_start_valid_i && !(block_response && response_info.record.row_end) |=>
+      $stable(watermark_o));
+  area_keeps_watermark :
+  assert property (record_response && response_info.record.area && !job_start_valid_i |=>
+      $stable(watermark_o));
+  done_after_both_last :
+  assert property (job_done_valid_o |-> block_last_q[job_done_o.slot] &&
+      (!aggregate_q[job_done_o.slot] || area_last_q[job_done_o.slot]));
+  done_once :
+  assert property (job_finished |->
+      !block_last_q[response_info.record.slot] || !area_last_q[response_info.record.slot]);
 `endif
 
 endmodule

@@ -21,8 +21,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Register-file and RAM macros of the wrappers in rtl/common
 MACRO_DIR = $(PLATFORM_DIR)
 export ADDITIONAL_LEFS = $(MACRO_DIR)/lef/fakeregfile_128x64.lef \
+                         $(MACRO_DIR)/lef/fakeregfile_32x46.lef \
                          $(MACRO_DIR)/lef/fakeram7_256x32.lef
 export ADDITIONAL_LIBS = $(MACRO_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                         $(MACRO_DIR)/lib/NLDM/fakeregfile_32x46.lib \
                          $(MACRO_DIR)/lib/NLDM/fakeram7_256x32.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
@@ -54,6 +56,7 @@ CORE_UTILIZATION_wme_bip = 22
 CORE_UTILIZATION_wme_wdma = 25
 CORE_UTILIZATION_wme_mvp = 24
 CORE_UTILIZATION_wme_swm = 20
+CORE_UTILIZATION_wme_agg = 25
 
 # fme's lanes read 25 plane positions of six views each, so the die gets room for
 # those wires

@@ -8,6 +8,7 @@ module tb_wme_wdma;
   localparam int unsigned MaxCycles = 300000;
   localparam longint unsigned SumMax = 64'hFFFF_FFFF;
   localparam addr_t RecordBase = 40'h01_0000_0000;
+  localparam addr_t AreaBase = 40'h02_0000_0000;
   localparam addr_t CompletionBase = 40'h80_0000_0000;
 
   typedef enum logic [1:0] {
@@ -16,8 +17,17 @@ module tb_wme_wdma;
     SlotWaiting
   } slot_state_e;
 
+  // Which last record of an aggregating job goes first: either, the area record
+  // (the block record waits for its response) or the block record
+  typedef enum logic [1:0] {
+    LastFree,
+    LastAreaFirst,
+    LastBlockFirst
+  } last_order_e;
+
   typedef struct {
     bit completion;
+    bit area;
     addr_t addr;
     logic [RecordBits-1:0] data;
     slot_t slot;
@@ -58,6 +68,9 @@ module tb_wme_wdma;
   logic record_valid;
   logic record_ready;
   record_t record;
+  logic area_valid;
+  logic area_ready;
+  area_record_t area;
   logic completion_valid;
   logic completion_offer;
   logic completion_ready;
@@ -69,6 +82,7 @@ module tb_wme_wdma;
   assign completion_done_error = completion_done_resp[1];
   logic job_start_valid;
   slot_t job_start_slot;
+  logic job_start_aggregate;
   logic job_done_valid;
   job_done_t job_done;
   block_coord_t [JobSlots-1:0] watermark;
@@ -91,6 +105,9 @@ module tb_wme_wdma;
       .record_valid_i(record_valid),
       .record_ready_o(record_ready),
       .record_i(record),
+      .area_valid_i(area_valid),
+      .area_ready_o(area_ready),
+      .area_i(area),
       .completion_valid_i(completion_offer),
       .completion_ready_o(completion_ready),
       .completion_i(completion),
@@ -98,6 +115,7 @@ module tb_wme_wdma;
       .completion_done_resp_o(completion_done_resp),
       .job_start_valid_i(job_start_valid),
       .job_start_slot_i(job_start_slot),
+      .job_start_aggregate_i(job_start_aggregate),
       .job_done_valid_o(job_done_valid),
       .job_done_o(job_done),
       .watermark_o(watermark),
@@ -146,6 +164,10 @@ module tb_wme_wdma;
   int unsigned error_rate;
   bit w_stall;
   bit aw_stall;
+  bit areas_on;
+  int unsigned area_rate;
+  int unsigned aggregate_rate;
+  int unsigned area_error_rate;
 
   // Job model
   slot_state_e slot_state[JobSlots];
@@ -156,6 +178,34 @@ module tb_wme_wdma;
   bit write_error[JobSlots];
   block_coord_t watermark_model[JobSlots];
   int unsigned jobs_done;
+
+  // Area records of aggregating jobs
+  bit aggregate[JobSlots];
+  int unsigned areas_left[JobSlots];
+  last_order_e last_order[JobSlots];
+  longint unsigned start_cycle[JobSlots];
+  bit block_last_sent[JobSlots];
+  bit area_last_sent[JobSlots];
+  bit block_last_written[JobSlots];
+  bit area_last_written[JobSlots];
+  bit block_error[JobSlots];
+  bit area_error[JobSlots];
+  int unsigned area_index;
+  int unsigned areas_accepted;
+  int unsigned area_zero_strobe_beats;
+  int unsigned area_full_cycles;
+  int unsigned area_last_first;
+  int unsigned block_last_first;
+  int unsigned area_error_responses;
+  int unsigned area_error_jobs;
+  int unsigned aggregate_jobs_done;
+  int unsigned plain_jobs_done;
+
+  // Turn of the two record sources: the area source has it after it waited while
+  // the block source pushed or had nothing, and gives it back after one push
+  bit area_turn;
+  int unsigned block_pushes_past_area;
+  int unsigned area_pushes_past_block;
 
   // Ordering and bus model
   burst_t record_order[$];
@@ -205,6 +255,22 @@ module tb_wme_wdma;
     return next;
   endfunction
 
+  function automatic area_record_t make_area(slot_t slot);
+    area_record_t next;
+    next.slot = slot;
+    next.addr = AreaBase + addr_t'(area_index) * 64;
+    next.data = random_bits();
+    next.last = (areas_left[slot] == 1);
+    return next;
+  endfunction
+
+  // A job leaves its writing state once its last block record and, if it
+  // aggregates, its last area record are accepted
+  function automatic void all_sent(slot_t slot);
+    if (block_last_sent[slot] && (!aggregate[slot] || area_last_sent[slot]))
+      slot_state[slot] = SlotWaiting;
+  endfunction
+
   function automatic addr_t word_addr(addr_t addr, int unsigned beat_index);
     return (addr >> 4) + addr_t'(beat_index);
   endfunction
@@ -212,10 +278,15 @@ module tb_wme_wdma;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_valid <= 1'b0;
+      area_valid <= 1'b0;
       completion_valid <= 1'b0;
       job_start_valid <= 1'b0;
       mem_rsp <= '0;
       abort_q <= 1'b0;
+      job_start_aggregate <= 1'b0;
+      area_turn = 1'b0;
+      block_pushes_past_area = 0;
+      area_pushes_past_block = 0;
       expect_job_done = 1'b0;
       expect_completion_done = 1'b0;
       expect_write_beat = 1'b0;
@@ -250,6 +321,19 @@ module tb_wme_wdma;
         if (!abort_q) check(records_accepted == records_addressed, "idle with queued records");
       end
 
+      // The two record sources take turns into the queue, and neither is passed
+      // over twice while it waits
+      check(!(record_ready && area_ready), "both record sources ready");
+      check(!(record_ready && area_turn), "block record ready on the area turn");
+      check(!(area_ready && !area_turn), "area record ready on the block turn");
+      if (abort) check(!record_ready && !area_ready, "record taken during abort");
+      if (!area_valid || (area_valid && area_ready)) block_pushes_past_area = 0;
+      else if (record_valid && record_ready) block_pushes_past_area++;
+      if (!record_valid || (record_valid && record_ready)) area_pushes_past_block = 0;
+      else if (area_valid && area_ready) area_pushes_past_block++;
+      check(block_pushes_past_area <= 1, "area record passed over twice");
+      check(area_pushes_past_block <= 1, "block record passed over twice");
+
       // Records: accepted, then the next one
       if (record_valid && record_ready) begin
         slot_t slot;
@@ -259,20 +343,43 @@ module tb_wme_wdma;
         cost_sum[slot][record.search] = saturate(cost_sum[slot][record.search] + record.cost16);
         if (record.bi_valid)
           bi_sum[slot][picture] = saturate(bi_sum[slot][picture] + record.bi_cost);
-        record_order.push_back('{completion: 1'b0, addr: record.addr, data: record.data,
-                               slot: slot, row_end: record.row_end, rows_done: record.rows_done,
-                               last: record.last});
+        record_order.push_back('{completion: 1'b0, area: 1'b0, addr: record.addr,
+                               data: record.data, slot: slot, row_end: record.row_end,
+                               rows_done: record.rows_done, last: record.last});
         records_left[slot]--;
         if (record.row_end) rows[slot] = record.rows_done;
-        if (record.last) slot_state[slot] = SlotWaiting;
+        if (record.last) begin
+          block_last_sent[slot] = 1'b1;
+          all_sent(slot);
+        end
         record_index++;
         records_accepted++;
       end
-      if (!record_ready && !abort) begin
+      if (area_valid && area_ready) begin
+        record_order.push_back('{completion: 1'b0, area: 1'b1, addr: area.addr, data: area.data,
+                               slot: area.slot, row_end: 1'b0, rows_done: '0, last: area.last});
+        areas_left[area.slot]--;
+        if (area.last) begin
+          area_last_sent[area.slot] = 1'b1;
+          all_sent(area.slot);
+        end
+        area_index++;
+        areas_accepted++;
+        records_accepted++;
+      end
+      if (!record_ready && !abort && !area_turn) begin
         check(records_accepted - records_addressed >= QueueDepth,
               "record backpressure before the queue is full");
         full_cycles++;
       end
+      if (!area_ready && !abort && area_turn) begin
+        check(records_accepted - records_addressed >= QueueDepth,
+              "area record backpressure before the queue is full");
+        if (area_valid) area_full_cycles++;
+      end
+      if (abort) area_turn = 1'b0;
+      else if (area_turn) area_turn = area_valid && !area_ready;
+      else area_turn = area_valid && ((record_valid && record_ready) || !record_valid);
       job_start_valid <= 1'b0;
       if (abort) begin
         record_valid <= 1'b0;
@@ -285,7 +392,10 @@ module tb_wme_wdma;
         busy_slots = {};
         for (int unsigned slot = 0; slot < JobSlots; slot++) begin
           if (slot_state[slot] == SlotFree) free_slots.push_back(slot);
-          if (slot_state[slot] == SlotWriting && records_left[slot] > 0) busy_slots.push_back(slot);
+          if (slot_state[slot] == SlotWriting && records_left[slot] > 0 &&
+              !(records_left[slot] == 1 && aggregate[slot] &&
+                last_order[slot] == LastAreaFirst && !area_last_written[slot]))
+            busy_slots.push_back(slot);
         end
         record_valid <= 1'b0;
         start_job = jobs_on && free_slots.size() > JobSlots - max_jobs;
@@ -301,17 +411,49 @@ module tb_wme_wdma;
           bi_sum[slot][0]   = 0;
           bi_sum[slot][1]   = 0;
           write_error[slot] = 1'b0;
+          aggregate[slot] = $urandom_range(0, 99) < aggregate_rate;
+          areas_left[slot] = !aggregate[slot] ? 0 : saturating ? 525 : $urandom_range(1, 12);
+          last_order[slot] = last_order_e'($urandom_range(0, 2));
+          start_cycle[slot] = cycle;
+          block_last_sent[slot] = 1'b0;
+          area_last_sent[slot] = 1'b0;
+          block_last_written[slot] = 1'b0;
+          area_last_written[slot] = 1'b0;
+          block_error[slot] = 1'b0;
+          area_error[slot] = 1'b0;
           job_start_valid <= 1'b1;
           job_start_slot  <= slot_t'(slot);
+          job_start_aggregate <= aggregate[slot];
         end else if (send_record) begin
           record_valid <= 1'b1;
           record <= make_record(slot_t'(busy_slots[$urandom_range(0, busy_slots.size()-1)]));
         end
       end
 
+      // Area records of the aggregating jobs, from the cycle after the job start
+      if (abort) begin
+        area_valid <= 1'b0;
+      end else if (!area_valid || area_ready) begin
+        int unsigned area_slots[$];
+        area_slots = {};
+        for (int unsigned slot = 0; slot < JobSlots; slot++) begin
+          if (slot_state[slot] == SlotWriting && aggregate[slot] && areas_left[slot] > 0 &&
+              cycle > start_cycle[slot] &&
+              !(areas_left[slot] == 1 && last_order[slot] == LastBlockFirst &&
+                !block_last_written[slot]))
+            area_slots.push_back(slot);
+        end
+        area_valid <= 1'b0;
+        if (records_on && areas_on && area_slots.size() > 0 &&
+            $urandom_range(0, 99) < area_rate) begin
+          area_valid <= 1'b1;
+          area <= make_area(slot_t'(area_slots[$urandom_range(0, area_slots.size()-1)]));
+        end
+      end
+
       // Completion entries
       if (completion_offer && completion_ready) begin
-        completion_order.push_back('{completion: 1'b1, addr: completion.addr,
+        completion_order.push_back('{completion: 1'b1, area: 1'b0, addr: completion.addr,
                                    data: RecordBits'(completion.data), slot: '0, row_end: 0,
                                    rows_done: '0, last: 0});
         completion_index++;
@@ -402,6 +544,7 @@ module tb_wme_wdma;
           if (abort && !current.burst.completion) strobed_after_abort++;
         end else begin
           zero_strobe_beats++;
+          if (current.burst.area) area_zero_strobe_beats++;
         end
         current.beats++;
         if (mem_req.w.last) begin
@@ -411,7 +554,7 @@ module tb_wme_wdma;
           if ($urandom_range(0, 99) < long_b_rate) response.due = cycle + $urandom_range(100, 300);
           else response.due = cycle + $urandom_range(0, b_delay_max);
           response.resp = RespOkay;
-          if ($urandom_range(0, 99) < error_rate)
+          if ($urandom_range(0, 99) < (current.burst.area ? area_error_rate : error_rate))
             response.resp = $urandom_range(0, 1) ? RespSlvErr : RespDecErr;
           response_queue.push_back(response);
           w_last_count++;
@@ -448,10 +591,35 @@ module tb_wme_wdma;
           completion_error_model = error;
         end else if (!abort) begin
           slot_t slot;
+          bit finished;
           slot = response.burst.burst.slot;
+          finished = 1'b0;
           if (error) write_error[slot] = 1'b1;
-          if (response.burst.burst.row_end) watermark_model[slot] = response.burst.burst.rows_done;
-          if (response.burst.burst.last) begin
+          if (response.burst.burst.area) begin
+            // Area records move no watermark and add nothing to the sums
+            if (error) begin
+              area_error[slot] = 1'b1;
+              area_error_responses++;
+            end
+            if (response.burst.burst.last) begin
+              area_last_written[slot] = 1'b1;
+              if (block_last_written[slot]) block_last_first++;
+              else area_last_first++;
+              finished = block_last_written[slot];
+            end
+          end else begin
+            if (error) block_error[slot] = 1'b1;
+            if (response.burst.burst.row_end)
+              watermark_model[slot] = response.burst.burst.rows_done;
+            if (response.burst.burst.last) begin
+              block_last_written[slot] = 1'b1;
+              finished = !aggregate[slot] || area_last_written[slot];
+            end
+          end
+          if (finished) begin
+            if (aggregate[slot]) aggregate_jobs_done++;
+            else plain_jobs_done++;
+            if (area_error[slot] && !block_error[slot]) area_error_jobs++;
             expect_job_done = 1'b1;
             job_done_model.slot = slot;
             job_done_model.write_error = write_error[slot];
@@ -494,9 +662,10 @@ module tb_wme_wdma;
     quiet = 0;
     while (quiet < 8) begin
       @(posedge clk);
-      if (idle && !record_valid && !completion_valid && response_queue.size() == 0 &&
-          slot_state[0] != SlotWaiting && slot_state[1] != SlotWaiting &&
-          slot_state[2] != SlotWaiting && slot_state[3] != SlotWaiting)
+      if (idle && !record_valid && !area_valid && !completion_valid &&
+          response_queue.size() == 0 && slot_state[0] != SlotWaiting &&
+          slot_state[1] != SlotWaiting && slot_state[2] != SlotWaiting &&
+          slot_state[3] != SlotWaiting)
         quiet++;
       else quiet = 0;
     end
@@ -520,6 +689,7 @@ module tb_wme_wdma;
     while (records_accepted < target) begin
       @(posedge clk);
       if ($urandom_range(0, 399) == 0) record_rate = $urandom_range(10, 100);
+      if ($urandom_range(0, 399) == 0) area_rate = $urandom_range(10, 100);
       if ($urandom_range(0, 399) == 0) aw_ready_rate = $urandom_range(20, 100);
       if ($urandom_range(0, 399) == 0) w_ready_rate = $urandom_range(30, 100);
       if ($urandom_range(0, 399) == 0) b_delay_max = $urandom_range(0, 80);
@@ -535,9 +705,17 @@ module tb_wme_wdma;
     wait_drained();
   endtask
 
+  function automatic int unsigned queued_areas();
+    int unsigned count;
+    count = 0;
+    foreach (record_order[index]) if (record_order[index].area) count++;
+    return count;
+  endfunction
+
   initial begin
     int unsigned jobs_before;
     int unsigned held_completions;
+    int unsigned dropped_areas;
 
     passed = 0;
     failed = 0;
@@ -556,6 +734,21 @@ module tb_wme_wdma;
     error_rate = 4;
     w_stall = 1'b0;
     aw_stall = 1'b0;
+    areas_on = 1'b1;
+    area_rate = 50;
+    aggregate_rate = 50;
+    area_error_rate = 15;
+    area = '0;
+    area_index = 0;
+    areas_accepted = 0;
+    area_zero_strobe_beats = 0;
+    area_full_cycles = 0;
+    area_last_first = 0;
+    block_last_first = 0;
+    area_error_responses = 0;
+    area_error_jobs = 0;
+    aggregate_jobs_done = 0;
+    plain_jobs_done = 0;
     record_index = 0;
     completion_index = 0;
     records_accepted = 0;
@@ -578,13 +771,28 @@ module tb_wme_wdma;
     repeat (3) @(posedge clk);
     check(idle, "idle after reset");
 
-    // Random records and completion entries with stalls and errors
+    // Random block and area records and completion entries with stalls and errors.
+    // Half the jobs aggregate, and their last area record goes before, after or
+    // at any time around their last block record.
     random_traffic(2500);
     check(jobs_done > 40 && completions_done > 20, "jobs and completions seen");
     check(full_cycles > 0, "queue filled up");
+    $display("%0d area records, %0d jobs with and %0d without aggregation", areas_accepted,
+             aggregate_jobs_done, plain_jobs_done);
+    $display("last area record written first in %0d jobs and last in %0d", area_last_first,
+             block_last_first);
+    check(areas_accepted > 100, "area records seen");
+    check(aggregate_jobs_done > 10 && plain_jobs_done > 10, "jobs with and without aggregation");
+    check(area_last_first > 3 && block_last_first > 3,
+          "last area record written both before and after the last block record");
+    check(area_error_responses > 0 && area_error_jobs > 0,
+          "write errors on area records alone");
+    check(area_full_cycles > 0, "area records held back by a full queue");
 
-    // One long job whose sums saturate
+    // One long aggregating job whose sums saturate, with area records at full rate
     saturating = 1'b1;
+    aggregate_rate = 100;
+    area_rate = 100;
     error_rate = 0;
     record_rate = 100;
     aw_ready_rate = 100;
@@ -610,6 +818,8 @@ module tb_wme_wdma;
     wait_drained();
     saturating = 1'b0;
     max_jobs   = JobSlots;
+    aggregate_rate = 50;
+    area_rate = 50;
     check(jobs_done == jobs_before + 1, "saturating job done");
     check(job_done_model.cost_sum[0] == '1 && job_done_model.cost_sum[2] == '1,
           "cost sums saturated");
@@ -628,7 +838,7 @@ module tb_wme_wdma;
     repeat (300) @(posedge clk);
     records_on = 1'b0;
     jobs_on = 1'b0;
-    while (!idle || record_valid) @(posedge clk);
+    while (!idle || record_valid || area_valid) @(posedge clk);
     // A completion entry with its data stalled, then records behind it
     w_stall = 1'b1;
     completion_rate = 1000;
@@ -705,7 +915,7 @@ module tb_wme_wdma;
     // Abort while a completion address waits for AWREADY, with records queued
     // behind it. The address is accepted during the abort, so the entry is not
     // written: both beats carry a zero strobe and no done pulse follows.
-    while (!idle || record_valid) @(posedge clk);
+    while (!idle || record_valid || area_valid) @(posedge clk);
     aw_stall = 1'b1;
     completion_rate = 1000;
     completions_on = 1'b1;
@@ -740,10 +950,57 @@ module tb_wme_wdma;
     records_addressed = records_accepted;
     for (int slot = 0; slot < JobSlots; slot++) slot_state[slot] = SlotFree;
 
+    // Abort with an area record on the data channel and area records queued behind
+    // it. The area burst gets its remaining beats with zero strobes, the queued area
+    // records get no address, and no job is reported done.
+    while (!idle || record_valid || area_valid) @(posedge clk);
+    aggregate_rate = 100;
+    area_rate = 100;
+    records_on = 1'b1;
+    jobs_on = 1'b1;
+    while (!(mem_req.w_valid && data_queue.size() > 0 && data_queue[0].burst.area &&
+             data_queue[0].beats == 0))
+    @(posedge clk);
+    w_stall = 1'b1;
+    repeat (60) @(posedge clk);
+    check(mem_req.w_valid && data_queue.size() > 0 && data_queue[0].burst.area,
+          "area record on the data channel at abort");
+    strobed_after_abort = 0;
+    area_zero_strobe_beats = 0;
+    abort <= 1'b1;
+    records_on = 1'b0;
+    jobs_on = 1'b0;
+    @(posedge clk);
+    dropped_areas = queued_areas();
+    check(dropped_areas > 0, "area records queued at abort");
+    repeat (20) @(posedge clk);
+    w_stall = 1'b0;
+    while (!idle || response_queue.size() > 0 || mem_rsp.b_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check(idle && aw_count == w_last_count && w_last_count == b_count,
+          "counts agree after the area abort");
+    check(strobed_after_abort == 1, $sformatf(
+          "%0d strobed beats after the area abort, expected the held one", strobed_after_abort));
+    check(area_zero_strobe_beats > 0, "zero-strobe area beats after the abort");
+    check(queued_areas() == dropped_areas, "queued area records dropped without an address");
+    abort <= 1'b0;
+    @(posedge clk);
+    record_order.delete();
+    records_addressed = records_accepted;
+    for (int slot = 0; slot < JobSlots; slot++) slot_state[slot] = SlotFree;
+    aggregate_rate = 50;
+    area_rate = 50;
+
     // Normal traffic after the abort
     jobs_before = jobs_done;
     random_traffic(800);
     check(jobs_done > jobs_before + 10, "jobs after abort");
+
+    // Jobs without aggregation only
+    jobs_before = plain_jobs_done;
+    aggregate_rate = 0;
+    random_traffic(300);
+    check(plain_jobs_done > jobs_before + 5, "jobs without aggregation after the aggregating ones");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
