@@ -44,7 +44,7 @@
 #define WME_COST_TABLE_ENTRIES  64u
 
 /* Reset values */
-#define WME_ID_VALUE            0x574D0100u
+#define WME_ID_VALUE            0x574D0101u
 #define WME_FILTER_TAPS0_RESET  0x14FB0100u
 #define WME_FILTER_TAPS1_RESET  0x0001FB14u
 #define WME_FILTER_CTRL_RESET   0x65u
@@ -120,6 +120,7 @@
 #define WME_DESC_PAIRING            (1u << 4)
 #define WME_DESC_MERGED             (1u << 5)
 #define WME_DESC_FRAC_ENABLE        (1u << 6)
+#define WME_DESC_AGGREGATE          (1u << 7)
 #define WME_DESC_PRED_ENABLE_SHIFT  8u
 #define WME_DESC_PRED_ENABLE_MASK   (0xFFu << WME_DESC_PRED_ENABLE_SHIFT)
 #define WME_DESC_REFS_A_SHIFT       16u
@@ -232,6 +233,11 @@
 #define WME_REASON_OWN_FIELD        10u
 #define WME_REASON_DISTANCE         11u
 #define WME_REASON_PRODUCER         12u
+#define WME_REASON_AGGREGATE_LEVEL  13u
+#define WME_REASON_AGGREGATE_REGION 14u
+
+/* Largest refinement region of an aggregating job, (2 rx + 1) * (2 ry + 1) */
+#define WME_AGGREGATE_MAX_CANDIDATES 1225u
 
 /* Record: 64 bytes per block and search, bit i in byte i / 8 */
 #define WME_RECORD_BYTES            64u
@@ -244,6 +250,15 @@
 #define WME_RECORD_BI_COST_BIT      468u
 #define WME_RECORD_BI_VALID_BIT     488u
 #define WME_RECORD_FRAC_BIT         489u
+
+/* Area record: 64 bytes per 64x64 area and search, after the block records */
+#define WME_AREA_PARTITIONS         9u
+#define WME_AREA_BLOCKS             4u
+#define WME_AREA_MV_X_BIT(p)        (32u * (uint32_t)(p))
+#define WME_AREA_MV_Y_BIT(p)        (32u * (uint32_t)(p) + 16u)
+#define WME_AREA_COST_BIT(p)        (288u + 21u * (uint32_t)(p))
+#define WME_AREA_COST_BITS          21u
+#define WME_AREA_VALID_BIT(p)       (477u + (uint32_t)(p))
 
 /* Picture layout: tiles of 16 columns by 4 rows */
 #define WME_TILE_COLS               16u

@@ -18,6 +18,7 @@ module wme_ctl #(
 
     // Job table and register state seen by the units
     output wme_pkg::job_entry_t [wme_pkg::JobSlots-1:0] job_table_o,
+    output logic [wme_pkg::JobSlots-1:0] job_aggregate_o,
     output wme_pkg::engine_cfg_t engine_cfg_o,
 
     // Job start from sched, and its registered flag that no table entry can start
@@ -106,6 +107,7 @@ module wme_ctl #(
   // Slots
   slot_state_e state_q[JobSlots];
   job_t job_q[JobSlots];
+  logic aggregate_q[JobSlots];
   ring_pos_t ring_index_q[JobSlots];
   history_index_t seq_q[JobSlots];
   run_t run_q[JobSlots];
@@ -116,6 +118,7 @@ module wme_ctl #(
   logic read_error_q[JobSlots];
   logic write_error_q[JobSlots];
   logic [7:0] reason_q[JobSlots];
+  logic [7:0] held_reason_q[JobSlots];
   logic [NumProducers-1:0] pending_q[JobSlots];
   logic [NumProducers-1:0] producer_used_q[JobSlots];
   logic [NumProducers-1:0] producer_earlier_q[JobSlots];
@@ -152,6 +155,7 @@ module wme_ctl #(
   logic check_done;
   logic check_write;
   logic [7:0] field_reason;
+  logic [7:0] aggregate_reason;
   logic [NumProducers-1:0] check_used;
   logic [NumProducers-1:0] check_bad;
   logic [NumProducers-1:0] check_earlier;
@@ -315,10 +319,12 @@ module wme_ctl #(
       .flush_i(clear_table),
       .start_i(check_start),
       .job_i(check_job),
+      .aggregate_i(aggregate_q[check_slot_q]),
       .ring_index_i(ring_index_q[check_slot_q]),
       .desc_size_i(desc_size),
       .done_o(check_done),
       .field_reason_o(field_reason),
+      .aggregate_reason_o(aggregate_reason),
       .producer_used_o(check_used),
       .producer_bad_o(check_bad),
       .producer_earlier_o(check_earlier),
@@ -330,9 +336,12 @@ module wme_ctl #(
   assign check_earlier_used = check_used & ~check_bad & check_earlier;
   assign later_wait = check_used & ~check_bad & ~check_earlier;
 
+  // The aggregation rules follow the producer rule, so a job that waits for a later
+  // producer holds its aggregation reason until that producer has passed
   always_comb begin
     if (field_reason != ReasonNone) check_reason = field_reason;
     else if (|check_bad || |earlier_fail) check_reason = ReasonProducer;
+    else if (later_wait == '0) check_reason = aggregate_reason;
     else check_reason = ReasonNone;
 
     for (int slot = 0; slot < JobSlots; slot++) begin
@@ -358,6 +367,7 @@ module wme_ctl #(
         read_error_q[slot] <= 1'b0;
         write_error_q[slot] <= 1'b0;
         reason_q[slot] <= '0;
+        held_reason_q[slot] <= '0;
         pending_q[slot] <= '0;
         producer_used_q[slot] <= '0;
         producer_earlier_q[slot] <= '0;
@@ -410,6 +420,7 @@ module wme_ctl #(
       if (check_write) begin
         state_q[check_slot_q] <= SlotValid;
         reason_q[check_slot_q] <= check_reason;
+        held_reason_q[check_slot_q] <= aggregate_reason;
         done_q[check_slot_q] <= check_reason != ReasonNone;
         runnable_q[check_slot_q] <= check_reason == ReasonNone && later_wait == '0;
         pending_q[check_slot_q] <= (check_reason == ReasonNone) ? later_wait : '0;
@@ -426,7 +437,14 @@ module wme_ctl #(
               pending_q[slot] <= '0;
             end else begin
               pending_q[slot] <= pending_q[slot] & ~named_match[slot];
-              if ((pending_q[slot] & ~named_match[slot]) == '0) runnable_q[slot] <= 1'b1;
+              if ((pending_q[slot] & ~named_match[slot]) == '0) begin
+                if (held_reason_q[slot] != ReasonNone) begin
+                  reason_q[slot] <= held_reason_q[slot];
+                  done_q[slot]   <= 1'b1;
+                end else begin
+                  runnable_q[slot] <= 1'b1;
+                end
+              end
             end
           end
         end
@@ -481,6 +499,9 @@ module wme_ctl #(
       if (beat_store) begin
         job_q[beat_slot] <=
             store_beat(job_q[beat_slot], {beat_half, desc_beat_i.beat}, desc_beat_i.data);
+        if (!beat_half && desc_beat_i.beat == '0) begin
+          aggregate_q[beat_slot] <= desc_beat_i.data[AggregateBit];
+        end
       end
       if (check_write) begin
         producer_distance_q[check_slot_q] <= check_distance;
@@ -691,6 +712,7 @@ module wme_ctl #(
             RingIndexWidth'(producer_index_q[slot][NumSearches+search]);
       end
       job_table_o[slot].job = job_q[slot];
+      job_aggregate_o[slot] = state_q[slot] == SlotValid && aggregate_q[slot];
     end
   end
 
@@ -779,6 +801,15 @@ module wme_ctl #(
   fail_no_start_after :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fail_oldest |=> !job_start_valid_i);
+  // verilog_format: off
+  aggregate_start_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_start_valid_i && !abort_q && job_aggregate_o[job_start_slot_i] |->
+      job_table_o[job_start_slot_i].job.level_cplus &&
+      (2 * int'(job_table_o[job_start_slot_i].job.refine_x) + 1) *
+      (2 * int'(job_table_o[job_start_slot_i].job.refine_y) + 1) <=
+      int'(AggregateMaxCandidates));
+  // verilog_format: on
   later_producer_progress :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q[retire_slot_q] == SlotValid && done_q[retire_slot_q] && !later_finished |->

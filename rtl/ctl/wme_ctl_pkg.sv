@@ -5,6 +5,10 @@ package wme_ctl_pkg;
 
   localparam int unsigned WordsPerBeat = DataWidth / 32;
 
+  // Aggregate bit of descriptor word 0. It travels beside job_t, so the units that
+  // take the job table keep their ports.
+  localparam int unsigned AggregateBit = 7;
+
   // Ring positions and ring-relative addresses
   localparam int unsigned RingPosWidth = 12;
   localparam int unsigned RingSizeWidth = RingPosWidth + 1;

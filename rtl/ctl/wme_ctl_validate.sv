@@ -2,7 +2,8 @@
 // the first evaluates the field rules and classifies the producer offsets, the
 // second picks the first failing field rule and resolves every producer to a ring
 // index. The producer rules that need other descriptors are left to the caller,
-// which gets the fetch distance of each producer for that.
+// which gets the fetch distance of each producer for that, and so are the
+// aggregation rules, which come after the producer rule.
 module wme_ctl_validate #(
     parameter int unsigned MaxWidth = 4096,
     parameter int unsigned MaxHeight = 2304,
@@ -14,11 +15,13 @@ module wme_ctl_validate #(
 
     input logic                    start_i,
     input wme_pkg::job_t           job_i,
+    input logic                    aggregate_i,
     input wme_ctl_pkg::ring_pos_t  ring_index_i,
     input wme_ctl_pkg::ring_size_t desc_size_i,
 
     output logic done_o,
     output logic [7:0] field_reason_o,
+    output logic [7:0] aggregate_reason_o,
     output logic [wme_ctl_pkg::NumProducers-1:0] producer_used_o,
     output logic [wme_ctl_pkg::NumProducers-1:0] producer_bad_o,
     output logic [wme_ctl_pkg::NumProducers-1:0] producer_earlier_o,
@@ -30,17 +33,34 @@ module wme_ctl_validate #(
   import wme_ctl_pkg::*;
 
   localparam int unsigned NumFieldRules = 11;
+  localparam int unsigned RefineYValues = 32;
+
+  typedef logic [6:0] refine_x_t;
+
+  // Widest rx whose region of (2 rx + 1) by (2 ry + 1) vectors holds at most 1,225
+  // vectors, by ry. The region rule is one lookup and a compare instead of a multiply.
+  // verilog_format: off
+  localparam refine_x_t RefineXLimit[RefineYValues] = '{
+      7'd127, 7'd127, 7'd122, 7'd87, 7'd67, 7'd55, 7'd46, 7'd40,
+      7'd35, 7'd31, 7'd28, 7'd26, 7'd24, 7'd22, 7'd20, 7'd19,
+      7'd18, 7'd17, 7'd16, 7'd15, 7'd14, 7'd13, 7'd13, 7'd12,
+      7'd12, 7'd11, 7'd11, 7'd10, 7'd10, 7'd9, 7'd9, 7'd9
+  };
+  // verilog_format: on
 
   // Stage one inputs
   logic                         stage1_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the checks read only some of the fields
   job_t                         job_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                         aggregate_q;
   ring_pos_t                    ring_index_q;
 
   // Stage two inputs
   logic                         stage2_valid_q;
   logic      [ NumFieldRules:1] rule_fail_q;
+  logic                         level_fail_q;
+  logic                         region_fail_q;
   logic      [NumProducers-1:0] used_q;
   logic      [NumProducers-1:0] bad_q;
   logic      [NumProducers-1:0] earlier_q;
@@ -52,6 +72,8 @@ module wme_ctl_validate #(
   logic                         spatial_enabled;
   logic                         temporal_enabled;
   logic      [ NumFieldRules:1] rule_fail;
+  logic                         level_fail;
+  logic                         region_fail;
   logic      [NumProducers-1:0] used;
   logic      [NumProducers-1:0] bad;
   logic      [NumProducers-1:0] earlier;
@@ -144,6 +166,10 @@ module wme_ctl_validate #(
     end
   end
 
+  // Aggregation rules
+  assign level_fail  = aggregate_q && !job_q.level_cplus;
+  assign region_fail = aggregate_q && job_q.refine_x > RefineXLimit[job_q.refine_y];
+
   // Producer offsets: -15 to -1 and 1 to 3 name an entry, 0x80 names none
   always_comb begin
     for (int producer = 0; producer < NumProducers; producer++) begin
@@ -182,10 +208,13 @@ module wme_ctl_validate #(
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       job_q <= job_i;
+      aggregate_q <= aggregate_i;
       ring_index_q <= ring_index_i;
     end
     if (stage1_valid_q) begin
       rule_fail_q <= rule_fail;
+      level_fail_q <= level_fail;
+      region_fail_q <= region_fail;
       used_q <= used;
       bad_q <= bad;
       earlier_q <= earlier;
@@ -200,6 +229,12 @@ module wme_ctl_validate #(
     for (int rule = NumFieldRules; rule >= 1; rule--) begin
       if (rule_fail_q[rule]) field_reason_o = 8'(rule);
     end
+  end
+
+  always_comb begin
+    if (level_fail_q) aggregate_reason_o = ReasonAggregateLevel;
+    else if (region_fail_q) aggregate_reason_o = ReasonAggregateRegion;
+    else aggregate_reason_o = ReasonNone;
   end
 
   // Producer ring indices. Both the plain sum and the sum corrected by the ring size
@@ -236,6 +271,13 @@ module wme_ctl_validate #(
   one_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i |-> !stage1_valid_q && !stage2_valid_q);
+  // verilog_format: off
+  region_limit_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage1_valid_q |->
+      region_fail == (aggregate_q && (2 * int'(job_q.refine_x) + 1) *
+                      (2 * int'(job_q.refine_y) + 1) > int'(AggregateMaxCandidates)));
+  // verilog_format: on
   ring_size_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i |-> desc_size_i >= RingSizeWidth'(2) && desc_size_i <= RingSizeWidth'(4096));

@@ -7,6 +7,7 @@ module tb_wme_ctl;
   localparam int unsigned MaxRing = 64;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned NumCounters = 7;
+  localparam int unsigned NumReasons = 15;
 
   typedef logic [31:0][31:0] desc_t;
 
@@ -54,6 +55,7 @@ module tb_wme_ctl;
   lite_rsp_t reg_rsp;
   logic irq;
   job_entry_t [JobSlots-1:0] job_table;
+  logic [JobSlots-1:0] job_aggregate;
   engine_cfg_t engine_cfg;
   logic job_start_valid;
   slot_t job_start_slot;
@@ -87,6 +89,7 @@ module tb_wme_ctl;
       .reg_rsp_o(reg_rsp),
       .irq_o(irq),
       .job_table_o(job_table),
+      .job_aggregate_o(job_aggregate),
       .engine_cfg_o(engine_cfg),
       .job_start_valid_i(job_start_valid),
       .job_start_slot_i(job_start_slot),
@@ -222,6 +225,8 @@ module tb_wme_ctl;
     int layer = field(d, 0, 0, 2);
     int src_x = field(d, 6, 0, 9);
     int src_y = field(d, 6, 16, 8);
+    bit level_cplus = d[0][3];
+    bit aggregate = d[0][7];
     bit spatial = (pred & 8'h7C) != 0;
     bit temporal = pred[7];
     int distinct;
@@ -290,6 +295,8 @@ module tb_wme_ctl;
         end
       end
     end
+    if (aggregate && !level_cplus) return 13;
+    if (aggregate && (2 * refine_x + 1) * (2 * refine_y + 1) > 1225) return 14;
     return 0;
   endfunction
 
@@ -428,6 +435,18 @@ module tb_wme_ctl;
       end
       default: ;
     endcase
+    return d;
+  endfunction
+
+  // An aggregating job with the largest ranges, so only the aggregation rules apply
+  function automatic desc_t aggregate_desc(int group, bit level_cplus, int refine_x, int refine_y);
+    desc_t d = valid_desc(group, 1);
+    d[0][7] = 1'b1;
+    d[0][3] = level_cplus;
+    d[2][6:0] = 7'd48;
+    d[2][12:8] = 5'd24;
+    d[2][22:16] = 7'(refine_x);
+    d[2][28:24] = 5'(refine_y);
     return d;
   endfunction
 
@@ -827,12 +846,22 @@ module tb_wme_ctl;
   // ---------------------------------------------------------------------------
 
   bit was_valid[JobSlots];
+  bit expected_aggregate[JobSlots];
+  int unsigned aggregate_entries = 0;
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int slot = 0; slot < JobSlots; slot++) was_valid[slot] = 0;
     end else begin
       for (int slot = 0; slot < JobSlots; slot++) begin
+        // The aggregate bit belongs to the slot's entry for as long as it is valid
+        if (!job_table[slot].valid && job_aggregate[slot]) begin
+          check(0, $sformatf("aggregate bit of free slot %0d is clear", slot));
+        end
+        if (job_table[slot].valid && was_valid[slot] &&
+            job_aggregate[slot] != expected_aggregate[slot]) begin
+          check(0, $sformatf("aggregate bit of slot %0d holds while valid", slot));
+        end
         if (job_table[slot].valid && !was_valid[slot]) begin
           automatic int index = int'(job_table[slot].ring_index);
           automatic int seq = -1;
@@ -846,6 +875,9 @@ module tb_wme_ctl;
           d = log_desc[seq];
           reason = expected_reason(seq);
           check(job_table[slot].job == decode(d), $sformatf("decoded job of entry %0d", index));
+          check(job_aggregate[slot] == d[0][7], $sformatf("aggregate bit of entry %0d", index));
+          expected_aggregate[slot] = d[0][7];
+          if (d[0][7]) aggregate_entries++;
           // Entries that name a later producer may only fail once it is checked
           if (reason > 0 && !names_later(d)) begin
             check(job_table[slot].done && job_table[slot].failed && !job_table[slot].runnable,
@@ -879,7 +911,7 @@ module tb_wme_ctl;
 
   int unsigned expect_prod = 0;
   int unsigned completions_checked = 0;
-  int unsigned reason_seen[13];
+  int unsigned reason_seen[NumReasons];
   int unsigned status_seen[5];
   logic [4:0] status_written[int];
   bit entry_pending = 0;
@@ -979,7 +1011,7 @@ module tb_wme_ctl;
             "bi sum A of entry %0d", index));
       check(words[7] == ((reason == 0 && d[0][2] && d[0][19:18] == 2) ? sum_bi[index][1] : 32'd0),
             $sformatf("bi sum B of entry %0d", index));
-      if (reason >= 0 && reason <= 12) reason_seen[reason]++;
+      if (reason >= 0 && reason < NumReasons) reason_seen[reason]++;
       for (int bit_index = 0; bit_index < 5; bit_index++)
       status_seen[bit_index] += status[bit_index];
       entry_pending  = 1;
@@ -1130,7 +1162,7 @@ module tb_wme_ctl;
 
   // Reset values of every register
   task automatic test_reset_values();
-    expect_reg(RegId, 32'h574D_0100, "ID");
+    expect_reg(RegId, 32'h574D_0101, "ID");
     expect_reg(RegCtrl, 0, "CTRL");
     expect_reg(RegStatus, 0, "STATUS");
     expect_reg(RegIrqStatus, 0, "IRQ_STATUS");
@@ -1210,7 +1242,7 @@ module tb_wme_ctl;
     lite_write(RegFilterCtrl, 32'h65);
     // Read-only and unmapped offsets
     lite_write(RegId, 32'h0);
-    expect_reg(RegId, 32'h574D_0100, "ID is read-only");
+    expect_reg(RegId, 32'h574D_0101, "ID is read-only");
     lite_write(RegStatus, 32'hF);
     expect_reg(RegStatus, 0, "STATUS is read-only");
     lite_write(RegDescCons, 32'h5);
@@ -1299,7 +1331,7 @@ module tb_wme_ctl;
     reg_req.aw_valid = 1'b0;
     reg_req.w_valid  = 1'b0;
     reg_req.ar_valid = 1'b0;
-    check(reg_rsp.r_valid && reg_rsp.r_data == 32'h574D_0100, "second read after the first");
+    check(reg_rsp.r_valid && reg_rsp.r_data == 32'h574D_0101, "second read after the first");
     wait_cycles(2);
     expect_reg(RegCmplCons, 32'h7, "second write after the first");
     lite_write(RegCmplCons, 0);
@@ -2250,12 +2282,202 @@ module tb_wme_ctl;
         value = reg_rsp.r_data;
       end
     join
-    check(value == 32'h574D_0100, "read in the first cycle after reset");
+    check(value == 32'h574D_0101, "read in the first cycle after reset");
     expect_reg(RegDescProd, desc_prod_shadow, "doorbell in the first cycle after reset");
     test_counters_zero();
     configure_rings(desc_size, cmpl_size);
     lite_write(RegCtrl, CtrlEnable);
     drain();
+  endtask
+
+  // Submit one descriptor and check that the test model gives it the intended reason
+  task automatic submit_expect(input desc_t d, input int reason, input string what);
+    int given;
+    submit(d);
+    given = expected_reason(log_index.size() - 1);
+    check(given == reason, $sformatf("%s: reason %0d, model gives %0d", what, reason, given));
+  endtask
+
+  // Aggregation rules 13 and 14 on their boundaries and against the earlier rules
+  task automatic test_aggregate_rules();
+    desc_t d;
+    int index;
+    clear_irq();
+
+    // Region size: (2 rx + 1) * (2 ry + 1) up to 1,225 passes
+    submit_expect(aggregate_desc(50, 1, 4, 4), 0, "aggregate with a 9x9 region");
+    submit_expect(aggregate_desc(50, 1, 17, 17), 0, "35x35 region, exactly 1,225");
+    submit_expect(aggregate_desc(50, 1, 24, 12), 0, "49x25 region, exactly 1,225");
+    submit_expect(aggregate_desc(50, 1, 12, 24), 0, "25x49 region, exactly 1,225");
+    submit_expect(aggregate_desc(50, 1, 46, 6), 0, "93x13 region, 1,209");
+    submit_expect(aggregate_desc(50, 1, 48, 0), 0, "97x1 region");
+    submit_expect(aggregate_desc(50, 1, 0, 24), 0, "1x49 region");
+    ring_doorbell();
+    drain();
+    submit_expect(aggregate_desc(51, 1, 24, 13), 14, "49x27 region");
+    submit_expect(aggregate_desc(51, 1, 18, 17), 14, "37x35 region");
+    submit_expect(aggregate_desc(51, 1, 17, 18), 14, "35x37 region");
+    submit_expect(aggregate_desc(51, 1, 13, 24), 14, "27x49 region");
+    submit_expect(aggregate_desc(51, 1, 47, 6), 14, "95x13 region, 1,235");
+    submit_expect(aggregate_desc(51, 1, 48, 24), 14, "full 97x49 region");
+    ring_doorbell();
+    drain();
+
+    // Merged ranges allow rx up to 96
+    d = aggregate_desc(52, 1, 96, 0);
+    d[0][5] = 1'b1;
+    d[2][6:0] = 7'd96;
+    submit_expect(d, 0, "merged 193x1 region");
+    d[2][28:24] = 5'd3;
+    submit_expect(d, 14, "merged 193x7 region");
+
+    // Without the aggregate bit neither rule applies
+    d = aggregate_desc(52, 0, 24, 13);
+    d[0][7] = 1'b0;
+    submit_expect(d, 0, "large region and Level C without aggregate");
+
+    // Level C: rule 13 comes first, also when rule 14 fails too
+    submit_expect(aggregate_desc(52, 0, 4, 4), 13, "aggregate with Level C");
+    submit_expect(aggregate_desc(52, 0, 24, 13), 13, "Level C and a 49x27 region");
+    submit_expect(aggregate_desc(52, 0, 48, 24), 13, "Level C and the full region");
+    ring_doorbell();
+    drain();
+
+    // Earlier rules win over the aggregation rules
+    d = aggregate_desc(53, 0, 24, 13);
+    d[2][12:8] = 5'd25;
+    submit_expect(d, 4, "range rule ahead of rules 13 and 14");
+    d = aggregate_desc(53, 1, 24, 13);
+    d[2][22:16] = 7'd49;
+    submit_expect(d, 5, "refinement rule ahead of rule 14");
+    d = aggregate_desc(53, 0, 4, 4);
+    d[0][22:20] = 3'd5;
+    submit_expect(d, 7, "GOP rule ahead of rule 13");
+    d = aggregate_desc(53, 0, 4, 4);
+    d[0][15:8] = 8'h80;
+    d[10][5:0] = 6'h2F;
+    submit_expect(d, 11, "distance rule ahead of rule 13");
+    d = aggregate_desc(53, 0, 24, 13);
+    d[0][15:8] = 8'h80;
+    d[8][7:0] = 8'd4;
+    submit_expect(d, 12, "producer offset rule ahead of rules 13 and 14");
+    submit_expect(aggregate_desc(54, 1, 4, 4), 0, "valid layer 1 producer");
+    d = aggregate_desc(54, 0, 4, 4);
+    d[0][15:8] = 8'h87;
+    d[7][7:0] = 8'hFF;
+    submit_expect(d, 12, "earlier producer of the same layer ahead of rule 13");
+    ring_doorbell();
+    drain();
+
+    // A later producer is checked before the aggregation rules, so the job waits for it
+    index = desc_prod_shadow;
+    d = aggregate_desc(55, 0, 4, 4);
+    d[0][1:0] = 2'd2;
+    d[0][15:8] = 8'h87;
+    d[7][7:0] = 8'd1;
+    submit(d);
+    ring_doorbell();
+    wait_cycles(200);
+    check(waits_for_producer(index), "Level C aggregate job waits for its later producer");
+    submit(valid_desc(55, 1));
+    check(expected_reason(log_index.size() - 2) == 13, "rule 13 once the later producer passes");
+    ring_doorbell();
+    drain();
+
+    index = desc_prod_shadow;
+    d = aggregate_desc(56, 1, 24, 13);
+    d[0][1:0] = 2'd1;
+    d[0][15:8] = 8'h87;
+    d[7][7:0] = 8'd1;
+    submit(d);
+    ring_doorbell();
+    wait_cycles(200);
+    check(waits_for_producer(index), "aggregate job with a large region waits for its producer");
+    submit(valid_desc(56, 1));
+    check(expected_reason(log_index.size() - 2) == 12, "failing later producer gives rule 12");
+    ring_doorbell();
+    drain();
+
+    index = desc_prod_shadow;
+    d = aggregate_desc(57, 1, 17, 17);
+    d[0][1:0] = 2'd2;
+    d[0][15:8] = 8'h87;
+    d[7][7:0] = 8'd1;
+    submit(d);
+    submit(valid_desc(57, 1));
+    check(expected_reason(log_index.size() - 2) == 0, "legal aggregate job with a producer");
+    ring_doorbell();
+    drain();
+    expect_reg(RegIrqStatus, 32'(IrqCompletion | IrqJobError), "IRQ after aggregation checks");
+    clear_irq();
+  endtask
+
+  // The aggregate bit of every slot while the jobs wait in the table
+  task automatic test_aggregate_slots();
+    bit pattern[4] = '{1, 0, 1, 1};
+    int first;
+    units_pause = 1;
+    first = desc_prod_shadow;
+    for (int i = 0; i < 4; i++) begin
+      desc_t d = aggregate_desc(58, 1, 4, 4);
+      d[0][7] = pattern[i];
+      submit(d);
+    end
+    ring_doorbell();
+    wait_cycles(300);
+    for (int i = 0; i < 4; i++) begin
+      int slot = slot_of((first + i) % desc_size);
+      check(slot >= 0 && job_aggregate[slot] == pattern[i], $sformatf(
+            "aggregate bit of waiting entry %0d", i));
+    end
+    units_pause = 0;
+    drain();
+  endtask
+
+  // Both sides of the region limit for every legal ry, with merged ranges so rx can
+  // reach 96
+  task automatic test_aggregate_boundaries();
+    for (int refine_y = 0; refine_y <= 24; refine_y++) begin
+      int widest = 0;
+      desc_t d;
+      while (widest < 96 && (2 * widest + 3) * (2 * refine_y + 1) <= 1225) widest++;
+      d = aggregate_desc(59, 1, widest, refine_y);
+      d[0][5] = 1'b1;
+      d[2][6:0] = 7'd96;
+      submit_expect(d, 0, $sformatf("widest region at ry %0d", refine_y));
+      if (widest < 96) begin
+        d[2][22:16] = 7'(widest + 1);
+        submit_expect(d, 14, $sformatf("one column over the limit at ry %0d", refine_y));
+      end
+      ring_doorbell();
+    end
+    drain();
+    clear_irq();
+  endtask
+
+  // Random aggregating descriptors across the region limit
+  task automatic test_aggregate_random(input int count);
+    int region_fails = 0;
+    int region_passes = 0;
+    for (int i = 0; i < count; i++) begin
+      int refine_y = $urandom_range(0, 24);
+      int refine_x;
+      int widest = (1225 / (2 * refine_y + 1) - 1) / 2;
+      desc_t d;
+      refine_x = $urandom_range(0, 1) ? $urandom_range(0, 48) :
+          $urandom_range(widest > 2 ? widest - 2 : 0, widest + 2);
+      if (refine_x > 48) refine_x = 48;
+      d = aggregate_desc($urandom_range(60, 61), $urandom_range(0, 7) != 0, refine_x, refine_y);
+      submit(d);
+      if (d[0][3] && (2 * refine_x + 1) * (2 * refine_y + 1) > 1225) region_fails++;
+      if (d[0][3] && (2 * refine_x + 1) * (2 * refine_y + 1) <= 1225) region_passes++;
+      if ($urandom_range(0, 2) == 0 || i == count - 1) ring_doorbell();
+    end
+    drain();
+    $display("random aggregate regions: %0d over the limit, %0d within", region_fails,
+             region_passes);
+    check(region_fails > 0 && region_passes > 0, "random regions on both sides of the limit");
+    clear_irq();
   endtask
 
   task automatic test_counters_zero();
@@ -2285,7 +2507,7 @@ module tb_wme_ctl;
       run_length[i] = 0;
     end
     for (int c = 0; c < NumCounters; c++) event_count[c] = 0;
-    for (int r = 0; r <= 12; r++) reason_seen[r] = 0;
+    for (int r = 0; r < NumReasons; r++) reason_seen[r] = 0;
     for (int b = 0; b < 5; b++) status_seen[b] = 0;
 
     rst_ni = 1'b0;
@@ -2336,12 +2558,18 @@ module tb_wme_ctl;
     lite_write(RegCtrl, CtrlEnable);
     test_random(150);
 
+    test_aggregate_rules();
+    test_aggregate_slots();
+    test_aggregate_boundaries();
+    test_aggregate_random(60);
+
     test_reset_mid_traffic();
 
     check(completions_checked > 100, $sformatf("%0d completions checked", completions_checked));
-    for (int reason = 0; reason <= 12; reason++) begin
+    for (int reason = 0; reason < NumReasons; reason++) begin
       check(reason_seen[reason] > 0, $sformatf("reason %0d seen in a completion", reason));
     end
+    check(aggregate_entries > 0, "entries with the aggregate bit in the table");
     for (int bit_index = 1; bit_index < 5; bit_index++) begin
       check(status_seen[bit_index] > 0, $sformatf("status bit %0d seen", bit_index));
     end
