@@ -2,6 +2,8 @@
 // window region is filled, and issued as one 19x16 window read a cycle; four adjacent
 // candidates of each read go through the SAD tree, the vector cost and the running
 // partition minima, and every finished search leaves as one result to fme, in order.
+// The 16x16 SADs of every region read also leave, with their block and region, as
+// one beat of the SAD stream to agg.
 module wme_ime #(
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg
 ) (
@@ -35,6 +37,11 @@ module wme_ime #(
     // Search finished in ime, to sched
     output logic             done_valid_o,
     output wme_pkg::search_t done_o,
+
+    // SAD stream to agg, and its room for further searches
+    output logic               sad_valid_o,
+    output wme_pkg::sad_beat_t sad_o,
+    input  logic               agg_ready_i,
 
     output logic array_busy_o,
 
@@ -278,7 +285,7 @@ module wme_ime #(
   );
   assign start = prep_valid_q && !abort_i && context_free && outstanding_room && info_ready &&
       filled && (!prep_q.cmd.search.cur_new || block_valid_i) &&
-      (!prep_q.cmd.search.first || next_ready);
+      (!prep_q.cmd.search.first || next_ready) && agg_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,6 +322,7 @@ module wme_ime #(
 
   // Window reads
   tag_t [TagStages-1:0] tag_q;
+  beat_header_t [SadStage:0] header_q;
   candidate_t candidate;
   logic issue_busy;
   logic pass_done;
@@ -341,6 +349,7 @@ module wme_ime #(
       .read_o(window_read_o),
       .tag_o(tag_q[0]),
       .candidate_o(candidate),
+      .header_o(header_q[0]),
       .done_valid_o(done_valid_o),
       .done_o(done_o),
       .busy_o(issue_busy)
@@ -420,6 +429,51 @@ module wme_ime #(
       .busy_o(minima_busy)
   );
 
+  // SAD stream
+  logic beat_valid;
+  logic sad_valid_q;
+  sad_beat_t sad_q;
+
+  assign beat_valid = tag_q[SadStage].valid && tag_q[SadStage].region;
+
+  always_ff @(posedge clk_i) begin
+    header_q[SadStage:1] <= header_q[SadStage-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sad_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      sad_valid_q <= 1'b0;
+    end else begin
+      sad_valid_q <= beat_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid) begin
+      sad_q.slot <= header_q[SadStage].slot;
+      sad_q.search <= header_q[SadStage].search;
+      sad_q.bx <= header_q[SadStage].bx;
+      sad_q.by <= header_q[SadStage].by;
+      sad_q.job_last <= header_q[SadStage].job_last;
+      sad_q.cost_pred <= header_q[SadStage].cost_pred;
+      sad_q.region <= header_q[SadStage].region;
+      sad_q.refine_x <= header_q[SadStage].refine_x;
+      sad_q.refine_y <= header_q[SadStage].refine_y;
+      sad_q.vector <= header_q[SadStage].vector;
+      sad_q.lanes <= tag_q[SadStage].lanes;
+      sad_q.first <= header_q[SadStage].first;
+      sad_q.last <= tag_q[SadStage].last;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        sad_q.sad[lane] <= sad16_t'(sad[lane][Part16x16]);
+      end
+    end
+  end
+
+  assign sad_valid_o = sad_valid_q;
+  assign sad_o = sad_q;
+
   // Result register
   logic result_valid_q;
   partition_keys_t result_keys_q;
@@ -461,7 +515,8 @@ module wme_ime #(
   end
 
   assign idle_o = (command_count == '0) && !prep_valid_q && (info_count == '0) && pipe_empty &&
-      !minima_busy && !result_valid_q && !(next_loaded_q && !table_ready[next_bank]);
+      !minima_busy && !result_valid_q && !sad_valid_q &&
+      !(next_loaded_q && !table_ready[next_bank]);
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // the lint counts disable iff as a synchronous reset use
@@ -473,7 +528,7 @@ module wme_ime #(
     if (!rst_ni) begin
       progress_wait_q <= '0;
     end else if (abort_i || start || !prep_valid_q || !filled || !outstanding_room ||
-                 (prep_q.cmd.search.cur_new && !block_valid_i) ||
+                 !agg_ready_i || (prep_q.cmd.search.cur_new && !block_valid_i) ||
                  (prep_first && !next_loaded_q && bank_users_q[next_bank] != '0)) begin
       progress_wait_q <= '0;
     end else begin
@@ -568,6 +623,55 @@ module wme_ime #(
 
   done_with_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> window_read_valid_o);
+
+  // SAD stream
+  logic pass_open_q;
+  logic [$clog2(OutstandingSearches+2)-1:0] passes_waiting_q;
+  logic pass_begins;
+
+  assign pass_begins = sad_valid_o && sad_o.first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_open_q <= 1'b0;
+      passes_waiting_q <= '0;
+    end else if (abort_i) begin
+      pass_open_q <= 1'b0;
+      passes_waiting_q <= '0;
+    end else begin
+      if (sad_valid_o) pass_open_q <= !sad_o.last;
+      if (start && !pass_begins) passes_waiting_q <= passes_waiting_q + 1'b1;
+      else if (pass_begins && !start) passes_waiting_q <= passes_waiting_q - 1'b1;
+    end
+  end
+
+  beat_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sad_valid_o |-> !$isunknown(sad_o));
+
+  // verilog_format: off
+  beat_first_opens_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sad_valid_o |-> sad_o.first == !pass_open_q);
+  // verilog_format: on
+
+  // A pass has no bubble, so agg sees its beats back to back
+  // verilog_format: off
+  pass_contiguous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !abort_i && sad_valid_o && !sad_o.last |=> abort_i || sad_valid_o);
+  // verilog_format: on
+
+  // agg sizes its queue for the searches started ahead of their passes
+  passes_waiting_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(passes_waiting_q) <= OutstandingSearches);
+
+  passes_waiting_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !abort_i && pass_begins |-> passes_waiting_q != '0 || start);
+
+  start_with_agg_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> agg_ready_i);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -3,6 +3,7 @@
 // lane 0 only) or its refinement region (rows of four-lane groups). A younger
 // search's predictor pass goes ahead of the older search's region, so the region
 // placement, which needs the evaluated predictors, never waits in steady state.
+// Region reads also carry the fields of their SAD stream beat.
 module wme_ime_issue #(
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg
 ) (
@@ -26,10 +27,11 @@ module wme_ime_issue #(
     input wme_pkg::seq_t [wme_pkg::NumWindows-1:0] filled_seq_i,
 
     // Window reads and the evaluation they start
-    output logic                    read_valid_o,
-    output wme_pkg::window_read_t   read_o,
-    output wme_ime_pkg::tag_t       tag_o,
-    output wme_ime_pkg::candidate_t candidate_o,
+    output logic                      read_valid_o,
+    output wme_pkg::window_read_t     read_o,
+    output wme_ime_pkg::tag_t         tag_o,
+    output wme_ime_pkg::candidate_t   candidate_o,
+    output wme_ime_pkg::beat_header_t header_o,
 
     output logic             done_valid_o,
     output wme_pkg::search_t done_o,
@@ -100,10 +102,14 @@ module wme_ime_issue #(
   seq_t engine_seq_right_q;
   search_t engine_search_q;
   logic engine_first_q;
+  logic engine_pass_first_q;
   logic [NumPredictors-1:0] engine_pred_mask_q;
   mv_comp_t engine_x_q;
   mv_comp_t engine_y_q;
   mv_comp_t engine_row_x_q;
+  mv_comp_t engine_region_y_q;
+  logic [6:0] engine_refine_x_q;
+  logic [4:0] engine_refine_y_q;
   logic [GroupWidth-1:0] engine_groups_q;
   logic [GroupWidth-1:0] engine_group_left_q;
   logic [RowCountWidth-1:0] engine_row_left_q;
@@ -266,18 +272,25 @@ module wme_ime_issue #(
     if (!rst_ni) begin
       pass_q <= PassIdle;
       engine_first_q <= 1'b0;
+      engine_pass_first_q <= 1'b0;
     end else if (flush_i) begin
       pass_q <= PassIdle;
       engine_first_q <= 1'b0;
+      engine_pass_first_q <= 1'b0;
     end else if (load_predictors) begin
       pass_q <= PassPredictors;
       engine_first_q <= 1'b1;
+      engine_pass_first_q <= 1'b1;
     end else if (load_region) begin
       pass_q <= PassRegion;
       engine_first_q <= (load_context.prep.cmd.pred_valid == '0);
+      engine_pass_first_q <= 1'b1;
     end else begin
       if (pass_end) pass_q <= PassIdle;
-      if (item_valid) engine_first_q <= 1'b0;
+      if (item_valid) begin
+        engine_first_q <= 1'b0;
+        engine_pass_first_q <= 1'b0;
+      end
     end
   end
 
@@ -298,6 +311,9 @@ module wme_ime_issue #(
       engine_x_q <= load_context.region_x;
       engine_y_q <= load_context.region_y;
       engine_row_x_q <= load_context.region_x;
+      engine_region_y_q <= load_context.region_y;
+      engine_refine_x_q <= 7'(load_context.prep.refine_x);
+      engine_refine_y_q <= 5'(load_context.prep.refine_y);
       engine_groups_q <= load_context.prep.groups;
       engine_group_left_q <= load_context.prep.groups;
       engine_row_left_q <= load_context.prep.rows;
@@ -341,6 +357,7 @@ module wme_ime_issue #(
       tag_o.first <= engine_first_q;
       tag_o.last <= item_valid && item_last;
       tag_o.last_predictor <= item_valid && item_last_predictor;
+      tag_o.region <= item_valid && pass_q == PassRegion;
       done_valid_o <= item_valid && item_last;
     end
   end
@@ -354,6 +371,19 @@ module wme_ime_issue #(
     candidate_o.y <= item_y;
     candidate_o.cost_pred <= engine_cost_pred_q;
     done_o <= engine_search_q;
+    header_o <= '{
+        slot: engine_search_q.slot,
+        search: engine_search_q.search,
+        bx: engine_search_q.bx,
+        by: engine_search_q.by,
+        job_last: engine_search_q.last,
+        cost_pred: engine_cost_pred_q,
+        region: '{x: engine_row_x_q, y: engine_region_y_q},
+        refine_x: engine_refine_x_q,
+        refine_y: engine_refine_y_q,
+        vector: '{x: item_x, y: item_y},
+        first: engine_pass_first_q
+    };
   end
 
   assign busy_o = (context_valid_q != '0) || (pass_q != PassIdle) || origin_valid_q;

@@ -40,7 +40,7 @@ module wme_ime_minima (
   minima_tag_t tag_in;
   logic unused_tag_fields;
 
-  assign unused_tag_fields = ^{tag_i.block, tag_i.bank};
+  assign unused_tag_fields = ^{tag_i.block, tag_i.bank, tag_i.region};
 
   assign tag_in = '{
           valid: tag_i.valid,

@@ -58,7 +58,24 @@ package wme_ime_pkg;
     logic first;
     logic last;
     logic last_predictor;
+    logic region;
   } tag_t;
+
+  // Beat fields of a region read, carried beside its tag to the SAD stream. The lanes
+  // and the pass end travel in the tag.
+  typedef struct packed {
+    slot_t slot;
+    search_id_t search;
+    block_coord_t bx;
+    block_coord_t by;
+    logic job_last;
+    mv_t cost_pred;
+    mv_t region;
+    logic [6:0] refine_x;
+    logic [4:0] refine_y;
+    mv_t vector;
+    logic first;
+  } beat_header_t;
 
   // Integer vector of lane 0 and the cost predictor of its search
   typedef struct packed {

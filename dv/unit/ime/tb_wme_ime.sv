@@ -70,6 +70,7 @@ module tb_wme_ime;
     bit          prefill;
     bit          back_to_back;
     bit          abort;
+    bit          agg_stall;           // agg not ready in random stretches
   } phase_t;
 
   typedef struct packed {
@@ -90,6 +91,7 @@ module tb_wme_ime;
     int region_reads;
     read_t pred_reads[$];
     read_t region_reads_list[$];
+    sad_beat_t beats[$];
   } search_rec_t;
 
   typedef struct {
@@ -121,6 +123,9 @@ module tb_wme_ime;
   ime_result_t result;
   logic done_valid;
   search_t done;
+  logic sad_valid;
+  sad_beat_t sad;
+  logic agg_ready;
   logic array_busy;
   logic abort;
   logic idle;
@@ -145,6 +150,9 @@ module tb_wme_ime;
       .result_o(result),
       .done_valid_o(done_valid),
       .done_o(done),
+      .sad_valid_o(sad_valid),
+      .sad_o(sad),
+      .agg_ready_i(agg_ready),
       .array_busy_o(array_busy),
       .abort_i(abort),
       .idle_o(idle)
@@ -187,6 +195,13 @@ module tb_wme_ime;
   int wrapped_reads;
   int bank_waits;
   longint hold_end;
+  int beat_search;
+  int beat_index;
+  longint last_beat_cycle;
+  int beats_checked;
+  int partial_beats;
+  int agg_low_left;
+  int agg_blocked;
 
   function automatic void check(bit condition, string what);
     if (condition) begin
@@ -276,6 +291,8 @@ module tb_wme_ime;
     int candidates_x[$];
     int candidates_y[$];
     int candidate_count;
+    int region_sad[int];
+    int groups;
 
     rec = searches[index];
     job = jobs[rec.job];
@@ -293,6 +310,7 @@ module tb_wme_ime;
     pred_best_y = cy;
     rec.pred_reads.delete();
     rec.region_reads_list.delete();
+    rec.beats.delete();
 
     for (int pred = 0; pred < NumPredictors; pred++) begin
       if (rec.cmd.pred_valid[pred]) begin
@@ -368,6 +386,7 @@ module tb_wme_ime;
             sad[int'(Part8x8TopLeft)+quadrant] += sub_sum[sy][sx];
           end
         end
+        if (pass == 1) region_sad[(vy-origin_y)*256+(vx-origin_x)] = sad[Part16x16];
         index_x = abs_int(qx - int'(rec.cmd.cost_pred.x));
         index_y = abs_int(qy - int'(rec.cmd.cost_pred.y));
         if (index_x > 63 || index_y > 63) saturated_indices++;
@@ -410,6 +429,36 @@ module tb_wme_ime;
           end
           pred_any = 1'b1;
         end
+      end
+    end
+
+    // SAD stream beats of the region: rows of four-vector groups, masked past the region
+    groups = (2 * job.refine_x + 1 + 3) / 4;
+    for (int row = 0; row <= 2 * job.refine_y; row++) begin
+      for (int group = 0; group < groups; group++) begin
+        sad_beat_t beat;
+        beat = '0;
+        beat.slot = rec.cmd.search.slot;
+        beat.search = rec.cmd.search.search;
+        beat.bx = rec.cmd.search.bx;
+        beat.by = rec.cmd.search.by;
+        beat.job_last = rec.cmd.search.last;
+        beat.cost_pred = rec.cmd.cost_pred;
+        beat.region.x = mv_comp_t'(origin_x);
+        beat.region.y = mv_comp_t'(origin_y);
+        beat.refine_x = 7'(job.refine_x);
+        beat.refine_y = 5'(job.refine_y);
+        beat.vector.x = mv_comp_t'(origin_x + 4 * group);
+        beat.vector.y = mv_comp_t'(origin_y + row);
+        for (int lane = 0; lane < 4; lane++) begin
+          if (4 * group + lane <= 2 * job.refine_x) begin
+            beat.lanes[lane] = 1'b1;
+            beat.sad[lane]   = sad16_t'(region_sad[row*256+4*group+lane]);
+          end
+        end
+        beat.first = (row == 0 && group == 0);
+        beat.last  = (row == 2 * job.refine_y && group == groups - 1);
+        rec.beats.push_back(beat);
       end
     end
 
@@ -810,6 +859,66 @@ module tb_wme_ime;
     end
   end
 
+  // SAD stream against the model's region walk, in search order
+  always @(posedge clk) begin
+    if (rst_n && !abort && phase_active && sad_valid) begin
+      if (beat_search >= search_count) begin
+        check(1'b0, "SAD beat without a search");
+      end else begin
+        sad_beat_t expected;
+        sad_beat_t got;
+        expected = searches[beat_search].beats[beat_index];
+        got = sad;
+        // SADs of lanes outside the region are not defined
+        for (int lane = 0; lane < 4; lane++) begin
+          if (!expected.lanes[lane]) got.sad[lane] = '0;
+        end
+        if (got !== expected) begin
+          $display("phase %s search %0d beat %0d: SAD beat mismatch", phase.name, beat_search,
+                   beat_index);
+          $display("  got      %p", got);
+          $display("  expected %p", expected);
+        end
+        check(got === expected, "SAD beat matches the region walk");
+        if (!expected.first) check(last_beat_cycle == cycle - 1, "beats of a pass back to back");
+        if (expected.lanes != 4'b1111) partial_beats++;
+        last_beat_cycle = cycle;
+        beats_checked++;
+        beat_index++;
+        if (beat_index == searches[beat_search].beats.size()) begin
+          beat_search++;
+          beat_index = 0;
+        end
+      end
+    end
+  end
+
+  // agg ready, low in random stretches in the stall phase
+  always @(posedge clk) begin
+    if (!rst_n || !phase_active || !phase.agg_stall) begin
+      agg_ready <= 1'b1;
+      agg_low_left = 0;
+    end else if (agg_low_left == 0) begin
+      agg_ready <= 1'b1;
+      if (random_range(0, 99) < 10) begin
+        agg_ready <= 1'b0;
+        agg_low_left = random_range(1, 60);
+      end
+    end else begin
+      agg_low_left--;
+      if (agg_low_left == 0) agg_ready <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !abort && phase_active && !agg_ready) begin
+      check(!dut.start && !block_ready, "no search starts while agg is not ready");
+      if (dut.prep_valid_q && dut.filled && dut.context_free && dut.outstanding_room) begin
+        agg_blocked++;
+      end
+    end
+  end
+
   // Watchdog
   longint phase_start;
   always @(posedge clk) begin
@@ -902,9 +1011,11 @@ module tb_wme_ime;
         filled_seq[ring_window[ring]] <= seq_t'(phase.seq_base[ring] + ring_filled[ring]);
       end
     end
-    cmd_next   = 0;
+    cmd_next = 0;
     block_next = 0;
-    done_next  = 0;
+    done_next = 0;
+    beat_search = 0;
+    beat_index = 0;
     read_log.delete();
     read_cycle_log.delete();
     phase_start = cycle;
@@ -938,7 +1049,7 @@ module tb_wme_ime;
       @(posedge clk);
       for (int wait_cycle = 0; wait_cycle < 50; wait_cycle++) begin
         @(posedge clk);
-        if (window_read_valid || result_valid || done_valid || !idle) quiet = 0;
+        if (window_read_valid || result_valid || done_valid || sad_valid || !idle) quiet = 0;
       end
       check(quiet == 1, "idle and silent after the abort");
       $display("  %s: abort after %0d reads, %0d of %0d results checked", phase.name,
@@ -947,6 +1058,7 @@ module tb_wme_ime;
       repeat (20) @(posedge clk);
       check(idle, "idle after the phase");
       check(done_next == search_count, "one done per search");
+      check(beat_search == search_count && beat_index == 0, "every region read sent its beat");
       if (phase.back_to_back) check_back_to_back();
       $display("  %s: %0d searches checked, %0d cycles", phase.name, search_count,
                cycle - phase_start);
@@ -984,6 +1096,7 @@ module tb_wme_ime;
     setup.prefill = 1'b0;
     setup.back_to_back = 1'b0;
     setup.abort = 1'b0;
+    setup.agg_stall = 1'b0;
     return setup;
   endfunction
 
@@ -1013,6 +1126,10 @@ module tb_wme_ime;
     saturated_indices = 0;
     wrapped_reads = 0;
     bank_waits = 0;
+    beats_checked = 0;
+    partial_beats = 0;
+    agg_blocked = 0;
+    agg_ready = 1'b1;
     reset_dut();
 
     // Random content, refinement inside a larger range, several jobs and two rings
@@ -1216,6 +1333,17 @@ module tb_wme_ime;
     setup.jobs = 2;
     start_phase(setup);
 
+    // agg holds its ready low in stretches, so prepared searches wait for it
+    setup = default_phase("agg stalls");
+    setup.jobs = 2;
+    setup.searches = 40;
+    setup.cmd_percent = 100;
+    setup.block_percent = 100;
+    setup.ready_percent = 100;
+    setup.fill_percent = 80;
+    setup.agg_stall = 1'b1;
+    start_phase(setup);
+
     // Coverage of the key levels and corner cases
     $display("coverage: %0d cost ties, %0d magnitude ties, %0d vertical ties, %0d edge bests,",
              cost_ties, magnitude_ties, vertical_ties, edge_bests);
@@ -1228,6 +1356,10 @@ module tb_wme_ime;
     check(saturated_indices > 0, "saturated table indices covered");
     check(wrapped_reads > 0, "reads across the ring end covered");
     check(bank_waits > 0, "wait for a table bank still in use covered");
+    $display("  %0d SAD beats checked, %0d with masked lanes, %0d cycles of start held by agg",
+             beats_checked, partial_beats, agg_blocked);
+    check(partial_beats > 0, "beats with masked lanes covered");
+    check(agg_blocked > 0, "searches held back by agg covered");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
