@@ -157,11 +157,16 @@ switch $unit {
   }
   wme_ime {
     budget_inputs filled_seq_i $direct_time
+    # agg's ready comes straight from its register and gates the search start
+    budget_inputs agg_ready_i $direct_time
     # A search that needs a new block starts when cur's block is valid
     budget_outputs block_ready_o $follow_time
   }
   wme_fme {
     budget_inputs result_ready_i $follow_time
+  }
+  wme_agg {
+    budget_outputs ready_o $direct_time
   }
   wme_bip {
     # The result ready follows the record ready of wdma
