@@ -602,3 +602,307 @@ wme_wdma
 wdma queues records and completion entries, writes them on one AXI ID, counts write
 responses per job, keeps the written-row watermark of each job slot, and sums the
 costs reported in the completion entry.
+
+Partition aggregation (wme_agg)
+-------------------------------
+
+``wme_agg`` turns the 16x16 SADs that ime computes over each refinement region into
+the nine area partitions of every 64x64 area and writes one area record per area and
+search to wdma. Its input is a stream of SAD beats, four candidates of one block a
+cycle, and it never pushes back on that stream. Only one block streams at a
+time, so one set of close logic serves every search. Per search the unit keeps a few
+registers, and everything else lives in RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``sad_valid_i``, ``sad_i``
+     - in
+     - Beats of the region passes from ime, no ready
+   * - ``ready_o``
+     - out
+     - Registered. ime starts a search only while it is high
+   * - ``area_valid_o``, ``area_ready_i``, ``area_o``
+     - out, in, out
+     - Area records to wdma, ``area_o`` and the valid straight from registers
+   * - ``job_table_i``, ``job_aggregate_i``
+     - in
+     - Picture size, lambda and record field addresses by slot. Beats of a slot whose
+       aggregate bit is clear are dropped at the input
+   * - ``engine_cfg_i``
+     - in
+     - The vector-cost table
+   * - ``abort_i``, ``idle_o``
+     - in, out
+     - Abort drops everything. Idle is high once nothing is in flight (see
+       `Abort and idle`_)
+
+Blocks and areas
+~~~~~~~~~~~~~~~~
+
+Everything about a beat's block follows from (bx, by) and the job's ``bw`` and ``bh``.
+The block lies in area (bx >> 2, by >> 2), in the top stripe of the area when
+``by[1]`` is 0 and in the left quadrant when ``bx[1]`` is 0. Within its quadrant the
+block is number ``{bx[0], by[0]}``, so the walk order brings the blocks of a quadrant
+as numbers 0, 1, 2 and 3. A quadrant is complete when all four of its blocks exist,
+and only complete quadrants touch the maps. The stripe of an area closes at its last
+walked block, the one with ``bx[1:0] == 3`` or ``bx == bw - 1`` and with ``by[0] == 1``
+or ``by == bh - 1``. A top stripe's close writes the carried entry of the area. A
+bottom stripe's close writes the record, and so does a top stripe's close when
+``4r + 2 >= bh`` and the area has no bottom stripe. Areas cut by the right or bottom
+edge are written the same way, with the partitions whose blocks are missing invalid.
+
+Quadrant maps
+~~~~~~~~~~~~~
+
+Each search has two maps, one for left and one for right quadrants. A map covers the
+region of the quadrant's block 0, ``w = 2 rx + 1`` columns by ``2 ry + 1`` rows, and is
+split into four banks by column: vector column c of row y is in bank ``c mod 4`` at
+word ``y * ceil(w / 4) + c / 4``. The largest region within the 1,225-candidate limit
+needs 343 words per bank (25 by 49 vectors, 7 words a row for 49 rows). Lane l of a
+beat sits at column ``vector.x + l - origin.x``, so the four lanes always fall in four
+different banks and the bank of lane 0 rotates with the block's offset from the
+quadrant's first block.
+
+Block 0 writes its SADs. Blocks 1, 2 and 3 add theirs to the map where the vector lies
+in the intersection of the regions of the quadrant's blocks so far, so block 3 ends
+with the 32x32 SAD in the map and in its lane. We keep the intersection rectangle,
+the map origin and the cost predictor of block 0 per search and map. The first beat
+of a block narrows the rectangle and later beats read it, so no entry outside the
+intersection is ever read. Block 3 writes its sum back because the right quadrant
+needs the left quadrant's final SADs. While the right quadrant's block 3 streams, the
+left map is read at the same vectors wherever they lie in both final intersections,
+which gives the 64x32 SAD ``TL(v) + TR(v)`` in the top stripe and ``BL(v) + BR(v)``
+in the bottom stripe. The left map of the next area is written only by beats that
+come later in the stream, and every write lands after every earlier read, so these
+reads always see the finished left quadrant.
+
+RAM packing and forwarding
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The four searches of a map bank share one RAM word, 4 x 18 bits, so there are eight
+RAMs of 343 x 72 bits. ``wme_ram_1r1w`` maps each to six 128 x 64 register files, 48 in
+all, against 96 with one RAM per search, map and bank. We do not use a write mask.
+Every access reads the whole word, changes its own search's entry and writes the
+whole word back three cycles after the read. A masked write would leave the other
+three entries to the RAM, but a read of another search in the cycle of that write
+returns an undefined word, and its entry cannot be recovered. With whole-word writes
+the word in flight is always the latest one, so forwarding it covers that case too.
+
+An access is read from the RAM at stage 5. The data returns at stage 6 and is
+registered there, the entry is added to at stage 7 and the word is written at stage
+8. The register keeps the register file's output delay and the add in separate
+cycles. When the RAM data returns, the three accesses ahead of it still have their
+writes in flight:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access ahead
+     - Its word, when the RAM data returns
+     - Forwarded
+   * - Three
+     - Written in the read cycle, so the RAM returned it undefined. Held one more
+       cycle as the late word
+     - Into the read register
+   * - Two
+     - In the write register
+     - Into the read register
+   * - One
+     - Being summed, in the write register a cycle later
+     - At the add
+
+Each address compare is made a cycle before its select and registered, so the data
+stages only select. The read stage also picks the access's own entry out of the word
+(zero for block 0, which writes without adding), so the add starts from a register
+and the search select of the word runs beside it. Where the access one ahead summed
+the same entry of the same word, its sum is taken from the value register that feeds
+the closes. The case this serves is a single-reference job whose refinements follow
+each other directly: block (x, y + 1) streams vector v one to three cycles after
+block (x, y) did, and reads the sum that block (x, y) has not yet written. A
+simulation check in ``wme_agg_bank`` compares every forwarded entry with a model of
+the entries in access order.
+
+The RAM enables are the valids of the read and write stages, which are reset. The
+write address register is not, so after reset it can hold an address past the end of
+the map, but only while the write valid is low.
+
+Closes
+~~~~~~
+
+The lanes of a quadrant's block 3 give the 32x32 key of each vector, cost and then
+magnitude, y and x as in ``wme_pkg::make_key`` with a 21-bit cost. Two compare stages
+reduce the four lanes and a third keeps the running minimum. The vector cost
+``(lambda * (COST_TABLE[dx] + COST_TABLE[dy]) + 8) >> 4`` is formed in five stages per
+lane, against the quadrant's own predictor and against the left quadrant's, from the
+table in ``engine_cfg_i`` and the lambda of the beat's slot. The products are exact,
+so it equals the specification's sum of two lambda table entries.
+
+During the right quadrant's block 3 each lane also keeps its four least 64x32 keys
+in a sorted list, which takes one compare per entry and a shift in one cycle. After
+the block's last beat the four lane lists are merged in six stages into the best
+four in key order. In the top stripe that is the carried list L, and its head is the
+64x32 top result. In the bottom stripe the head is the 64x32 bottom result.
+
+The top stripe of area (a, r) leaves a carried entry for its bottom stripe in a RAM
+of 4 searches x 64 area columns (``Cfg.MaxWidth`` / 64) of 491 bits, 16 register
+files:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Contents
+   * - ``count``
+     - Vectors in L, ``min(4, |C(1)|)``, zero when the 64x32 top is invalid
+   * - ``list[k].vector``
+     - Vector k of L, quarter pel
+   * - ``list[k].cost``
+     - Its 64x32 top cost, ``TL + TR + mvcost(P(4a, 4r))``
+   * - ``list[k].left_cost``
+     - ``TL + mvcost(P(4a, 4r))``, the 32x64 left cost less BL
+   * - ``list[k].right_cost``
+     - ``TR + mvcost(P(4a + 2, 4r))``, the 32x64 right cost less BR
+   * - ``top_left``, ``top_right``
+     - The 32x32 top-left and top-right results: vector, cost and valid
+
+The bottom stripe reads the entry with the first beat of each bottom quadrant's
+block 3 and of its close. As those quadrants close, each lane is compared with the
+carried vectors. The bottom-left close adds BL(k) to the 64x32 top cost and to the
+left base and keeps the two sums per search until the bottom-right close. That close
+adds BR(k) to the first sum and to the right base, which gives the 64x64 cost of the
+vectors in both bottom intersections, the 32x64 left cost of those in the left one
+and the 32x64 right cost of those in the right one. Two compare stages pick each
+partition's least key among at most four vectors, so no RAM is searched after a
+stream.
+
+Stages
+~~~~~~
+
+Stage 0 is the input register, and the beat moves one stage a cycle. The record of a
+block's last beat is queued at stage 22, 23 cycles after the beat arrived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Place of the block in its area, close flags
+   * - 1
+     - Region corners, lane vectors, map words per row
+   * - 2
+     - Quadrant state of the search: intersection, origin, predictor
+   * - 3
+     - Lanes inside the intersections, offsets into both maps
+   * - 4 and 5
+     - Row start and lane words, rotated into bank accesses at the RAM address
+       register, vector costs start
+   * - 6 to 8
+     - RAM data registered with the older forwards, add with the newest, write back
+   * - 9 and 10
+     - Map values in lane order, 64x32 SADs, costs and keys, lane lists
+   * - 11 to 14
+     - Lane reduction, running 32x32 minimum, its result
+   * - 11 to 17
+     - Merge of the lane lists
+   * - 17
+     - Left results per search, carried entry written by a top close or read by a
+       bottom block
+   * - 18 to 20
+     - Carried vectors compared with the lanes, bottom sums, per-search bottom-left sums
+   * - 21 and 22
+     - Least 64x64 and 32x64 keys, address and record
+
+The left results per search and the carried RAM are written and read at stage 17, in
+stream order, and a bottom stripe's first read of its entry comes at least one beat
+after the top close that wrote it. The bottom-left sums are written at stage 20 and
+read from stage 19 on, which is safe because the bottom-right close follows the
+bottom-left close by at least three blocks. So nothing is read before it is written.
+
+Queue and ready
+~~~~~~~~~~~~~~~
+
+Records leave in close order through a queue of ``Cfg.AreaQueueDepth`` entries, a FIFO
+of one entry fewer and an output register, which keeps ``area_o`` and its valid
+straight from flops. The default depth is 6. Six records of 555 bits are 3,330 bits
+of flops, and eight would be 4,440 bits, past the 4,096 bits that we allow in flops.
+
+The stream has no ready, so a record must find a place whenever it reaches the
+queue. A block that will write a record reserves a place with its first beat, and a
+reservation becomes an entry when the record is queued. ime may hold three started
+searches whose passes have not begun, and one more first beat can arrive before
+``ready_o`` falls, so ``ready_o`` is high only while the queued records, the
+reservations and any first beat arriving leave four places free:
+
+.. code-block:: text
+
+   ready = queued + reserved + arriving + 3 + 1 <= AreaQueueDepth
+
+``ready_o`` is a register. It is low in the cycle after one in which the queued
+records, the reservations (with one made in that cycle) and an arriving first beat
+come to more than two. Every first beat counts as arriving, whether its block writes
+a record or not. With the default depth, at most two record closes are in flight
+while ``ready_o`` is high, and the searches that ime started before it fell can bring
+that to six.
+
+A record close holds its place from its first beat until wdma takes the record. The
+record reaches the queue 23 cycles after the block's last beat and, with
+``area_ready_i`` high, is taken from the output register 25 cycles after it. For
+``ready_o`` a close with a pass of L beats therefore counts in the L + 24 cycles from
+the one after its first beat, and ``ready_o`` falls when the first beat of a third
+close arrives within L + 23 cycles of the first beat of the oldest one.
+
+The four searches of an area's last walked block follow each other in the stream,
+and each writes a record. With their passes of L beats back to back, the third first
+beat comes 2L cycles after the first, so ``ready_o`` falls for passes of 23 beats or
+fewer. It is then low for 24 - L cycles at the third close and again at the fourth,
+24 cycles in all for passes of 12 beats or fewer. For example a region of ±4 by ±2
+(5 rows of 3 groups, 15 beats) holds ``ready_o`` low for twice 9 cycles, and one of
+±8 by ±2 (5 rows of 5 groups, 25 beats) never lowers it. ime starts no search while
+``ready_o`` is low, and whether the SAD array loses cycles then depends on how many
+started searches ime still holds. The top-level performance tests with aggregation on
+every job (``top_perf_agg_*``) measure any effect on throughput. A depth of 8 would
+keep ``ready_o`` high through all four closes, at the cost in flops given above.
+Assertions check that no record ever finds the queue full and that every record
+close had its place reserved.
+
+Abort and idle
+~~~~~~~~~~~~~~
+
+While ``abort_i`` is high every stage, bank access, reservation and queued record is
+dropped and ``ready_o`` is low. ime's beat output is a register, so a beat can still
+arrive in the first cycle of an abort. Like every beat during the abort it is
+dropped before stage 0 and leaves no state, so the unit is idle after one cycle of
+abort. The output register drops its record in the first cycle of the abort, in
+which wdma takes none. Map contents, intersections and carried entries need no
+clearing, because the first block of every quadrant and the top stripe of every area
+write them before they are read.
+
+``idle_o`` is high when no beat is in the pipeline, no record close is in progress
+and the record queue is empty. A record close is in progress from its block's first
+beat until its record is queued. Areas that wait for the beats of a later stripe
+hold state in the carried RAM and in per-search registers, but they are not work in
+progress, because nothing more happens to them without new beats and an abort
+discards them. So ``idle_o`` can be high between the stripes of a job.
+
+Synthesis of ``wme_agg`` alone (the script of ``make synth`` with ``wme_agg`` as the
+top and the constraints of ``syn/layout/wme_unit.sdc``, 2080 ps at the slow corner)
+gives 76,087 cells, of which 22,019 are registers, an area of 29,465 square microns
+and 64 register-file macros: 48 for the maps and 16 for the carried entries.
+
+Between registers the layout estimate meets 2080 ps with at least 28 ps to spare,
+because synthesis spends the rest of the period on area. With the period cut to
+1980 ps in a copy of the constraints, the worst register-to-register path still has
+45 ps of slack, so these paths have about 145 ps in hand. The longest are the capture
+sums of the bottom stripe and the lane lists. The bank add, which starts from
+registers, is not among them.
+
+The estimate misses the clock by 40 ps on one path, from the ``ready_o`` register to
+its port. ``ready_o`` has the 400 ps budget of a direct output, and after the clock
+uncertainty and the estimated clock tree of about 230 ps the port must be driven
+about 105 ps after the register's clock edge. The register and its output inverter
+take about 135 ps.
