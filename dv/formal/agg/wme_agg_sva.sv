@@ -1,0 +1,249 @@
+// Concurrent assertions of partition aggregation, twins of the wme_agg formal job
+module wme_agg_sva #(
+    parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg,
+    localparam int unsigned AreaColumns = (Cfg.MaxWidth + 63) / 64,
+    localparam int unsigned AreaRows = (Cfg.MaxHeight + 63) / 64,
+    localparam int unsigned Areas = AreaColumns * AreaRows
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Ports of the design. The checker reads the block, search and flags of a beat and
+    // the slot and address of a record.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wme_pkg::job_entry_t  [wme_pkg::JobSlots-1:0] job_table_i,
+    input logic                 [wme_pkg::JobSlots-1:0] job_aggregate_i,
+    input logic                                         sad_valid_i,
+    input wme_pkg::sad_beat_t                           sad_i,
+    input logic                                         ready_o,
+    input logic                                         area_valid_o,
+    input logic                                         area_ready_i,
+    input wme_pkg::area_record_t                        area_o,
+    input logic                                         abort_i,
+    input logic                                         idle_o,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Record close and queue room
+    input logic record_valid,
+    input logic push_ready
+);
+
+  import wme_pkg::*;
+
+  // Beats to records through the whole pipeline, and time to empty a full queue
+  localparam int unsigned Drain = 24 + Cfg.AreaQueueDepth;
+
+  typedef struct {
+    bit found;
+    int search;
+    int area;
+  } record_id_t;
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  function automatic int blocks_of(int pels);
+    return (pels + BlockSize - 1) / BlockSize;
+  endfunction
+
+  function automatic int areas_of(int blocks);
+    return (blocks + AreaBlocks - 1) / AreaBlocks;
+  endfunction
+
+  // Closes and taken records of the current job of each slot. The harness walks the
+  // jobs itself; here the closes are read from the beats.
+  bit closed_q[JobSlots][NumSearches][Areas];
+  bit emitted_q[JobSlots][NumSearches][Areas];
+  int pending_q[JobSlots];
+  bit final_known_q[JobSlots];
+  int final_search_q[JobSlots];
+  int final_area_q[JobSlots];
+
+  // A beat's close
+  int beat_bw;
+  int beat_bh;
+  int beat_aw;
+  int beat_area;
+  bit close_now;
+
+  always_comb begin
+    int area_x;
+    int area_y;
+    beat_bw = blocks_of(int'(job_table_i[sad_i.slot].job.width));
+    beat_bh = blocks_of(int'(job_table_i[sad_i.slot].job.height));
+    beat_aw = areas_of(beat_bw);
+    area_x = int'(sad_i.bx) / AreaBlocks;
+    area_y = int'(sad_i.by) / AreaBlocks;
+    beat_area = area_y * beat_aw + area_x;
+    close_now = sad_valid_i && sad_i.last && job_aggregate_i[sad_i.slot] && !abort_i &&
+        int'(sad_i.bx) == ((4 * area_x + 3 < beat_bw - 1) ? 4 * area_x + 3 : beat_bw - 1) &&
+        int'(sad_i.by) == ((4 * area_y + 3 < beat_bh - 1) ? 4 * area_y + 3 : beat_bh - 1);
+  end
+
+  // The record's search and area from its address. Search fields may lie anywhere, so
+  // a search whose record is still due is preferred.
+  /* verilator lint_off UNUSEDSIGNAL */  // the record's data is not needed
+  function automatic record_id_t find_record(area_record_t record);
+    record_id_t id;
+    int bw;
+    int bh;
+    longint line;
+    id = '{found: 1'b0, search: 0, area: 0};
+    bw = blocks_of(int'(job_table_i[record.slot].job.width));
+    bh = blocks_of(int'(job_table_i[record.slot].job.height));
+    line = longint'(record.addr) >> 6;
+    if (record.addr[5:0] != '0) return id;
+    for (int search = 0; search < NumSearches; search++) begin
+      longint first;
+      first = longint'(job_table_i[record.slot].job.record_addr[search]) + bw * bh;
+      if (line >= first && line < first + areas_of(bw) * areas_of(bh)) begin
+        if (!id.found || (closed_q[record.slot][search][int'(line - first)] &&
+                          !emitted_q[record.slot][search][int'(line - first)])) begin
+          id = '{found: 1'b1, search: search, area: int'(line - first)};
+        end
+      end
+    end
+    return id;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic take;
+  record_id_t taken;
+  bit taken_closed;
+  bit taken_emitted;
+  bit taken_final;
+  int pending_total;
+
+  assign take = area_valid_o && area_ready_i && !abort_i;
+
+  always_comb begin
+    taken = find_record(area_o);
+    taken_closed = taken.found && closed_q[area_o.slot][taken.search][taken.area];
+    taken_emitted = taken.found && emitted_q[area_o.slot][taken.search][taken.area];
+    taken_final = taken.found && final_known_q[area_o.slot] &&
+        taken.search == final_search_q[area_o.slot] && taken.area == final_area_q[area_o.slot];
+    pending_total = 0;
+    for (int slot = 0; slot < JobSlots; slot++) pending_total += pending_q[slot];
+  end
+
+  // Pending records of each slot after this cycle
+  int pending_next[JobSlots];
+  logic abort_q;
+
+  always_comb begin
+    pending_next = pending_q;
+    if (close_now) pending_next[sad_i.slot]++;
+    if (take && taken_closed) pending_next[area_o.slot]--;
+    if (take && area_o.last) pending_next[area_o.slot] = 0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) abort_q <= 1'b0;
+    else abort_q <= abort_i;
+  end
+
+  // An abort clears the state in its first cycle, and a reset in every cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni || (abort_i && !abort_q)) begin
+      foreach (closed_q[slot, search, area]) begin
+        closed_q[slot][search][area]  <= 1'b0;
+        emitted_q[slot][search][area] <= 1'b0;
+      end
+      pending_q <= '{default: 0};
+      final_known_q <= '{default: 1'b0};
+    end else if (!abort_i) begin
+      if (close_now) closed_q[sad_i.slot][sad_i.search][beat_area] <= 1'b1;
+      if (sad_valid_i && sad_i.job_last && job_aggregate_i[sad_i.slot]) begin
+        final_known_q[sad_i.slot] <= 1'b1;
+        final_search_q[sad_i.slot] <= int'(sad_i.search);
+        final_area_q[sad_i.slot] <= beat_area;
+      end
+      if (take && taken_closed) emitted_q[area_o.slot][taken.search][taken.area] <= 1'b1;
+      // The job of the slot ends with its last record
+      if (take && area_o.last) begin
+        for (int search = 0; search < NumSearches; search++) begin
+          for (int area = 0; area < Areas; area++) begin
+            closed_q[area_o.slot][search][area]  <= 1'b0;
+            emitted_q[area_o.slot][search][area] <= 1'b0;
+          end
+        end
+        final_known_q[area_o.slot] <= 1'b0;
+      end
+      pending_q <= pending_next;
+    end
+  end
+
+  // Quiet cycles: no beat, no abort and wdma ready
+  int quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) quiet_q <= 0;
+    else if (sad_valid_i || abort_i || !area_ready_i) quiet_q <= 0;
+    else if (quiet_q < Drain) quiet_q <= quiet_q + 1;
+  end
+
+  // Environment of the harness, checked on the stimulus
+  quiet_in_abort :
+  assert property (abort_i |-> !sad_valid_i);
+  abort_until_idle :
+  assert property ($fell(abort_i) |-> $past(idle_o));
+  close_once :
+  assert property (close_now |-> !closed_q[sad_i.slot][sad_i.search][beat_area]);
+
+  for (genvar slot = 0; slot < JobSlots; slot++) begin : gen_slot
+    entry_of_free_slot :
+    assert property (pending_q[slot] != 0 && !abort_i |->
+        $stable(job_aggregate_i[slot]) && $stable(job_table_i[slot].job.width) &&
+        $stable(job_table_i[slot].job.height) && $stable(job_table_i[slot].job.record_addr));
+  end
+
+  // Every record taken is one the walk closed, at most once, with last on the job's
+  // final record only, and that one after every other record of the job
+  record_closed :
+  assert property (take |-> taken_closed);
+  record_once :
+  assert property (take |-> !taken_emitted);
+  record_last :
+  assert property (take |-> area_o.last == taken_final);
+  last_after_all :
+  assert property (take && area_o.last |-> pending_q[area_o.slot] == 1);
+
+  // Nothing is lost: once quiet, or idle, every closed record has been taken
+  drained :
+  assert property (quiet_q == Drain |-> pending_total == 0);
+  idle_drained :
+  assert property (idle_o |-> pending_total == 0);
+
+  // Ready keeps a place in the queue for every record
+  queue_room :
+  assert property (record_valid && !abort_i |-> push_ready);
+
+  // Reachability
+  cover_second_area :
+  cover property (take && taken_closed && taken.area == 1);
+  cover_job_last :
+  cover property (take && area_o.last && taken_final);
+  cover_queue_full :
+  cover property (!ready_o && !push_ready);
+
+endmodule
+
+bind wme_agg wme_agg_sva #(
+    .Cfg(Cfg)
+) u_sva (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .job_table_i(job_table_i),
+    .job_aggregate_i(job_aggregate_i),
+    .sad_valid_i(sad_valid_i),
+    .sad_i(sad_i),
+    .ready_o(ready_o),
+    .area_valid_o(area_valid_o),
+    .area_ready_i(area_ready_i),
+    .area_o(area_o),
+    .abort_i(abort_i),
+    .idle_o(idle_o),
+    .record_valid(record_valid),
+    .push_ready(push_ready)
+);
