@@ -6,7 +6,8 @@ FILES := rtl/wme.f
 BUILD := build
 TESTS := dv/tests.list
 PERF_LOGS := top_perf_top_41 top_perf_top_c_42 top_perf_top_nopair_43 top_perf_small_44 \
-	top_perf_occupancy_45
+	top_perf_occupancy_45 top_perf_agg_top_47 top_perf_agg_small_48 top_perf_agg_occupancy_49 \
+	top_perf_agg_top_nopair_50
 VERILATOR ?= verilator
 SLANG ?= slang
 
@@ -46,7 +47,7 @@ synth:
 	$(SYNTH_RUN) $(TOP) $(FILES) syn/wme_top.sdc $(BUILD)/synth
 
 # Layout of each unit at full size (UNIT=wme_cur for one), then the table of all
-UNITS := wme_ctl wme_sched wme_rdma wme_wdma wme_swm wme_cur wme_mvp wme_ime wme_fme wme_bip
+UNITS := wme_ctl wme_sched wme_rdma wme_wdma wme_swm wme_cur wme_mvp wme_ime wme_fme wme_bip wme_agg
 pnr:
 	status=0; for unit in $(or $(UNIT),$(UNITS)); do $(PNR_RUN) $$unit $(BUILD)/$$unit || status=1; done; \
 	python3 syn/layout/report.py $(addprefix $(BUILD)/,$(or $(UNIT),$(UNITS))) && exit $$status

@@ -9,4 +9,5 @@
 -f rtl/ime/files.f
 -f rtl/fme/files.f
 -f rtl/bip/files.f
+-f rtl/agg/files.f
 rtl/wme_top.sv

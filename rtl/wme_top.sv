@@ -1,7 +1,8 @@
 // Watzmann-ME top level. Jobs come from the descriptor ring through ctl; sched
 // walks each job in stripes and issues one search per block and reference, which
-// flows through mvp, ime, fme and bip in order to a record written by wdma. The
-// read and write halves of the AXI4 master are driven by rdma and wdma.
+// flows through mvp, ime, fme and bip in order to a record written by wdma. agg
+// sums ime's 16x16 SADs into the large partitions and sends area records to wdma.
+// The read and write halves of the AXI4 master are driven by rdma and wdma.
 module wme_top #(
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg,
     parameter type axi_req_t = wme_pkg::axi_req_t,
@@ -25,6 +26,7 @@ module wme_top #(
 
   // Shared state
   job_entry_t [JobSlots-1:0] job_table;
+  logic [JobSlots-1:0] job_aggregate;
   engine_cfg_t engine_cfg;
   block_coord_t [JobSlots-1:0] watermark;
   logic abort;
@@ -93,6 +95,14 @@ module wme_top #(
   logic record_ready;
   record_t record;
 
+  // Partition aggregation
+  logic sad_valid;
+  sad_beat_t sad;
+  logic agg_ready;
+  logic area_valid;
+  logic area_ready;
+  area_record_t area;
+
   // Write side
   logic completion_valid;
   logic completion_ready;
@@ -115,6 +125,7 @@ module wme_top #(
   logic ime_idle;
   logic fme_idle;
   logic bip_idle;
+  logic agg_idle;
   logic units_idle;
 
   // AXI halves
@@ -124,7 +135,7 @@ module wme_top #(
   axi_req_t write_mem_req;
 
   assign units_idle = sched_idle && rdma_idle && wdma_idle && swm_idle && cur_idle && mvp_idle &&
-      ime_idle && fme_idle && bip_idle;
+      ime_idle && fme_idle && bip_idle && agg_idle;
 
   always_comb begin
     mem_req_o = write_mem_req;
@@ -144,6 +155,7 @@ module wme_top #(
       .reg_rsp_o(reg_rsp_o),
       .irq_o(irq_o),
       .job_table_o(job_table),
+      .job_aggregate_o(job_aggregate),
       .engine_cfg_o(engine_cfg),
       .job_start_valid_i(job_start_valid),
       .job_start_slot_i(job_start_slot),
@@ -319,6 +331,9 @@ module wme_top #(
       .result_o(ime_result),
       .done_valid_o(ime_done_valid),
       .done_o(ime_done),
+      .sad_valid_o(sad_valid),
+      .sad_o(sad),
+      .agg_ready_i(agg_ready),
       .array_busy_o(array_busy),
       .abort_i(abort),
       .idle_o(ime_idle)
@@ -364,6 +379,24 @@ module wme_top #(
       .idle_o(bip_idle)
   );
 
+  wme_agg #(
+      .Cfg(Cfg)
+  ) u_agg (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .job_table_i(job_table),
+      .job_aggregate_i(job_aggregate),
+      .engine_cfg_i(engine_cfg),
+      .sad_valid_i(sad_valid),
+      .sad_i(sad),
+      .ready_o(agg_ready),
+      .area_valid_o(area_valid),
+      .area_ready_i(area_ready),
+      .area_o(area),
+      .abort_i(abort),
+      .idle_o(agg_idle)
+  );
+
   wme_wdma #(
       .Cfg(Cfg),
       .axi_req_t(axi_req_t),
@@ -374,6 +407,9 @@ module wme_top #(
       .record_valid_i(record_valid),
       .record_ready_o(record_ready),
       .record_i(record),
+      .area_valid_i(area_valid),
+      .area_ready_o(area_ready),
+      .area_i(area),
       .completion_valid_i(completion_valid),
       .completion_ready_o(completion_ready),
       .completion_i(completion),
@@ -381,6 +417,7 @@ module wme_top #(
       .completion_done_resp_o(completion_done_resp),
       .job_start_valid_i(job_start_valid),
       .job_start_slot_i(job_start_slot),
+      .job_start_aggregate_i(job_aggregate[job_start_slot]),
       .job_done_valid_o(job_done_valid),
       .job_done_o(job_done),
       .watermark_o(watermark),
