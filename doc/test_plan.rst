@@ -339,12 +339,66 @@ ones expected to hit the row's points; other tests may hit them as well.
        hang_lead2_u3c1u3, hang_lead3_u3c1u3, hang_lead0_c1u4c2, hang_lead1_c1u4c2,
        hang_lead2_c1u4c2, hang_lead3_c1u4c2 (``+test=hang_lead_...`` with ``+lead=0``
        to ``3``), hang_random, hang_triples
+   * - Partition aggregation on the GOP-8 ladder and on the clip ladder, every area
+       record of every search scored against the model
+     - ``aggregate_four_searches``
+     - agg_ladder, agg_gop, agg_pair, agg_random
+   * - Aggregation in a merged ±96 P job, and full search at ±24 by ±12 and ±12 by ±24
+       (1,225 candidates)
+     - none
+     - agg_merged, agg_full
+   * - Refinement regions of consecutive blocks offset by 2rx and 2ry, so an area
+       partition has one candidate or none; the test predicts the valid bits itself
+     - ``area_empty_candidates``, ``area_short_list``
+     - agg_regions, agg_random
+   * - Area records at the right and bottom edge: 1080, 540 and 2160 rows, bh mod 4 of
+       1, 2 and 3, bw mod 4 of 1, 2 and 3, 992 columns
+     - ``area_right_edge``, ``area_bottom_edge``
+     - agg_heights, agg_tall, agg_widths
+   * - Producer and consumer with aggregation, the consumer overlapping the producer's
+       last columns
+     - none
+     - agg_chain
+   * - Abort after 6, 20 and 40 records and a read error in mid-stripe with
+       aggregation, each followed by a clean aggregating job
+     - none
+     - agg_abort_top, agg_abort_bottom, agg_abort_last, agg_read_error
+   * - Jobs back to back that switch aggregation on and off
+     - ``aggregate_then_plain``, ``plain_then_aggregate``
+     - agg_toggle
+   * - Validation reasons 13 and 14, their order against the earlier rules, exactly
+       1,225 candidates accepted
+     - ``reason_aggregate_level``, ``reason_aggregate_region``
+     - agg_validation
+   * - Throughput, occupancy and traffic with aggregation on every job, beside the same
+       figures with it off
+     - none
+     - perf_agg_top, perf_agg_small, perf_agg_occupancy, perf_agg_top_nopair
 
 The measurement tests check their records against the model like every other test
 and print their figures; ``dv/perf/project.py`` projects them to the full ladder and
 fails when a target is missed (85% of 480 MHz, 90% occupancy, 30% fewer reference
 bytes for Level C+ than Level C and 20% fewer for pairing). The throughput,
 occupancy and ladder tests on the small clips print figures only.
+
+Aggregation unit testbench
+--------------------------
+
+``tb_wme_agg`` drives wme_agg alone and plays ime. It walks each job in the walk
+order, gives every block a region and a 16x16 SAD for every region vector from a
+seeded hash or a directed pattern (all equal, a single minimum, mirrored ties), and
+streams the beats at full rate, one per cycle with no gap inside a pass and often
+none between passes. Its own model computes the area records from the specification,
+and every record is checked field by field, each (job, search, area) exactly once,
+with the last flag on the job's final record only. The runs cover every residue of
+bw and bh modulo four, regions up to 1,225 candidates, back-to-back passes of one
+search (so the same vector streams a cycle apart), single-vector and empty
+intersections, four searches in flight, jobs with and without aggregation, aborts in
+mid-stream and long stretches of write backpressure. It prints its own counters (empty
+intersection, list below four, a repeat of one vector within three cycles, right and
+bottom edge closes, four searches open) and fails when one of them is zero. ready_o
+must stay high while passes start at least 32 cycles apart, and may drop in a dense
+phase of short passes, where the test checks that no search starts while it is low.
 
 Reading of the specification
 ----------------------------

@@ -1,15 +1,20 @@
 #!/usr/bin/env python3
 """Independent motion search for the model self-test.
 
-Generates crosscheck_expected.txt: the records of small jobs whose pictures are
-defined by formulas, computed straight from the interface specification.
+Generates crosscheck_expected.txt: the block and area records of small jobs whose
+pictures are defined by formulas, computed straight from the interface specification.
 """
+import functools
 import os
 
 RECIP = [0, 16384, 8192, 5461, 4096, 3277, 2731, 2341, 2048, 1820, 1638, 1489, 1365,
          1260, 1170, 1092, 1024]
 PARTS = [(0, 0, 16, 16), (0, 0, 16, 8), (0, 8, 16, 8), (0, 0, 8, 16), (8, 0, 8, 16),
          (0, 0, 8, 8), (8, 0, 8, 8), (0, 8, 8, 8), (8, 8, 8, 8)]
+# Area partitions as the block columns and rows they cover inside the area
+AREA_PARTS = [(range(4), range(4)), (range(4), range(2)), (range(4), range(2, 4)),
+              (range(2), range(4)), (range(2, 4), range(4)), (range(2), range(2)),
+              (range(2, 4), range(2)), (range(2), range(2, 4)), (range(2, 4), range(2, 4))]
 
 
 def ref_formula(kind, x, y):
@@ -32,17 +37,21 @@ def ceil_div(a, b):
 
 class Job:
     def __init__(self, w, h, cplus, frac, refs, taps, shift, length, rx, ry, srx, sry,
-                 lam, table, pred, temporal):
+                 lam, table, pred, temporal, aggregate=False, blocks=True, split=False):
         self.w, self.h, self.cplus, self.frac, self.refs = w, h, cplus, frac, refs
         self.taps, self.shift, self.length = taps, shift, length
         self.rx, self.ry, self.srx, self.sry = rx, ry, srx, sry
         self.lam, self.table, self.pred, self.temporal = lam, table, pred, temporal
+        self.aggregate, self.blocks, self.split = aggregate, blocks, split
 
     def ref(self, kind, x, y):
         return ref_formula(kind, clampv(x, 0, self.w - 1), clampv(y, 0, self.h - 1))
 
     def cur(self, x, y):
         x, y = min(x, self.w - 1), min(y, self.h - 1)
+        # With split, the lower half moves the other way and has no noise
+        if self.split and y >= 32:
+            return ref_formula(0, max(x - 3, 0), min(y + 2, self.h - 1))
         return (ref_formula(0, min(x + 2, self.w - 1), max(y - 1, 0)) + ((x ^ y) & 3)) & 255
 
     def used(self, k):
@@ -55,6 +64,8 @@ class Job:
     def rnd(self, v, s):
         return (v + (1 << (s - 1))) >> s if s > 0 else v
 
+    # Each sample is needed by many candidates and partitions
+    @functools.lru_cache(maxsize=None)
     def even(self, kind, a, b):
         x, y = a >> 2, b >> 2
         half_x, half_y = (a & 3) == 2, (b & 3) == 2
@@ -96,16 +107,24 @@ def scale_t(v, dist_cur, dist_src):
 
 def run(job):
     bw, bh = (job.w + 15) // 16, (job.h + 15) // 16
-    P = (scale_t(job.temporal[0], 1, 1), scale_t(job.temporal[1], 1, 1)) \
-        if job.pred & 0x80 else (0, 0)
+    # Temporal vectors are one for the job or one per block, at distance 1
+    preds = {}
+    for by in range(bh):
+        for bx in range(bw):
+            v = job.temporal(bx, by) if callable(job.temporal) else job.temporal
+            preds[(bx, by)] = (scale_t(v[0], 1, 1), scale_t(v[1], 1, 1)) \
+                if job.pred & 0x80 else (0, 0)
     rows = 2 if job.cplus else 1
     out = {}
+    regions = {}
     for r0 in range(0, bh, rows):
         nrows = min(rows, bh - r0)
         n, hgt, y0 = bw * nrows, 16 * nrows, 16 * r0
         R = (1 << 24) // n
-        ax = (P[0] * n * R) >> 24
-        ay = (P[1] * n * R) >> 24
+        ax = (sum(preds[(bx, by)][0] for by in range(r0, r0 + nrows) for bx in range(bw))
+              * R) >> 24
+        ay = (sum(preds[(bx, by)][1] for by in range(r0, r0 + nrows) for bx in range(bw))
+              * R) >> 24
         cx = 16 * ((ax + 32) >> 6)
         cy = 4 * ((ay + 8) >> 4)
         cx = clampv(cx, 16 * ceil_div(-job.rx - 15, 16),
@@ -115,6 +134,11 @@ def run(job):
         for by in range(r0, r0 + nrows):
             for bx in range(bw):
                 X0, Y0 = 16 * bx, 16 * by
+                P = preds[(bx, by)]
+                for kind in range(job.refs):
+                    regions[(kind, bx, by)] = region(job, kind, X0, Y0, cx, cy, P)
+                if not job.blocks:
+                    continue
                 recs = []
                 for kind in range(job.refs):
                     recs.append(search(job, kind, X0, Y0, cx, cy, P))
@@ -131,7 +155,7 @@ def run(job):
                     bi = None
                 for kind in range(job.refs):
                     out[(kind, by * bw + bx)] = (recs[kind], bi if kind == 1 else None)
-    return out, bw * bh
+    return out, bw * bh, regions, preds
 
 
 def sad_at(job, kind, X0, Y0, part, q):
@@ -141,7 +165,7 @@ def sad_at(job, kind, X0, Y0, part, q):
                for w in range(w0, w0 + ph) for u in range(u0, u0 + pw))
 
 
-def search(job, kind, X0, Y0, cx, cy, P):
+def predictor_candidates(job, cx, cy, P):
     xlo, xhi, ylo, yhi = cx - job.rx, cx + job.rx, cy - job.ry, cy + job.ry
     preds = []
     if job.pred & 1:
@@ -150,8 +174,14 @@ def search(job, kind, X0, Y0, cx, cy, P):
         preds.append((4 * cx, 4 * cy))
     if job.pred & 0x80:
         preds.append(P)
-    cands = [(clampv((p[0] + 2) >> 2, xlo, xhi), clampv((p[1] + 2) >> 2, ylo, yhi))
-             for p in preds]
+    return [(clampv((p[0] + 2) >> 2, xlo, xhi), clampv((p[1] + 2) >> 2, ylo, yhi))
+            for p in preds]
+
+
+def region(job, kind, X0, Y0, cx, cy, P):
+    """Top-left corner of the refinement region."""
+    xlo, xhi, ylo, yhi = cx - job.rx, cx + job.rx, cy - job.ry, cy + job.ry
+    cands = predictor_candidates(job, cx, cy, P)
     best_pred = (cx, cy)
     if cands:
         best_pred = min(cands, key=lambda v: job.key(
@@ -159,6 +189,13 @@ def search(job, kind, X0, Y0, cx, cy, P):
             job.mvcost((4 * v[0], 4 * v[1]), P), (4 * v[0], 4 * v[1])))
     left = clampv(best_pred[0] - job.srx, xlo, xhi - 2 * job.srx)
     top = clampv(best_pred[1] - job.sry, ylo, yhi - 2 * job.sry)
+    return left, top
+
+
+def search(job, kind, X0, Y0, cx, cy, P):
+    xlo, xhi, ylo, yhi = cx - job.rx, cx + job.rx, cy - job.ry, cy + job.ry
+    cands = predictor_candidates(job, cx, cy, P)
+    left, top = region(job, kind, X0, Y0, cx, cy, P)
     cands += [(x, y) for y in range(top, top + 2 * job.sry + 1)
               for x in range(left, left + 2 * job.srx + 1)]
     result = []
@@ -190,6 +227,62 @@ def search(job, kind, X0, Y0, cx, cy, P):
     return result
 
 
+def sad16(job, kind, X0, Y0, v):
+    """16x16 SAD at an integer vector, on plain pixels."""
+    return sum(abs(job.cur(X0 + u, Y0 + w) - job.ref(kind, X0 + u + v[0], Y0 + w + v[1]))
+               for w in range(16) for u in range(16))
+
+
+def area_records(job, kind, regions, preds):
+    """Valid bit, vector and cost of the nine partitions of every area."""
+    bw, bh = (job.w + 15) // 16, (job.h + 15) // 16
+    aw, ah = (bw + 3) // 4, (bh + 3) // 4
+    vectors = {}
+    sads = {}
+    for by in range(bh):
+        for bx in range(bw):
+            left, top = regions[(kind, bx, by)]
+            vectors[(bx, by)] = {(x, y) for x in range(left, left + 2 * job.srx + 1)
+                                 for y in range(top, top + 2 * job.sry + 1)}
+            sads[(bx, by)] = {v: sad16(job, kind, 16 * bx, 16 * by, v)
+                              for v in vectors[(bx, by)]}
+    out = {}
+    for r in range(ah):
+        for a in range(aw):
+            def blocks(p):
+                cols, rows = AREA_PARTS[p]
+                return [(4 * a + c, 4 * r + w) for w in rows for c in cols]
+
+            def exists(p):
+                return all(bx < bw and by < bh for bx, by in blocks(p))
+
+            # The cost predictor is the top-left block's
+            def key(p, v):
+                P = preds[blocks(p)[0]]
+                cost = sum(sads[b][v] for b in blocks(p)) + job.mvcost((4 * v[0], 4 * v[1]), P)
+                return job.key(cost, (4 * v[0], 4 * v[1])), cost
+
+            def common(p):
+                return set.intersection(*(vectors[b] for b in blocks(p)))
+
+            cands = {}
+            for p in (1, 2, 5, 6, 7, 8):
+                cands[p] = common(p) if exists(p) else set()
+            carried = sorted(cands[1], key=lambda v: key(1, v)[0])[:4]
+            for p, lower in ((0, 2), (3, 7), (4, 8)):
+                cands[p] = {v for v in carried
+                            if all(v in vectors[b] for b in blocks(lower))} if exists(p) else set()
+            parts = []
+            for p in range(9):
+                if not cands[p]:
+                    parts.append((0, 0, 0, 0))
+                    continue
+                v = min(cands[p], key=lambda v: key(p, v)[0])
+                parts.append((1, 4 * v[0], 4 * v[1], key(p, v)[1]))
+            out[(a, r)] = parts
+    return out
+
+
 def inside(job, q, start, size, lo, hi):
     first = start + (q >> 2)
     last = first + size - 1
@@ -197,6 +290,10 @@ def inside(job, q, start, size, lo, hi):
         first -= job.length // 2 - 1
         last += job.length // 2
     return lo <= first and last <= hi
+
+
+def mixed_vector(bx, by):
+    return [(16, 8), (0, 0), (-30, 14), (6, -10)][(bx + 3 * by) % 4]
 
 
 def main():
@@ -207,16 +304,32 @@ def main():
         Job(40, 24, 0, 1, 2, h264, 5, 6, 6, 4, 2, 2, 20, table, 0x83, (9, -5)),
         Job(40, 40, 1, 1, 1, hevc, 6, 8, 8, 4, 3, 1, 7, table, 0x81, (-30, 14)),
         Job(24, 18, 0, 0, 2, h264, 5, 6, 5, 3, 5, 3, 40, table, 0x02, (0, 0)),
+        # Temporal vectors that change from block to block, some far from the others, so
+        # that regions overlap in part or not at all
+        Job(104, 88, 1, 1, 2, h264, 5, 6, 10, 6, 2, 2, 12, table, 0x83, mixed_vector,
+            aggregate=True),
+        # 1,225-vector regions that move with the best predictor, and a lower stripe
+        # whose motion is not among the four vectors carried from the upper one
+        Job(64, 64, 1, 0, 1, h264, 5, 6, 30, 16, 24, 12, 9, table, 0x83, (9, -5),
+            aggregate=True, blocks=False, split=True),
     ]
     lines = ["# Generated by crosscheck.py, do not edit",
-             "# job block list vx vy cost per partition, then bi cost or -1"]
+             "# job block list vx vy cost per partition, then bi cost or -1",
+             "# area job list a r, then valid vx vy cost per area partition"]
     for j, job in enumerate(jobs):
-        out, blocks = run(job)
-        for b in range(blocks):
+        out, blocks, regions, preds = run(job)
+        if job.blocks:
+            for b in range(blocks):
+                for kind in range(job.refs):
+                    rec, bi = out[(kind, b)]
+                    fields = " ".join(f"{q[0]} {q[1]} {c}" for q, c in rec)
+                    lines.append(f"{j} {b} {kind} {fields} {bi if bi is not None else -1}")
+        if job.aggregate:
             for kind in range(job.refs):
-                rec, bi = out[(kind, b)]
-                fields = " ".join(f"{q[0]} {q[1]} {c}" for q, c in rec)
-                lines.append(f"{j} {b} {kind} {fields} {bi if bi is not None else -1}")
+                for (a, r), parts in sorted(area_records(job, kind, regions, preds).items(),
+                                            key=lambda item: (item[0][1], item[0][0])):
+                    fields = " ".join(" ".join(str(x) for x in part) for part in parts)
+                    lines.append(f"area {j} {kind} {a} {r} {fields}")
     path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "crosscheck_expected.txt")
     with open(path, "w") as f:
         f.write("\n".join(lines) + "\n")

@@ -100,6 +100,41 @@ module tb_wme_model;
     return model.results[0];
   endfunction
 
+  // Valid bit, vector and cost of each area partition against values from index first on
+  function automatic void check_area(string tag, bit [511:0] rec, int values[$], int first);
+    for (int p = 0; p < 9; p++) begin
+      check($sformatf("%s p%0d valid", tag, p), rec[477+p], values[first+4*p]);
+      check($sformatf("%s p%0d x", tag, p), sext16(rec[32*p+:16]), values[first+4*p+1]);
+      check($sformatf("%s p%0d y", tag, p), sext16(rec[32*p+16+:16]), values[first+4*p+2]);
+      check($sformatf("%s p%0d cost", tag, p), rec[288+21*p+:21], values[first+4*p+3]);
+    end
+    check($sformatf("%s zero bits", tag), rec[511:486], 0);
+  endfunction
+
+  // Signed decimal numbers of a line
+  function automatic void line_values(string line, output int values[$]);
+    int value;
+    bit negative;
+    bit digits;
+    values.delete();
+    value = 0;
+    negative = 0;
+    digits = 0;
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i < line.len() && line[i] >= "0" && line[i] <= "9") begin
+        value  = 10 * value + int'(line[i] - "0");
+        digits = 1;
+      end else if (i < line.len() && line[i] == "-" && !digits) begin
+        negative = 1;
+      end else begin
+        if (digits) values.push_back(negative ? -value : value);
+        value = 0;
+        negative = 0;
+        digits = 0;
+      end
+    end
+  endfunction
+
   function automatic void check_partition(string tag, bit [511:0] rec, int p, int vx, int vy,
                                           int cost);
     check($sformatf("%s p%0d x", tag, p), sext16(rec[32*p+:16]), vx);
@@ -293,9 +328,9 @@ module tb_wme_model;
 
   // Validation, one descriptor per reason
   task automatic case_validation();
-    wme_desc d[13];
+    wme_desc d[15];
     fresh_model();
-    for (int i = 0; i < 13; i++) begin
+    for (int i = 0; i < 15; i++) begin
       d[i] = base_desc(64, 32);
       d[i].group = 5;
       d[i].layer = 1;
@@ -324,12 +359,20 @@ module tb_wme_model;
     d[11].dist_src[0] = -17;
     d[12].pred_enable = 8'h80;
     d[12].temporal_prod[0] = 8'hFF;
-    for (int i = 0; i < 13; i++) put_desc(i, d[i]);
-    model.run(0, 13);
-    for (int i = 0; i < 13; i++) begin
+    d[13].aggregate = 1;
+    d[14].aggregate = 1;
+    d[14].level_cplus = 1;
+    d[14].range_x = 25;
+    d[14].range_y = 12;
+    d[14].refine_x = 25;
+    d[14].refine_y = 12;
+    for (int i = 0; i < 15; i++) put_desc(i, d[i]);
+    model.run(0, 15);
+    for (int i = 0; i < 15; i++) begin
       check($sformatf("reason %0d", i), model.results[i].reason, i);
       check($sformatf("status %0d", i), model.results[i].status, i == 0 ? 1 : 3);
     end
+    check("reason 14 writes nothing", model.results[14].write_bytes, 32);
     // Entry 11 names entry 10 (same group, layer 1), so 12 fails; in another group it passes
     d[11].group = 6;
     d[12].group = 6;
@@ -357,6 +400,153 @@ module tb_wme_model;
     model.results.delete();
     model.run(11, 2);
     check("producer positive lower", model.results[11].reason, 0);
+  endtask
+
+  // Flat pictures 10 apart give every 16x16 SAD as 2560, so the keys are the vector costs
+  function automatic wme_desc area_desc(int w, int h);
+    wme_desc d;
+    fresh_model();
+    write_flat(32'h1000, (w + 15) / 16, w, h, 100);
+    write_flat(32'h2000, (w + 15) / 16, w, h, 90);
+    d = base_desc(w, h);
+    d.level_cplus = 1;
+    d.aggregate = 1;
+    d.refine_x = 2;
+    d.refine_y = 2;
+    return d;
+  endfunction
+
+  // Block (0, 0) prefers (2, 1), block (3, 1) moves its region to (0, 1) and block (0, 2)
+  // to (-3, -3). C(1) is (0..2, 1..2), L is (2, 1), (1, 1), (2, 2), (0, 1), and block
+  // (0, 2) leaves (1, 1) and (0, 1) of it to partitions 0 and 3.
+  task automatic case_area_example();
+    int vx[9] = '{4, 8, -4, 4, 0, 8, 0, -4, 0};
+    int vy[9] = '{4, 4, -4, 4, 4, 4, 4, -4, 0};
+    int vector_cost[9] = '{4, 0, 0, 4, 4, 0, 4, 0, 0};
+    int blocks[9] = '{16, 8, 8, 8, 8, 4, 4, 4, 4};
+    int expected[$];
+    wme_desc d;
+    wme_job_result r;
+    d = area_desc(64, 64);
+    for (int b = 0; b < 16; b++) write_vector(32'h5000, b, 0, 0);
+    write_vector(32'h5000, 0, 8, 4);
+    write_vector(32'h5000, 7, 8, 12);
+    write_vector(32'h5000, 8, -4, -4);
+    d.pred_enable = 8'h80;
+    r = run_one(d);
+    check("example reason", r.reason, 0);
+    check("example region x", r.search[0].region_x[7], 0);
+    check("example region y", r.search[0].region_y[7], 1);
+    check("example list", r.search[0].list_length[0], 4);
+    check("example empty sets", r.search[0].area_empty[0], 0);
+    for (int p = 0; p < 9; p++) begin
+      expected.push_back(1);
+      expected.push_back(vx[p]);
+      expected.push_back(vy[p]);
+      expected.push_back(2560 * blocks[p] + vector_cost[p]);
+    end
+    check_area("example", r.search[0].area[0], expected, 0);
+    check("example area in memory", model.mem.read512((maddr_t'(32'h4000) << 6) + 16 * 64
+          ) == r.search[0].area[0], 1);
+    check("example write bytes", r.write_bytes, 32 + 17 * 64);
+    // Every block finds its own predictor at cost 2560, and areas stay out of the sum
+    check("example sum", r.completion() [64+:32], 16 * 2560);
+  endtask
+
+  // Areas cut by the right and bottom edges: 6 by 7 blocks, no predictors, so every
+  // region is (-2..2, -2..2) and each valid partition reports (0, 0)
+  task automatic case_area_edges();
+    bit [8:0] valid[4] = '{9'h1FF, 9'h0A0, 9'h062, 9'h020};
+    int blocks[9] = '{16, 8, 8, 8, 8, 4, 4, 4, 4};
+    int lists[4] = '{4, 0, 4, 0};
+    int expected[$];
+    wme_desc d;
+    wme_job_result r;
+    d = area_desc(96, 104);
+    d.pred_enable = 8'h00;
+    r = run_one(d);
+    check("edges reason", r.reason, 0);
+    check("edges areas", r.search[0].area.size(), 4);
+    for (int area = 0; area < 4; area++) begin
+      expected.delete();
+      for (int p = 0; p < 9; p++) begin
+        expected.push_back(valid[area][p]);
+        expected.push_back(0);
+        expected.push_back(0);
+        expected.push_back(valid[area][p] ? 2560 * blocks[p] : 0);
+      end
+      check_area($sformatf("edges area %0d", area), r.search[0].area[area], expected, 0);
+      // Partition 3 of area (1, 0) has its blocks, but L is empty without a 64x32 top
+      check($sformatf("edges area %0d empty sets", area), r.search[0].area_empty[area], 0);
+      check($sformatf("edges area %0d list", area), r.search[0].list_length[area], lists[area]);
+      check($sformatf("edges area %0d address", area), r.area_addr(0, area),
+            (maddr_t'(32'h4000) << 6) + maddr_t'(42 + area) * 64);
+      check($sformatf("edges area %0d in memory", area), model.mem.read512(r.area_addr(0, area)
+            ) == r.search[0].area[area], 1);
+    end
+    check("edges write bytes", r.write_bytes, 32 + (42 + 4) * 64);
+  endtask
+
+  // Largest SADs and vector costs: a 64x64 cost above 2^20 needs all 21 bits. Every
+  // candidate costs the same, so the least |q| wins, at the region's left edge (20, 0).
+  task automatic case_area_wide_cost();
+    int blocks[9] = '{16, 8, 8, 8, 8, 4, 4, 4, 4};
+    int expected[$];
+    wme_desc d;
+    wme_job_result r;
+    d = area_desc(64, 64);
+    write_flat(32'h1000, 4, 64, 64, 255);
+    write_flat(32'h2000, 4, 64, 64, 0);
+    for (int i = 0; i < 64; i++) model.cost_table[i] = 8'd255;
+    for (int b = 0; b < 16; b++) write_vector(32'h5000, b, 400, 0);
+    d.pred_enable = 8'h80;
+    d.lambda = 4095;
+    r = run_one(d);
+    // mvcost = (2 * 4095 * 255 + 8) >> 4 = 130528
+    for (int p = 0; p < 9; p++) begin
+      expected.push_back(1);
+      expected.push_back(80);
+      expected.push_back(0);
+      expected.push_back(65280 * blocks[p] + 130528);
+    end
+    check_area("wide cost", r.search[0].area[0], expected, 0);
+  endtask
+
+  // Aggregation limits, and the order of reasons 12 to 14
+  task automatic case_validation_aggregate();
+    wme_desc d[4];
+    fresh_model();
+    for (int i = 0; i < 4; i++) begin
+      d[i] = base_desc(64, 32);
+      d[i].aggregate = 1;
+      d[i].level_cplus = 1;
+    end
+    // Regions of exactly 1,225 vectors pass, either way round
+    d[0].range_x = 24;
+    d[0].range_y = 12;
+    d[0].refine_x = 24;
+    d[0].refine_y = 12;
+    d[1].range_x = 12;
+    d[1].range_y = 24;
+    d[1].refine_x = 12;
+    d[1].refine_y = 24;
+    // Both aggregation rules fail, the level rule is first
+    d[2].level_cplus = 0;
+    d[2].range_x = 26;
+    d[2].range_y = 24;
+    d[2].refine_x = 26;
+    d[2].refine_y = 24;
+    // A bad producer offset comes before both
+    d[3].level_cplus = 0;
+    d[3].pred_enable = 8'h80;
+    d[3].temporal_prod[0] = 8'h04;
+    for (int i = 0; i < 4; i++) put_desc(i, d[i]);
+    model.run(0, 4);
+    check("1225 vectors 49 by 25", model.results[0].reason, 0);
+    check("1225 vectors 25 by 49", model.results[1].reason, 0);
+    check("level before region", model.results[2].reason, 13);
+    check("producer before aggregate", model.results[3].reason, 12);
+    check("1225 vectors areas", model.results[0].search[0].area.size(), 1);
   endtask
 
   // Producer later in the ring writes the field its consumer reads
@@ -724,12 +914,16 @@ module tb_wme_model;
 
   // Jobs of crosscheck.py against its records in crosscheck_expected.txt
   task automatic case_crosscheck();
-    wme_desc d[3];
+    wme_desc d[5];
     int fd;
     int bi;
     int lines;
+    int area_lines;
+    int empty_sets;
+    int area_values[$];
     string line;
     bit [511:0] rec;
+    wme_job_result r;
     fresh_model();
     for (int i = 0; i < 64; i++) model.cost_table[i] = 8'((i * 3) & 255);
     for (int y = 0; y < 40; y++)
@@ -787,7 +981,66 @@ module tb_wme_model;
     model.run(1, 1);
     model.set_filter('{0, 1, -5, 20, 20, -5, 1, 0}, 5, 6);
     model.run(2, 1);
-    for (int j = 0; j < 3; j++)
+
+    // Aggregating jobs on pictures of their own size
+    d[3] = base_desc(104, 88);
+    d[3].refs_a = 2;
+    d[3].frac_enable = 1;
+    d[3].range_x = 10;
+    d[3].range_y = 6;
+    d[3].refine_x = 2;
+    d[3].refine_y = 2;
+    d[3].lambda = 12;
+    d[3].pred_enable = 8'h83;
+    d[3].stride = 7;
+    d[3].cur_a = 32'h7400;
+    d[3].ref_pic[0] = 32'h6800;
+    d[3].ref_pic[1] = 32'h6C00;
+    d[3].temporal[0] = 32'h5200;
+    d[3].temporal[1] = 32'h5200;
+    d[4] = base_desc(64, 64);
+    d[4].range_x = 30;
+    d[4].range_y = 16;
+    d[4].refine_x = 24;
+    d[4].refine_y = 12;
+    d[4].lambda = 9;
+    d[4].pred_enable = 8'h83;
+    d[4].stride = 4;
+    d[4].cur_a = 32'h7800;
+    d[4].ref_pic[0] = 32'h7000;
+    d[4].temporal[0] = 32'h5300;
+    for (int j = 3; j < 5; j++) begin
+      d[j].level_cplus = 1;
+      d[j].aggregate   = 1;
+      d[j].record[0]   = 32'h4000 + 32'h40 * j;
+      d[j].record[1]   = 32'h4400 + 32'h40 * j;
+      for (int y = 0; y < d[j].height; y++)
+      for (int x = 0; x < d[j].width; x++) begin
+        model.mem.write8(pixel_addr(d[j].ref_pic[0], d[j].stride, x, y), byte'(ref_formula(0, x, y
+                         )));
+        model.mem.write8(pixel_addr(d[j].ref_pic[1], d[j].stride, x, y), byte'(ref_formula(1, x, y
+                         )));
+        model.mem.write8(pixel_addr(d[j].cur_a, d[j].stride, x, y), byte'((ref_formula(
+                         0, x + 2 < d[j].width ? x + 2 : d[j].width - 1, y > 0 ? y - 1 : 0
+                         ) + ((x ^ y) & 3)) & 255));
+        // The lower half of job 4 moves by (-3, 2) without noise
+        if (j == 4 && y >= 32)
+          model.mem.write8(pixel_addr(d[j].cur_a, d[j].stride, x, y), byte'(ref_formula(
+                           0, x > 3 ? x - 3 : 0, y + 2 < d[j].height ? y + 2 : d[j].height - 1)));
+      end
+      put_desc(j, d[j]);
+    end
+    for (int by = 0; by < 6; by++)
+      for (int bx = 0; bx < 7; bx++)
+        case ((bx + 3 * by) % 4)
+          0: write_vector(32'h5200, 7 * by + bx, 16, 8);
+          1: write_vector(32'h5200, 7 * by + bx, 0, 0);
+          2: write_vector(32'h5200, 7 * by + bx, -30, 14);
+          default: write_vector(32'h5200, 7 * by + bx, 6, -10);
+        endcase
+    for (int b = 0; b < 16; b++) write_vector(32'h5300, b, 9, -5);
+    model.run(3, 2);
+    for (int j = 0; j < 5; j++)
       check($sformatf("crosscheck job %0d reason", j), model.results[j].reason, 0);
     fd = $fopen("dv/model/crosscheck_expected.txt", "r");
     if (fd == 0) begin
@@ -795,11 +1048,34 @@ module tb_wme_model;
       return;
     end
     lines = 0;
+    area_lines = 0;
     while ($fgets(
         line, fd
     ) > 0) begin
       int values[31];
       if (line[0] == "#") continue;
+
+      // Area line: job, list, area column and row, then valid, x, y and cost per partition
+      if (line.substr(0, 3) == "area") begin
+        area_lines++;
+        line_values(line.substr(4, line.len() - 1), area_values);
+        if (area_values.size() != 40) begin
+          check("crosscheck area line length", area_values.size(), 40);
+          continue;
+        end
+        r   = model.results[area_values[0]];
+        rec = r.search[area_values[1]].area[area_values[3]*r.aw+area_values[2]];
+        check_area($sformatf(
+                   "crosscheck job %0d list %0d area (%0d,%0d)",
+                   area_values[0],
+                   area_values[1],
+                   area_values[2],
+                   area_values[3]
+                   ), rec, area_values, 4);
+        check("crosscheck area in memory", model.mem.read512(
+              r.area_addr(area_values[1], area_values[3] * r.aw + area_values[2])) == rec, 1);
+        continue;
+      end
       lines++;
       void'($sscanf(
           line,
@@ -850,7 +1126,16 @@ module tb_wme_model;
               bi);
     end
     $fclose(fd);
-    check("crosscheck lines", lines, 29);
+    check("crosscheck lines", lines, 29 + 2 * 42);
+    check("crosscheck area lines", area_lines, 9);
+
+    // The jobs must reach the cases they were chosen for
+    empty_sets = 0;
+    for (int s = 0; s < 2; s++)
+      foreach (model.results[3].search[s].area_empty[a])
+        empty_sets += $countones(model.results[3].search[s].area_empty[a]);
+    check("crosscheck empty candidate sets seen", empty_sets > 0, 1);
+    check("crosscheck write bytes", model.results[3].write_bytes, 32 + 2 * 64 * (42 + 4));
   endtask
 
   initial begin
@@ -870,6 +1155,10 @@ module tb_wme_model;
     case_scaling();
     case_bi();
     case_validation();
+    case_validation_aggregate();
+    case_area_example();
+    case_area_edges();
+    case_area_wide_cost();
     case_chain();
     case_pairing(0);
     case_pairing(1);

@@ -30,6 +30,14 @@ package wme_model_pkg;
   localparam int PartWidth[9] = '{16, 16, 16, 8, 8, 8, 8, 8, 8};
   localparam int PartHeight[9] = '{16, 8, 8, 16, 16, 8, 8, 8, 8};
 
+  // Area partition geometry in blocks: first column, first row, columns, rows
+  localparam int AreaCol[9] = '{0, 0, 0, 0, 2, 0, 2, 0, 2};
+  localparam int AreaRow[9] = '{0, 0, 2, 0, 0, 0, 0, 2, 2};
+  localparam int AreaCols[9] = '{4, 4, 4, 2, 2, 2, 2, 2, 2};
+  localparam int AreaRows[9] = '{4, 2, 2, 4, 4, 2, 2, 2, 2};
+  localparam int AreaListLength = 4;
+  localparam int AggregateMaxCandidates = 1225;
+
   // Arithmetic helpers
   function automatic longint floor_div(longint a, longint b);
     longint q;
@@ -132,6 +140,7 @@ package wme_model_pkg;
     bit pairing;
     bit merged;
     bit frac_enable;
+    bit aggregate;
     bit [7:0] pred_enable;
     int refs_a;
     int refs_b;
@@ -189,6 +198,7 @@ package wme_model_pkg;
       pairing = w[0][4];
       merged = w[0][5];
       frac_enable = w[0][6];
+      aggregate = w[0][7];
       pred_enable = w[0][15:8];
       refs_a = int'(w[0][17:16]);
       refs_b = int'(w[0][19:18]);
@@ -232,6 +242,7 @@ package wme_model_pkg;
       w[0][4] = pairing;
       w[0][5] = merged;
       w[0][6] = frac_enable;
+      w[0][7] = aggregate;
       w[0][15:8] = pred_enable;
       w[0][17:16] = refs_a[1:0];
       w[0][19:18] = refs_b[1:0];
@@ -286,6 +297,18 @@ package wme_model_pkg;
 
     function int blocks_y();
       return (height + 15) / 16;
+    endfunction
+
+    function int areas_x();
+      return (blocks_x() + 3) / 4;
+    endfunction
+
+    function int areas_y();
+      return (blocks_y() + 3) / 4;
+    endfunction
+
+    function int region_vectors();
+      return (2 * refine_x + 1) * (2 * refine_y + 1);
     endfunction
   endclass
 
@@ -379,9 +402,23 @@ package wme_model_pkg;
   class wme_search_result;
     bit present;
     bit [511:0] rec[];
+    bit [511:0] area[];
     longint unsigned cost_sum;
     int cx[];
     int cy[];
+
+    // Kept for aggregation: the refinement region of each block, its 16x16 SADs in
+    // raster order and the block's cost predictor
+    int region_x[];
+    int region_y[];
+    int sad16[];
+    longint pred_x[];
+    longint pred_y[];
+
+    // Per area: partitions whose blocks exist but whose candidate set is empty, and
+    // the length of the carried list
+    bit [8:0] area_empty[];
+    int list_length[];
   endclass
 
   // Result of one job
@@ -400,6 +437,8 @@ package wme_model_pkg;
     longint unsigned bi_sum[2];
     int bw;
     int bh;
+    int aw;
+    int ah;
     longint unsigned ref_bytes;
     longint unsigned cur_bytes;
     longint unsigned pred_bytes;
@@ -429,6 +468,11 @@ package wme_model_pkg;
 
     function maddr_t record_addr(int s, int block);
       return (maddr_t'(desc.record[s]) << 6) + maddr_t'(block) * 64;
+    endfunction
+
+    // Area records follow the block records of the field
+    function maddr_t area_addr(int s, int area);
+      return record_addr(s, bw * bh + area);
     endfunction
   endclass
 
@@ -600,7 +644,10 @@ package wme_model_pkg;
           if (verdict < 0) pending = 1;
         end
       end
-      return pending ? -1 : 0;
+      if (pending) return -1;
+      if (d.aggregate && !d.level_cplus) return 13;
+      if (d.aggregate && d.region_vectors() > AggregateMaxCandidates) return 14;
+      return 0;
     endfunction
 
     // Ring indices of the producers of a valid job
@@ -657,6 +704,8 @@ package wme_model_pkg;
         r.write_bytes = 32;
         r.bw = r.desc.blocks_x();
         r.bh = r.desc.blocks_y();
+        r.aw = r.desc.aggregate ? r.desc.areas_x() : 0;
+        r.ah = r.desc.aggregate ? r.desc.areas_y() : 0;
         for (int s = 0; s < 4; s++) r.search[s].present = r.desc.present(s);
         results[index] = r;
       end
@@ -904,10 +953,14 @@ package wme_model_pkg;
       return first >= lo && last <= hi;
     endfunction
 
-    // Search of one block; fills the record and returns the 16x16 vector
+    // Search of one block, returning its record. With keep given, the region and its
+    // 16x16 SADs are stored there for aggregation.
     function bit [511:0] search_block(wme_desc d, wme_plane cur, wme_plane ref_plane, int bx,
                                       int by, longint cx, longint cy, longint pred_q[8][2],
-                                      longint px, longint py);
+                                  longint px,
+                                  longint py,
+                                  wme_search_result keep = null,
+                                  int block = 0);
       bit [511:0] rec;
       int x0;
       int y0;
@@ -936,6 +989,8 @@ package wme_model_pkg;
       longint step;
       longint start_x;
       longint start_y;
+      int predictors;
+      int span;
 
       x0 = 16 * bx;
       y0 = 16 * by;
@@ -968,6 +1023,12 @@ package wme_model_pkg;
       // Refinement region
       rx0 = clamp(bpx - d.refine_x, xlo, xhi - 2 * d.refine_x);
       ry0 = clamp(bpy - d.refine_y, ylo, yhi - 2 * d.refine_y);
+      predictors = cand_x.size();
+      span = d.region_vectors();
+      if (keep != null) begin
+        keep.region_x[block] = int'(rx0);
+        keep.region_y[block] = int'(ry0);
+      end
       for (longint y = ry0; y <= ry0 + 2 * d.refine_y; y++)
       for (longint x = rx0; x <= rx0 + 2 * d.refine_x; x++) begin
         cand_x.push_back(x);
@@ -978,6 +1039,7 @@ package wme_model_pkg;
       foreach (cand_x[c]) begin
         quadrant_sads(cur, ref_plane, x0, y0, cand_x[c], cand_y[c], quad);
         partition_sads(quad, sad);
+        if (keep != null && c >= predictors) keep.sad16[block*span+c-predictors] = int'(sad[0]);
         for (int p = 0; p < 9; p++) begin
           cost = sad[p] + mvcost(d.lambda, 4 * cand_x[c], 4 * cand_y[c], px, py);
           if (c == 0 || key_less(
@@ -1026,6 +1088,182 @@ package wme_model_pkg;
       end
       rec[489] = d.frac_enable;
       return rec;
+    endfunction
+
+    // Partition aggregation
+
+    function bit area_blocks_exist(wme_job_result r, int a, int ar, int p);
+      return 4 * a + AreaCol[p] + AreaCols[p] <= r.bw && 4 * ar + AreaRow[p] + AreaRows[p] <= r.bh;
+    endfunction
+
+    function int area_block(wme_job_result r, int a, int ar, int p, int k);
+      return (4 * ar + AreaRow[p] + k / AreaCols[p]) * r.bw + 4 * a + AreaCol[p] + k % AreaCols[p];
+    endfunction
+
+    // Vector inside the refinement region of every block of partition p
+    function bit in_regions(wme_job_result r, int s, int a, int ar, int p, longint vx, longint vy);
+      int block;
+      longint left;
+      longint top;
+      for (int k = 0; k < AreaCols[p] * AreaRows[p]; k++) begin
+        block = area_block(r, a, ar, p, k);
+        left = r.search[s].region_x[block];
+        top = r.search[s].region_y[block];
+        if (vx < left || vx > left + 2 * r.desc.refine_x) return 0;
+        if (vy < top || vy > top + 2 * r.desc.refine_y) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Sum of the kept 16x16 SADs over the blocks of partition p
+    function longint area_sad(wme_job_result r, int s, int a, int ar, int p, longint vx,
+                              longint vy);
+      wme_search_result sr;
+      int block;
+      int offset;
+      longint sum;
+      sr  = r.search[s];
+      sum = 0;
+      for (int k = 0; k < AreaCols[p] * AreaRows[p]; k++) begin
+        block = area_block(r, a, ar, p, k);
+        offset = int'(vy - sr.region_y[block]) * (2 * r.desc.refine_x + 1) +
+            int'(vx - sr.region_x[block]);
+        sum += sr.sad16[block*r.desc.region_vectors()+offset];
+      end
+      return sum;
+    endfunction
+
+    // Area records of one search
+    function void aggregate_search(wme_job_result r, int s);
+      int order[9] = '{1, 2, 5, 6, 7, 8, 0, 3, 4};
+      wme_search_result sr;
+      wme_desc d;
+      int area;
+      int p;
+      int block;
+      int corner;
+      int bottom;
+      longint xlo;
+      longint xhi;
+      longint ylo;
+      longint yhi;
+      longint px;
+      longint py;
+      longint cost;
+      longint cand_x[$];
+      longint cand_y[$];
+      longint top_cost[$];
+      longint list_x[$];
+      longint list_y[$];
+      bit taken[$];
+      int pick;
+      bit valid;
+      longint best_cost;
+      longint best_x;
+      longint best_y;
+      bit [511:0] rec;
+      sr = r.search[s];
+      d = r.desc;
+      sr.area = new[r.aw * r.ah];
+      sr.area_empty = new[r.aw * r.ah];
+      sr.list_length = new[r.aw * r.ah];
+      for (int ar = 0; ar < r.ah; ar++)
+      for (int a = 0; a < r.aw; a++) begin
+        area = ar * r.aw + a;
+        rec = '0;
+        sr.area_empty[area] = '0;
+        list_x.delete();
+        list_y.delete();
+        foreach (order[i]) begin
+          p = order[i];
+          if (!area_blocks_exist(r, a, ar, p)) continue;
+          cand_x.delete();
+          cand_y.delete();
+
+          // Candidate set
+          if (p == 0 || p == 3 || p == 4) begin
+            bottom = (p == 0) ? 2 : (p == 3) ? 7 : 8;
+            foreach (list_x[k])
+            if (in_regions(r, s, a, ar, bottom, list_x[k], list_y[k])) begin
+              cand_x.push_back(list_x[k]);
+              cand_y.push_back(list_y[k]);
+            end
+          end else begin
+            xlo = -(longint'(1) << 40);
+            ylo = xlo;
+            xhi = longint'(1) << 40;
+            yhi = xhi;
+            for (int k = 0; k < AreaCols[p] * AreaRows[p]; k++) begin
+              block = area_block(r, a, ar, p, k);
+              xlo = max2(xlo, sr.region_x[block]);
+              ylo = max2(ylo, sr.region_y[block]);
+              xhi = min2(xhi, sr.region_x[block] + 2 * d.refine_x);
+              yhi = min2(yhi, sr.region_y[block] + 2 * d.refine_y);
+            end
+            for (longint y = ylo; y <= yhi; y++)
+            for (longint x = xlo; x <= xhi; x++) begin
+              cand_x.push_back(x);
+              cand_y.push_back(y);
+            end
+          end
+          if (cand_x.size() == 0) begin
+            // An empty list only counts when the 64x32 top had its blocks
+            if (p == 1 || p == 2 || p >= 5 || area_blocks_exist(r, a, ar, 1))
+              sr.area_empty[area][p] = 1'b1;
+            continue;
+          end
+
+          // Least key against the top-left block's cost predictor
+          corner = area_block(r, a, ar, p, 0);
+          px = sr.pred_x[corner];
+          py = sr.pred_y[corner];
+          valid = 0;
+          top_cost.delete();
+          foreach (cand_x[c]) begin
+            cost = area_sad(r, s, a, ar, p, cand_x[c], cand_y[c]) +
+                mvcost(d.lambda, 4 * cand_x[c], 4 * cand_y[c], px, py);
+            if (p == 1) top_cost.push_back(cost);
+            if (!valid || key_less(
+                    cost, 4 * cand_x[c], 4 * cand_y[c], best_cost, best_x, best_y
+                )) begin
+              valid = 1;
+              best_cost = cost;
+              best_x = 4 * cand_x[c];
+              best_y = 4 * cand_y[c];
+            end
+          end
+          rec[32*p+:16] = best_x[15:0];
+          rec[32*p+16+:16] = best_y[15:0];
+          rec[288+21*p+:21] = best_cost[20:0];
+          rec[477+p] = 1'b1;
+
+          // Carried list: the least 64x32-top keys, in key order
+          if (p == 1) begin
+            taken.delete();
+            foreach (cand_x[c]) taken.push_back(0);
+            while (list_x.size() < AreaListLength && list_x.size() < cand_x.size()) begin
+              pick = -1;
+              foreach (cand_x[c]) begin
+                if (taken[c]) continue;
+                if (pick < 0 || key_less(
+                        top_cost[c],
+                        4 * cand_x[c],
+                        4 * cand_y[c],
+                        top_cost[pick],
+                        4 * cand_x[pick],
+                        4 * cand_y[pick]
+                    ))
+                  pick = c;
+              end
+              taken[pick] = 1;
+              list_x.push_back(cand_x[pick]);
+              list_y.push_back(cand_y[pick]);
+            end
+          end
+        end
+        sr.list_length[area] = list_x.size();
+        sr.area[area] = rec;
+      end
     endfunction
 
     function longint tile_bytes(int w, int h, longint col_lo, longint col_hi, longint row_lo,
@@ -1084,6 +1322,8 @@ package wme_model_pkg;
       bh = d.blocks_y();
       r.bw = bw;
       r.bh = bh;
+      r.aw = d.aggregate ? d.areas_x() : 0;
+      r.ah = d.aggregate ? d.areas_y() : 0;
       for (int s = 0; s < 4; s++) begin
         r.search[s].present  = d.present(s);
         r.search[s].cost_sum = 0;
@@ -1091,6 +1331,11 @@ package wme_model_pkg;
           r.search[s].rec = new[bw * bh];
           r.search[s].cx = new[bh];
           r.search[s].cy = new[bh];
+          if (d.aggregate) begin
+            r.search[s].region_x = new[bw * bh];
+            r.search[s].region_y = new[bw * bh];
+            r.search[s].sad16 = new[bw * bh * d.region_vectors()];
+          end
           refs[s] = new();
           refs[s].taps = taps;
           refs[s].shift = filter_shift;
@@ -1249,7 +1494,9 @@ package wme_model_pkg;
                 cy[s],
                 pq,
                 pred_x[s][block],
-                pred_y[s][block]
+                pred_y[s][block],
+                d.aggregate ? r.search[s] : null,
+                block
             );
             r.search[s].rec[block] = rec;
           end
@@ -1293,6 +1540,15 @@ package wme_model_pkg;
           mem.write512(r.record_addr(s, b), r.search[s].rec[b]);
         end
         r.write_bytes += 64 * bw * bh;
+
+        // Area records after the block records
+        if (d.aggregate) begin
+          r.search[s].pred_x = pred_x[s];
+          r.search[s].pred_y = pred_y[s];
+          aggregate_search(r, s);
+          foreach (r.search[s].area[a]) mem.write512(r.area_addr(s, a), r.search[s].area[a]);
+          r.write_bytes += 64 * r.aw * r.ah;
+        end
       end
       if (verbose)
         $display(

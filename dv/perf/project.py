@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Ladder load, occupancy and traffic ratios from the perf test logs.
+"""Ladder load, occupancy and traffic ratios from the perf test logs, with partition
+aggregation off and on.
 
 Usage: project.py LOG...  (the logs of perf_top, perf_top_c, perf_top_nopair,
-perf_small and perf_occupancy, in any order)
+perf_small, perf_occupancy and of their perf_agg_ runs, in any order)
 """
 import math
 import os
@@ -20,13 +21,36 @@ GOP = 8
 SEARCHES_PER_GOP = 15
 JOBS_PER_GOP = 4
 
-# Width, height and the test that measured its shape
+# Width, height and the measurement of its shape
 LADDER = [
-    (3840, 2160, "perf_top"),
-    (1920, 1080, "perf_top"),
-    (1280, 720, "perf_top"),
-    (960, 540, "perf_small"),
+    (3840, 2160, "top"),
+    (1920, 1080, "top"),
+    (1280, 720, "top"),
+    (960, 540, "small"),
 ]
+
+# Tests that measured each set. Aggregation needs Level C+, so the Level C+ saving
+# with aggregation is taken against the same Level C run as without it.
+SETS = [
+    ("off", {
+        "top": "perf_top",
+        "level_c": "perf_top_c",
+        "nopair": "perf_top_nopair",
+        "small": "perf_small",
+        "occupancy": "perf_occupancy",
+    }),
+    ("on", {
+        "top": "perf_agg_top",
+        "level_c": "perf_top_c",
+        "nopair": "perf_agg_top_nopair",
+        "small": "perf_agg_small",
+        "occupancy": "perf_agg_occupancy",
+    }),
+]
+
+
+class Missing(Exception):
+    pass
 
 
 def read_logs(paths):
@@ -48,26 +72,25 @@ def read_logs(paths):
 
 def value(runs, test, field):
     if test not in runs or field not in runs[test]:
-        raise SystemExit(f"FAIL: no '{field}' from {test}")
+        raise Missing(f"no '{field}' from {test}")
     return float(runs[test][field])
 
 
-def verdict(ok):
-    return "PASS" if ok else "FAIL"
+def rung_demand(width, height):
+    blocks_x = math.ceil(width / 16)
+    blocks_y = math.ceil(height / 16)
+    jobs = PICTURES_PER_SECOND / GOP * JOBS_PER_GOP
+    searches = PICTURES_PER_SECOND * blocks_x * blocks_y * SEARCHES_PER_GOP / GOP
+    stripes = jobs * math.ceil(blocks_y / 2)
+    return blocks_x, jobs, searches, stripes
 
 
-def main():
-    runs = read_logs(sys.argv[1:])
-    failed = False
-
+def figures(runs, tests):
+    result = {"rungs": []}
     total = 0.0
-    print("rung        searches/s  stripes/s  Mcycles/s  from")
-    for width, height, test in LADDER:
-        blocks_x = math.ceil(width / 16)
-        blocks_y = math.ceil(height / 16)
-        jobs = PICTURES_PER_SECOND / GOP * JOBS_PER_GOP
-        searches = PICTURES_PER_SECOND * blocks_x * blocks_y * SEARCHES_PER_GOP / GOP
-        stripes = jobs * math.ceil(blocks_y / 2)
+    for width, height, shape in LADDER:
+        test = tests[shape]
+        blocks_x, jobs, searches, stripes = rung_demand(width, height)
         # The first stripe's predictor reads grow with the width, so the job overhead
         # is scaled from the measured width as an upper bound
         job_scale = blocks_x / math.ceil(value(runs, test, "width") / 16)
@@ -75,33 +98,95 @@ def main():
                   + stripes * value(runs, test, "stripe overhead cycles")
                   + jobs * job_scale * value(runs, test, "job overhead cycles"))
         total += cycles
-        print(f"{width}x{height:<5} {searches:11.0f} {stripes:10.0f} {cycles / 1e6:10.1f}  {test}")
-    load = total / CLOCK_HZ
-    ok = load <= LOAD_LIMIT
-    failed |= not ok
-    print(f"{verdict(ok)} throughput: {total / 1e6:.1f} Mcycles/s, {100 * load:.1f}% of 480 MHz "
-          f"(limit {100 * LOAD_LIMIT:.0f}%)")
+        result["rungs"].append(cycles)
+    result["total"] = total
+    result["load"] = total / CLOCK_HZ
+    result["top cycles"] = value(runs, tests["top"], "cycles per search")
+    result["small cycles"] = value(runs, tests["small"], "cycles per search")
+    result["busy"] = value(runs, tests["occupancy"], "busy ratio")
+    result["top bytes"] = value(runs, tests["top"], "reference bytes")
+    result["level c bytes"] = value(runs, tests["level_c"], "reference bytes")
+    result["nopair bytes"] = value(runs, tests["nopair"], "reference bytes")
+    result["cplus saving"] = 1 - result["top bytes"] / result["level c bytes"]
+    result["pairing saving"] = 1 - result["top bytes"] / result["nopair bytes"]
+    return result
 
-    busy = value(runs, "perf_occupancy", "busy ratio")
-    ok = busy >= BUSY_MIN
-    failed |= not ok
-    print(f"{verdict(ok)} occupancy: {100 * busy:.1f}% busy while a stripe is active "
-          f"(at least {100 * BUSY_MIN:.0f}%, perf_occupancy)")
 
-    cplus = value(runs, "perf_top", "reference bytes")
-    level_c = value(runs, "perf_top_c", "reference bytes")
-    saving = 1 - cplus / level_c
-    ok = saving >= CPLUS_SAVING_MIN
-    failed |= not ok
-    print(f"{verdict(ok)} Level C+ traffic: {cplus:.0f} against {level_c:.0f} reference bytes, "
-          f"{100 * saving:.1f}% fewer (at least {100 * CPLUS_SAVING_MIN:.0f}%)")
+def verdict(ok):
+    return "PASS" if ok else "FAIL"
 
-    unpaired = value(runs, "perf_top_nopair", "reference bytes")
-    saving = 1 - cplus / unpaired
-    ok = saving >= PAIRING_SAVING_MIN
-    failed |= not ok
-    print(f"{verdict(ok)} pairing traffic: {cplus:.0f} against {unpaired:.0f} reference bytes, "
-          f"{100 * saving:.1f}% fewer (at least {100 * PAIRING_SAVING_MIN:.0f}%)")
+
+def cell(result, key, scale=1.0, digits=1):
+    if result is None:
+        return "-"
+    return f"{scale * result[key]:.{digits}f}"
+
+
+def main():
+    runs = read_logs(sys.argv[1:])
+    failed = False
+    results = {}
+    for name, tests in SETS:
+        try:
+            results[name] = figures(runs, tests)
+        except Missing as missing:
+            print(f"FAIL: aggregation {name}: {missing}")
+            results[name] = None
+            failed = True
+    off = results["off"]
+    on = results["on"]
+
+    print("rung        searches/s  stripes/s  Mcycles/s off  Mcycles/s on  from")
+    for index, (width, height, shape) in enumerate(LADDER):
+        _, _, searches, stripes = rung_demand(width, height)
+        cycles = [("-" if r is None else f"{r['rungs'][index] / 1e6:.1f}") for r in (off, on)]
+        sources = " / ".join(tests[shape] for _, tests in SETS)
+        print(f"{width}x{height:<5} {searches:11.0f} {stripes:10.0f} {cycles[0]:>14} "
+              f"{cycles[1]:>13}  {sources}")
+    print()
+
+    rows = [
+        ("cycles per search, top rungs", "top cycles", 1.0, 2, ""),
+        ("cycles per search, 960x540", "small cycles", 1.0, 2, ""),
+        ("ladder load, % of 480 MHz", "load", 100.0, 1, f"at most {100 * LOAD_LIMIT:.0f}"),
+        ("SAD array busy in a stripe, %", "busy", 100.0, 1, f"at least {100 * BUSY_MIN:.0f}"),
+        ("reference bytes, top rungs", "top bytes", 1.0, 0, ""),
+        ("Level C+ against Level C, % fewer", "cplus saving", 100.0, 1,
+         f"at least {100 * CPLUS_SAVING_MIN:.0f}"),
+        ("pairing against independent, % fewer", "pairing saving", 100.0, 1,
+         f"at least {100 * PAIRING_SAVING_MIN:.0f}"),
+    ]
+    print(f"{'figure':<38} {'aggregation off':>16} {'aggregation on':>15}  target")
+    for label, key, scale, digits, target in rows:
+        print(f"{label:<38} {cell(off, key, scale, digits):>16} "
+              f"{cell(on, key, scale, digits):>15}  {target}".rstrip())
+    print()
+
+    for name, tests in SETS:
+        r = results[name]
+        if r is None:
+            continue
+        ok = r["load"] <= LOAD_LIMIT
+        failed |= not ok
+        print(f"{verdict(ok)} throughput, aggregation {name}: {r['total'] / 1e6:.1f} Mcycles/s, "
+              f"{100 * r['load']:.1f}% of 480 MHz (limit {100 * LOAD_LIMIT:.0f}%)")
+
+        ok = r["busy"] >= BUSY_MIN
+        failed |= not ok
+        print(f"{verdict(ok)} occupancy, aggregation {name}: {100 * r['busy']:.1f}% busy while "
+              f"a stripe is active (at least {100 * BUSY_MIN:.0f}%, {tests['occupancy']})")
+
+        ok = r["cplus saving"] >= CPLUS_SAVING_MIN
+        failed |= not ok
+        print(f"{verdict(ok)} Level C+ traffic, aggregation {name}: {r['top bytes']:.0f} against "
+              f"{r['level c bytes']:.0f} reference bytes, {100 * r['cplus saving']:.1f}% fewer "
+              f"(at least {100 * CPLUS_SAVING_MIN:.0f}%)")
+
+        ok = r["pairing saving"] >= PAIRING_SAVING_MIN
+        failed |= not ok
+        print(f"{verdict(ok)} pairing traffic, aggregation {name}: {r['top bytes']:.0f} against "
+              f"{r['nopair bytes']:.0f} reference bytes, {100 * r['pairing saving']:.1f}% fewer "
+              f"(at least {100 * PAIRING_SAVING_MIN:.0f}%)")
     return 1 if failed else 0
 
 

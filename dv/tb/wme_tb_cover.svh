@@ -39,6 +39,7 @@ class wme_cover;
   // Jobs
   bit marks[string];
   string last_layout;
+  int last_aggregate = -1;
   string job_points[int][$];
   wme_job_result analysed[int];
   wme_cover_region regions[$];
@@ -179,6 +180,14 @@ class wme_cover;
         "tie_vertical",
         "tie_horizontal",
         "tie_fractional",
+        // Partition aggregation
+        "area_empty_candidates",
+        "area_short_list",
+        "area_right_edge",
+        "area_bottom_edge",
+        "aggregate_four_searches",
+        "aggregate_then_plain",
+        "plain_then_aggregate",
         // Validation and producers
         "reason_size",
         "reason_stride",
@@ -192,6 +201,8 @@ class wme_cover;
         "reason_own_field",
         "reason_distance",
         "reason_producer",
+        "reason_aggregate_level",
+        "reason_aggregate_region",
         "producer_earlier",
         "producer_later",
         "producer_mutual",
@@ -325,6 +336,9 @@ class wme_cover;
     if (r.reason == 0 && r.records_defined) begin
       if (last_layout != "" && layout(r.desc) != last_layout) hit("window_layout_change");
       last_layout = layout(r.desc);
+      if (last_aggregate == 1 && !r.desc.aggregate) hit("aggregate_then_plain");
+      if (last_aggregate == 0 && r.desc.aggregate) hit("plain_then_aggregate");
+      last_aggregate = int'(r.desc.aggregate);
     end
   endfunction
 
@@ -358,7 +372,7 @@ class wme_cover;
   endfunction
 
   function void analyse(wme_job_result r);
-    string reasons[13] = '{
+    string reasons[15] = '{
         "",
         "reason_size",
         "reason_stride",
@@ -371,15 +385,18 @@ class wme_cover;
         "reason_scale",
         "reason_own_field",
         "reason_distance",
-        "reason_producer"
+        "reason_producer",
+        "reason_aggregate_level",
+        "reason_aggregate_region"
     };
     marks.delete();
-    if (r.reason > 0 && r.reason <= 12) mark(reasons[r.reason]);
+    if (r.reason > 0 && r.reason <= 14) mark(reasons[r.reason]);
     producers(r);
     if (r.reason == 0 && r.records_defined) begin
       job_modes(r);
       predictors(r);
       ties(r);
+      areas(r);
     end
     analysed[r.index] = r;
     job_points[r.index].delete();
@@ -471,6 +488,28 @@ class wme_cover;
         if (d.dist_cur[s] < 0 || d.dist_src[s] < 0) mark("temporal_negative");
       end
     end
+  endfunction
+
+  // Area records of an aggregating job: edges, empty candidate sets and short lists.
+  // A list of one to three vectors is short; an empty one is an empty set of the 64x32 top.
+  function void areas(wme_job_result r);
+    wme_desc d;
+    int searches;
+    d = r.desc;
+    if (!d.aggregate) return;
+    if (d.blocks_x() % 4 != 0) mark("area_right_edge");
+    if (d.blocks_y() % 4 != 0) mark("area_bottom_edge");
+    searches = 0;
+    for (int s = 0; s < 4; s++) begin
+      if (!d.present(s)) continue;
+      searches++;
+      foreach (r.search[s].area_empty[a]) begin
+        if (r.search[s].area_empty[a] != 0) mark("area_empty_candidates");
+        if (r.search[s].list_length[a] > 0 && r.search[s].list_length[a] < AreaListLength)
+          mark("area_short_list");
+      end
+    end
+    if (searches == 4) mark("aggregate_four_searches");
   endfunction
 
   function bit same_filter(int taps[8], int shift, int length);

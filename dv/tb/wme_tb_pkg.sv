@@ -454,6 +454,12 @@ package wme_tb_pkg;
             rec_search[r.record_addr(s, b)] = s;
             rec_block[r.record_addr(s, b)] = b;
           end
+          // Area records count on from the last block of the field
+          for (int a = 0; a < r.aw * r.ah; a++) begin
+            rec_job[r.area_addr(s, a)] = r;
+            rec_search[r.area_addr(s, a)] = s;
+            rec_block[r.area_addr(s, a)] = r.bw * r.bh + a;
+          end
         end
       end
     endfunction
@@ -530,7 +536,7 @@ package wme_tb_pkg;
       maddr_t addr;
       for (int s = 0; s < 4; s++) begin
         if (!r.search[s].present) continue;
-        for (int b = 0; b < r.bw * r.bh; b++) begin
+        for (int b = 0; b < r.bw * r.bh + r.aw * r.ah; b++) begin
           addr = r.record_addr(s, b);
           if (rec_writes.exists(addr) && rec_writes[addr].size() > 0)
             void'(rec_writes[addr].pop_front());
@@ -559,6 +565,27 @@ package wme_tb_pkg;
             tally.check(0, {where, ": completion address issued before the record response"});
           if (bad < 4 && !compare_record(where, r.search[s].rec[b], wb.data)) bad++;
         end
+
+        // Area records of an aggregating job
+        for (int a = 0; a < r.aw * r.ah; a++) begin
+          addr  = r.area_addr(s, a);
+          where = $sformatf("job %0d area (%0d,%0d) search %0d", r.index, a % r.aw, a / r.aw, s);
+          if (!rec_writes.exists(addr) || rec_writes[addr].size() == 0) begin
+            tally.check(0, {where, ": area record not written"});
+            bad++;
+            continue;
+          end
+          wb = rec_writes[addr].pop_front();
+          if (wb.b_cycle >= cmpl_aw_cycle)
+            tally.check(0, {where, ": completion address issued before the area record response"});
+          // Another write answered before the completion, while no later job owns the address
+          if (rec_job[addr] == r && rec_writes[addr].size() > 0 &&
+              rec_writes[addr][0].b_cycle < cmpl_aw_cycle) begin
+            tally.check(0, {where, ": area record written more than once"});
+            void'(rec_writes[addr].pop_front());
+          end
+          if (bad < 4 && !compare_area(where, r.search[s].area[a], wb.data)) bad++;
+        end
       end
     endfunction
 
@@ -578,6 +605,23 @@ package wme_tb_pkg;
       if (exp[489] != seen[489]) return field_error(where, -1, "fractional", exp[489], seen[489]);
       if (exp[511:490] != seen[511:490])
         return field_error(where, -1, "zero bits", 0, seen[511:490]);
+      tally.check(1, "");
+      return 1;
+    endfunction
+
+    function bit compare_area(string where, bit [511:0] exp, bit [511:0] seen);
+      for (int p = 0; p < 9; p++) begin
+        if (exp[477+p] != seen[477+p])
+          return field_error(where, p, "valid", exp[477+p], seen[477+p]);
+        if (exp[32*p+:16] != seen[32*p+:16])
+          return field_error(where, p, "x", sext16(exp[32*p+:16]), sext16(seen[32*p+:16]));
+        if (exp[32*p+16+:16] != seen[32*p+16+:16])
+          return field_error(where, p, "y", sext16(exp[32*p+16+:16]), sext16(seen[32*p+16+:16]));
+        if (exp[288+21*p+:21] != seen[288+21*p+:21])
+          return field_error(where, p, "cost", exp[288+21*p+:21], seen[288+21*p+:21]);
+      end
+      if (exp[511:486] != seen[511:486])
+        return field_error(where, -1, "zero bits", 0, seen[511:486]);
       tally.check(1, "");
       return 1;
     endfunction

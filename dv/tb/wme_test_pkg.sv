@@ -131,7 +131,7 @@ package wme_test_pkg;
       bit [31:0] value;
       int same_cycle;
       env.reset();
-      read_expect(RegId, 32'h574D0100, "ID");
+      read_expect(RegId, 32'h574D0101, "ID");
       read_expect(RegCtrl, 0, "CTRL");
       read_expect(RegStatus, 0, "STATUS");
       read_expect(RegIrqStatus, 0, "IRQ_STATUS");
@@ -192,7 +192,7 @@ package wme_test_pkg;
 
       // Read-only registers ignore writes, W1 bits read as zero, CTRL reserved bits
       env.write_reg(RegId, 0);
-      read_expect(RegId, 32'h574D0100, "ID read only");
+      read_expect(RegId, 32'h574D0101, "ID read only");
       env.write_reg(RegStatus, 32'hF);
       read_expect(RegStatus, 0, "STATUS read only");
       env.write_reg(RegDescCons, 7);
@@ -824,7 +824,7 @@ package wme_test_pkg;
         env.lite.read(RegId, value);
         env.lite.write(RegDescProd, 1);
       join
-      env.check(value == 32'h574D0100, $sformatf("ID read in the first cycle: %h", value));
+      env.check(value == 32'h574D0101, $sformatf("ID read in the first cycle: %h", value));
       read_expect(RegDescProd, 1, "DESC_PROD written in the first cycle");
       read_expect(RegCmplProd, 0, "CMPL_PROD after reset");
       env.write_reg(RegDescBaseLo, env.desc_base[31:0]);
@@ -1205,6 +1205,7 @@ package wme_test_pkg;
       d.refs_b = refs[1];
       d.level_cplus = cplus;
       d.pairing = pairing;
+      d.aggregate = $test$plusargs("aggregate");
       d.frac_enable = 1;
       d.lambda = 20;
       d.group = 0;
@@ -1234,7 +1235,9 @@ package wme_test_pkg;
         if (!d.present(s)) continue;
         distance = cur_index[s/2] - ref_index[s];
         d.ref_pic[s] = gop[ref_index[s]].base;
-        d.record[s] = env.new_field(d.blocks_x(), d.blocks_y());
+        // Area records follow the block records
+        d.record[s] = env.alloc(
+            64 * (d.blocks_x() * d.blocks_y() + (d.aggregate ? d.areas_x() * d.areas_y() : 0)));
         d.temporal[s] = env.vector_field(d.blocks_x() * d.blocks_y(), 4 * step_x, 4 * step_y);
         d.dist_cur[s] = distance;
         d.dist_src[s] = 1;
@@ -1420,6 +1423,7 @@ package wme_test_pkg;
     `include "wme_tests_fill.svh"
     `include "wme_tests_hang.svh"
     `include "wme_tests_filter.svh"
+    `include "wme_tests_agg.svh"
 
     task run(string name);
       int count;
@@ -1472,6 +1476,7 @@ package wme_test_pkg;
           if (!found) run_fill(name, found);
           if (!found) run_hang(name, found);
           if (!found) run_filter(name, found);
+          if (!found) run_agg(name, found);
           env.check(found, {"unknown test ", name});
         end
       endcase
