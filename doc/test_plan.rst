@@ -343,6 +343,9 @@ ones expected to hit the row's points; other tests may hit them as well.
        record of every search scored against the model
      - ``aggregate_four_searches``
      - agg_ladder, agg_gop, agg_pair, agg_random
+   * - One whole area of one search, also run on the synthesized netlist
+     - none
+     - agg_one_area
    * - Aggregation in a merged ±96 P job, and full search at ±24 by ±12 and ±12 by ±24
        (1,225 candidates)
      - none

@@ -937,6 +937,15 @@ task t_perf_agg(string name, int width, int height, bit low_rung, bit pairing, i
             "%s: last job aggregate %0d, reason %0d", name, r.desc.aggregate, r.reason));
 endtask
 
+// One whole area of one search, small enough for the gate-level run
+task t_agg_one_area();
+  wme_desc d;
+  env.bring_up();
+  d = p_job(64, 64, 1, -1, 1);
+  agg_on(d);
+  agg_run_one("one area", d);
+endtask
+
 task run_agg(string name, output bit found);
   int count;
   found = 1;
@@ -957,6 +966,7 @@ task run_agg(string name, output bit found);
     end
     "agg_read_error": t_agg_read_error();
     "agg_toggle": t_agg_toggle();
+    "agg_one_area": t_agg_one_area();
     "agg_validation": t_agg_validation();
     "agg_random": begin
       if (!$value$plusargs("jobs=%d", count)) count = 6;
