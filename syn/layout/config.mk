@@ -37,12 +37,17 @@ export WME_MACRO_MARGIN ?= 15
 # swm's 112 register files in columns of ten, 4 um apart, left 1,600 overflows
 # on M6, the only layer that crosses a column sideways, and the router some
 # 17,000 violations. Gaps between the macros of a column let M2 and M4 through.
+# agg takes the same gap for its 64.
 WME_MACRO_GAP_wme_swm = 12
+WME_MACRO_GAP_wme_agg = 12
 export WME_MACRO_GAP ?= $(or $(WME_MACRO_GAP_$(WME_UNIT)),4)
 
 # Distance from a macro's pin edge to the next M5 track (see macro_columns.tcl).
-# swm's 112 register files route clean at 28 nm, the other units at 4 nm.
+# swm's 112 register files route clean at 28 nm, the other units at 4 nm. agg's
+# 64 stalled near 6,100 violations at 4 nm, 5,900 of them M4 spacing, so agg takes
+# swm's settings.
 WME_MACRO_TRACK_GAP_wme_swm = 0.028
+WME_MACRO_TRACK_GAP_wme_agg = 0.028
 export WME_MACRO_TRACK_GAP ?= $(or $(WME_MACRO_TRACK_GAP_$(WME_UNIT)),0.004)
 
 # Floorplan and placement. Units with far more port bits than cells get a
