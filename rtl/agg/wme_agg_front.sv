@@ -475,6 +475,16 @@ module wme_agg_front (
   abort_empties_stages :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |=> !busy_o);
 
+  // A right quadrant's close only reads the left map, which is complete by then
+  for (genvar bank = 0; bank < Banks; bank++) begin : gen_left_read_only
+    // verilog_format: off
+    left_map_read_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s5_tag_q.valid && s5_tag_q.right && s5_op_q[LeftMap][bank].valid |->
+        !s5_op_q[LeftMap][bank].write);
+    // verilog_format: on
+  end
+
   // The beats of a block are contiguous, so no beat of another block falls between
   // them and none is left without its block's first or last beat
   logic in_block_q;
