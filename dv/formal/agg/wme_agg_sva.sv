@@ -25,13 +25,21 @@ module wme_agg_sva #(
 
     // Record close and queue room
     input logic record_valid,
-    input logic push_ready
+    input logic push_ready,
+
+    // Tag registers and reservations, for the pipeline invariants
+    input wme_agg_pkg::tag_t [5:0] front_tags,
+    input wme_agg_pkg::tag_t [17:6] close_tags,
+    input wme_agg_pkg::tag_t [22:18] area_tags,
+    input logic [$clog2(Cfg.AreaQueueDepth+1)-1:0] reserved_q
 );
 
   import wme_pkg::*;
 
-  // Beats to records through the whole pipeline, and time to empty a full queue
-  localparam int unsigned Drain = 24 + Cfg.AreaQueueDepth;
+  // Tag registers from the first beat stage to the record close, and the cycles a
+  // record needs from there to wdma
+  localparam int unsigned Stages = 23;
+  localparam int unsigned Drain = Stages + Cfg.AreaQueueDepth + 2;
 
   typedef struct {
     bit found;
@@ -174,6 +182,95 @@ module wme_agg_sva #(
     end
   end
 
+  // Shadow of the tag pipeline, fed from the beats
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    slot_t slot;
+    search_id_t search;
+    logic job_last;
+    logic [BlockCoordWidth-3:0] area_x;
+    logic [BlockCoordWidth-3:0] area_y;
+    logic record_close;
+  } beat_tag_t;
+
+  beat_tag_t shadow_in;
+  beat_tag_t [Stages-1:0] shadow_q;
+  wme_agg_pkg::tag_t [Stages-1:0] tags;
+  logic in_pass_q;
+  logic pass_closes_q;
+
+  always_comb begin
+    int area_x;
+    int area_y;
+    area_x = int'(sad_i.bx) / AreaBlocks;
+    area_y = int'(sad_i.by) / AreaBlocks;
+    shadow_in.valid = sad_valid_i && job_aggregate_i[sad_i.slot] && !abort_i;
+    shadow_in.first = sad_i.first;
+    shadow_in.last = sad_i.last;
+    shadow_in.slot = sad_i.slot;
+    shadow_in.search = sad_i.search;
+    shadow_in.job_last = sad_i.job_last;
+    shadow_in.area_x = (BlockCoordWidth - 2)'(area_x);
+    shadow_in.area_y = (BlockCoordWidth - 2)'(area_y);
+    shadow_in.record_close =
+        int'(sad_i.bx) == ((4 * area_x + 3 < beat_bw - 1) ? 4 * area_x + 3 : beat_bw - 1) &&
+        int'(sad_i.by) == ((4 * area_y + 3 < beat_bh - 1) ? 4 * area_y + 3 : beat_bh - 1);
+    tags = {area_tags, close_tags, front_tags};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= '0;
+      in_pass_q <= 1'b0;
+      pass_closes_q <= 1'b0;
+    end else begin
+      shadow_q[0] <= shadow_in;
+      for (int stage = 1; stage < Stages; stage++) begin
+        shadow_q[stage] <= shadow_q[stage-1];
+        shadow_q[stage].valid <= shadow_q[stage-1].valid && !abort_i;
+      end
+      if (abort_i) begin
+        in_pass_q <= 1'b0;
+      end else if (shadow_in.valid) begin
+        in_pass_q <= !shadow_in.last;
+        pass_closes_q <= shadow_in.record_close;
+      end
+    end
+  end
+
+  // A block that closes a record reserves its place with its first beat one stage on,
+  // and gives it back when its last beat leaves the pipeline
+  int closes_in_flight;
+  logic current_reserved;
+
+  always_comb begin
+    closes_in_flight = 0;
+    for (int stage = 0; stage < Stages; stage++) begin
+      if (shadow_q[stage].valid && shadow_q[stage].last && shadow_q[stage].record_close) begin
+        closes_in_flight++;
+      end
+    end
+    current_reserved = in_pass_q && pass_closes_q && !(shadow_q[0].valid && shadow_q[0].first);
+  end
+
+  for (genvar stage = 0; stage < Stages; stage++) begin : gen_stage
+    tag_follows_shadow :
+    assert property (tags[stage].valid == shadow_q[stage].valid && (!shadow_q[stage].valid ||
+        (tags[stage].first == shadow_q[stage].first && tags[stage].last == shadow_q[stage].last &&
+         tags[stage].slot == shadow_q[stage].slot && tags[stage].search == shadow_q[stage].search &&
+         tags[stage].job_last == shadow_q[stage].job_last &&
+         tags[stage].area_x == shadow_q[stage].area_x &&
+         tags[stage].area_y == shadow_q[stage].area_y &&
+         tags[stage].record_close == shadow_q[stage].record_close)));
+  end
+
+  reserved_matches :
+  assert property (int'(reserved_q) == closes_in_flight -
+      int'(shadow_q[0].valid && shadow_q[0].first && shadow_q[0].last &&
+           shadow_q[0].record_close) + int'(current_reserved));
+
   // Quiet cycles: no beat, no abort and wdma ready
   int quiet_q;
 
@@ -192,7 +289,7 @@ module wme_agg_sva #(
   assert property (close_now |-> !closed_q[sad_i.slot][sad_i.search][beat_area]);
 
   for (genvar slot = 0; slot < JobSlots; slot++) begin : gen_slot
-    entry_of_free_slot :
+    table_fixed :
     assert property (pending_q[slot] != 0 && !abort_i |->
         $stable(job_aggregate_i[slot]) && $stable(job_table_i[slot].job.width) &&
         $stable(job_table_i[slot].job.height) && $stable(job_table_i[slot].job.record_addr));
@@ -245,5 +342,10 @@ bind wme_agg wme_agg_sva #(
     .abort_i(abort_i),
     .idle_o(idle_o),
     .record_valid(record_valid),
-    .push_ready(push_ready)
+    .push_ready(push_ready),
+    .front_tags({u_front.s5_tag_q, u_front.s4_tag_q, u_front.s3_tag_q, u_front.s2_tag_q,
+                 u_front.s1_tag_q, u_front.s0_tag_q}),
+    .close_tags(u_close.tag_stage_q),
+    .area_tags(u_area.tag_stage_q),
+    .reserved_q(reserved_q)
 );
