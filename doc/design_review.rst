@@ -9,7 +9,8 @@ plan, and rows 16 to 18 from a reading of the specification and the RTL after th
 units were built. Rows 19 to 24 come from the review of next-stripe window fills, and
 row 25 from a measurement after it. Rows 26 to 29 come from a review of the rotation
 of row 25 that read the plan only. Each was then worked through the RTL, and the fix
-column says where the RTL already behaved as proposed.
+column says where the RTL already behaved as proposed. Rows A1 to A5 come from the
+review of partition aggregation, which also read the requirements and the plan only.
 
 .. list-table::
    :header-rows: 1
@@ -275,3 +276,57 @@ column says where the RTL already behaved as proposed.
        and abort flushes. The plan states this.
      - ``unit_sched_*`` (window and sequence numbers of every search against the
        command that filled its columns)
+   * - A1
+     - At 3840x2160 bh is 135, so the last block (4a + 3, 135) of area row 33 is never
+       walked. Keyed to it, 60 area records per search were never written and the
+       completion waited for ever. The same happened at a width with bw not a multiple
+       of four.
+     - high
+     - Every close and record write is keyed to the last walked block of its area,
+       (min(4a + 3, bw - 1), min(4r + 3, bh - 1)). An area with no bottom stripe is
+       written at its top stripe's close.
+     - ``top_agg_tall_208`` (2160 rows, bh of 135, 7, 11 and 3), ``top_agg_widths_209``
+       (bw mod 4 of 1, 2 and 3, and 992 columns), ``unit_agg_*`` (every residue of bw and
+       bh); each with a cycle watchdog and every record scored against a model
+   * - A2
+     - Area records share the write ID, so the in-order response counter moved a
+       watermark before the block record it stood for was written. The next job's
+       predictor fetch read a stale record, and cost sums would have added area costs.
+     - high
+     - wdma tags every write as block or area. Watermarks and cost sums take block
+       records only, and a job is done after the responses of its last block record and
+       its last area record.
+     - ``top_agg_chain_210`` (consumer overlapping its producer's last columns, producer
+       fields pre-filled with far vectors), cost sums checked in every completion of the
+       ``top_agg_*`` tests, ``unit_wdma_*`` (area and block records mixed, assertion that
+       only block responses move a watermark)
+   * - A3
+     - Edge validity was ambiguous. At 1080 rows block row 67 is partly replicated, so
+       "exists" could differ between model and RTL, and a 32x64 left at bw = 62 has its
+       blocks but no 64x32 top list.
+     - high
+     - A block exists when bx < bw and by < bh. 64x64 and the 32x64 halves are valid
+       only with a valid 64x32 top, because their carried list is empty without it.
+     - ``top_agg_heights_207`` (1080 and 540 rows), ``top_agg_widths_209`` (992 columns),
+       ``tb_wme_model`` (right and bottom edge case, checked against the Python
+       cross-check)
+   * - A4
+     - A single-reference job with refinements back to back streams block (1, 1)'s vector
+       (0, 0) a cycle after block (1, 0)'s, so the map bank was read before (1, 0)'s sum
+       was written and its SAD was lost.
+     - high
+     - Each map bank forwards the writes still in its read-modify-write pipeline to a read
+       of the same word, with no gap inserted.
+     - ``unit_agg_*`` (back-to-back passes of one search at full rate, single-vector and
+       empty intersections), ``top_agg_regions_206`` (regions offset by 2rx and 2ry, valid
+       bits predicted by the test's own calculation)
+   * - A5
+     - The bottom stripe needed the top stripe's cost predictors and finished top results,
+       which were neither carried nor budgeted, and map banks of 307 words were too
+       shallow for a 25 by 49 region, which needs 343.
+     - medium
+     - The carried entry holds what the bottom stripe needs to cost the list and the
+       finished top results, and map banks have 343 words.
+     - ``top_agg_full_205`` (full search at ±24 by ±12 and ±12 by ±24), ``unit_agg_*``
+       (1,225-candidate regions), synthesis of ``wme_agg`` with its RAM bits reported in
+       ``syn/layout/README.rst``

@@ -93,10 +93,30 @@ Weaknesses
   two lists name the same reference uses two windows.
 - wdma keeps at most 16 write bursts waiting for their responses, one record every
   19 cycles at 300 cycles of response latency.
-- wdma's eight-entry record queue is wide enough that synthesis maps it to nine
-  128-word register-file macros, which wastes area.
 - A plain ``make pnr`` also lays out ``wme_fme``, which took 18.6 GB of memory in
   detailed routing and about 45 minutes on seven cores. The machine has 23 GB, so
   nothing large may run beside it: the router and a clock-tree run were each killed
   once for memory with a synthesis or coverage run beside them. ``make equiv
   UNIT=wme_fme`` takes about 24 minutes and 14.4 GB.
+- agg's ready drops when four searches close one area in short passes one after the
+  other. At most two closes may be in flight with the six-entry area queue, and each
+  holds its place from its block's first beat until its record has left, about 24
+  cycles after the last beat. ime then waits before its next search start. The unit
+  testbench measures 85 to 128 such cycles in its dense phase of passes of 6 to 21
+  beats with no predictor reads. The top-level figures with aggregation on match those
+  with it off (``top_perf_agg_*``), but no test measures a job of four searches with
+  regions that small.
+- agg reports idle while areas wait for the beats of a later stripe, because nothing
+  more happens without new beats and an abort clears them. The unit testbench cannot
+  see when the last map write or the top stripe's carried-entry write ends, so an idle
+  raised a few cycles early there would not be caught.
+- ime's SAD beat is registered, so a beat can be valid in the first cycle of an abort,
+  as its result can. agg drops every beat while the abort is high.
+- Neither the model's self-test nor its Python cross-check tells the last two
+  tie-breaks apart (y before x), for block and area records alike.
+- The scoreboard checks that an area record is written once only for writes answered
+  before its job's completion. A duplicate answered later is caught only by the check
+  for pending records at the end of the test. Block records have no such check.
+- The abort and read-error tests with aggregation check area records only through the
+  scoreboard. Nothing checks on its own that area work held in the middle of an area
+  was dropped by the abort.

@@ -4,12 +4,15 @@ Watzmann-ME is a motion estimation block for a data-center transcoding ASIC
 (ASAP7, one 480 MHz clock). It searches the pictures of an adaptive-bitrate ladder
 for motion and writes one 64-byte record per 16x16 block and reference, holding the
 best quarter-pel vector and cost of each of nine partitions and the bi-prediction
-cost. Software drives it through an AXI4-Lite register port and a descriptor ring in
+cost. On request it also writes one area record per 64x64 area and reference, with
+the 64x64, 64x32, 32x64 and 32x32 results summed from the same 16x16 SADs. Software
+drives it through an AXI4-Lite register port and a descriptor ring in
 memory; all picture, record and ring traffic goes through one AXI4 128-bit master.
 
-This is version 1.0 of the RTL. Its features are complete and every test of the
-suite passes apart from the occupancy shapes listed in the known issues. Each of the
-ten units passes layout at full size (see [Layout and netlists](#layout-and-netlists)).
+This is version 1.1 of the RTL, which adds partition aggregation (unit `wme_agg`) to
+the features of version 1.0. Every test of the suite passes apart from the occupancy
+shapes listed in the known issues. Each of the eleven units passes layout at full size
+(see [Layout and netlists](#layout-and-netlists)).
 
 ```
             +---------------------------------------------------------------+
@@ -17,6 +20,7 @@ ten units passes layout at full size (see [Layout and netlists](#layout-and-netl
  ---------->|   |  registers,        |  walk,           predictors,   |     |
  irq <------|   |  rings, abort      |  windows         centres       v     |
             |   |                    +--window cmds--> swm ==19x16==> ime   |
+            |   |                    |       wdma <-areas- agg <-SADs-+     |
             |   |                    +--block cmds---> cur ==block==>  |    |
             |   |                                      swm ==24x4===> fme   |
             |   +--completions--+                                      |    |
@@ -53,6 +57,10 @@ RTL, wired into `wme_top` and tested at the top level against the reference mode
   filter of up to eight taps, 112 interpolated samples a cycle and a search every 64
   cycles, from planes sized by partition.
 - Bi-prediction cost, 64-byte records and per-picture cost sums.
+- Partition aggregation, chosen per job: the nine partitions of each 64x64 area
+  (64x64, 64x32, 32x64 and 32x32) at integer pel, from the 16x16 SADs of the
+  refinement regions, with a carried list of four candidates across the two stripes of
+  an area, written as area records after the block records. It adds no array cycle.
 - One AXI4 128-bit master with 64 read bursts in flight (32 by configuration) and an
   AXI4-Lite register port; register header in `sw/wme_regs.h`.
 
@@ -105,6 +113,10 @@ share that the bytes read per search allow at the 13.1 bytes per cycle of
 | SAD array busy while a stripe is active | at least 90% | 93.6% | `top_perf_occupancy_45` |
 | Reference bytes, Level C+ against Level C | at least 30% fewer | 32.4% fewer | `top_perf_top_41`, `top_perf_top_c_42` |
 | Reference bytes, pairing against independent | at least 20% fewer | 26.6% fewer | `top_perf_top_41`, `top_perf_top_nopair_43` |
+| Ladder load with aggregation on every job | at most 85% of 480 MHz | 81.8% (392.8 Mcycles/s) | `top_perf_agg_top_47`, `top_perf_agg_small_48` |
+| Cycles per search with aggregation, top rungs / 960x540 | | 64.0 / 326.0 | `top_perf_agg_top_47`, `top_perf_agg_small_48` |
+| SAD array busy with aggregation | at least 90% | 93.6% | `top_perf_agg_occupancy_49` |
+| Reference bytes with aggregation, Level C+ / pairing | at least 30% / 20% fewer | 32.4% / 26.6% fewer | `top_perf_agg_top_47`, `top_perf_top_c_42`, `top_perf_agg_top_nopair_50` |
 | Read bandwidth at 300-cycle latency, 64 / 32 bursts | | 13.1 / 6.6 bytes per cycle | `unit_rdma_s1`, `unit_rdma_32_s3` |
 | Job overhead, top rungs at 20 blocks wide | | 2.0 cycles a job (271 before the double-buffered cost table and fills across jobs) | `top_perf_top_41` |
 | Top rungs, Level C: cycles per search, busy, bound | | 72.1, 83.7%, 92.8% | `top_perf_top_c_42` |
@@ -115,7 +127,9 @@ share that the bytes read per search allow at the 13.1 bytes per cycle of
 | SAD array busy, merged ±96 by ±24 (bound 79.0%) | at least 90% | 66.4% (missed) | `top_range_merged96_65` |
 
 The top-rung tests run 720 rows by 320 pixels and the 960x540 test 540 rows by 128
-pixels.
+pixels. Aggregation needs Level C+, so its Level C+ figure is set against the same
+Level C run as without it. Aggregation adds no array cycle, and every figure with it
+on equals the figure with it off.
 
 `make coverage` measures 99.3% of the RTL's lines and 98.5% of its branches, and
 every one of the test plan's 137 functional cover points is hit. `make formal` proves
@@ -130,21 +144,25 @@ target in 30 minutes 23 seconds on 8 cores with all targets running at once
 ## Layout and netlists
 
 `make synth` maps the full-size design to ASAP7 at the slow corner with the
-register-file macros: 1.30 million cells (180,158 registers), 233,127 um2, and the
-2080 ps clock met with 91 ps to spare by the synthesis tool's layout estimate.
+register-file macros: 1.39 million cells (203,670 registers), 262,750 um2, and the
+2080 ps clock met with 23 ps to spare by the synthesis tool's layout estimate. Of
+that, wme_agg is about 76,000 cells and 64 register files (48 for the quadrant maps,
+16 for the carried entries, 524 kbit of macro capacity for 323 kbit of data).
 
-`make pnr` lays out each of the ten units on its own at full size from one
+`make pnr` lays out each of the eleven units on its own at full size from one
 configuration and one set of port budgets (`syn/layout`). Every unit routes with
 every net connected, no router DRC fault and positive setup and hold slack at the
 slow and fast corners with extracted wires. The least setup slack is 22.1 ps (cur,
 slow corner) and the least hold slack 1.5 ps (fme, fast corner). The largest unit,
 wme_fme (957,000 cells after synthesis, 1.30 million after layout), passed at the
-third attempt, after its selects and sample averages were reworked for wiring.
-`make equiv` proves each routed netlist equal to its RTL (wme_fme in two steps,
-through its synthesized netlist). The port budgets leave 100 ps between units for
-the wires of the full chip, which no run has checked, so the whole design has routed
-timing unit by unit only. The synthesized full-size netlist passes the one-block
-test in the simulator (`make gl`), and started from unknown state it leaves reset
-with every control output known. Figures per unit are in
-[syn/layout/README.rst](syn/layout/README.rst) and
+third attempt, after its selects and sample averages were reworked for wiring, and
+wme_agg passed at the second, with the macro spacing of wme_swm. For release 1.1,
+agg, ime, wdma and ctl were laid out again, and the other units keep their release
+1.0 layouts. `make equiv` proves each routed netlist equal to its RTL (wme_fme in two
+steps, through its synthesized netlist). The port budgets leave 100 ps between units
+for the wires of the full chip, which no run has checked, so the whole design has
+routed timing unit by unit only. The synthesized full-size netlist passes the
+one-block test and a one-area aggregation test in the simulator (`make gl`), and
+started from unknown state it leaves reset with every control output known. Figures
+per unit are in [syn/layout/README.rst](syn/layout/README.rst) and
 [doc/test_plan.rst](doc/test_plan.rst).
