@@ -902,7 +902,9 @@ sums of the bottom stripe and the lane lists. The bank add, which starts from
 registers, is not among them.
 
 The estimate misses the clock by 40 ps on one path, from the ``ready_o`` register to
-its port. ``ready_o`` has the 400 ps budget of a direct output, and after the clock
-uncertainty and the estimated clock tree of about 230 ps the port must be driven
-about 105 ps after the register's clock edge. The register and its output inverter
-take about 135 ps.
+its port. ``ready_o`` has the 400 ps budget of a direct output, and synthesis takes
+an estimated clock tree of about 230 ps on top of it, which leaves about 105 ps for a
+register and its output inverter that take about 135 ps. In layout the port delays
+count from the clock at one of the unit's own registers, and the routed unit meets
+2080 ps at both corners with 111.9 ps of setup slack at the slow corner
+(``make pnr``, ``syn/layout/README.rst``).
