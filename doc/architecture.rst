@@ -1,15 +1,16 @@
 Watzmann-ME architecture
 ========================
 
-Watzmann-ME is built as ten units around one in-order search pipeline. ``wme_ctl``
+Watzmann-ME is built as eleven units around one in-order search pipeline. ``wme_ctl``
 owns the registers and the job table, ``wme_sched`` walks the current job and issues
 searches, and each search then passes through ``wme_mvp`` (predictors), ``wme_ime``
 (integer search), ``wme_fme`` (fractional search) and ``wme_bip`` (bi-prediction) to
 ``wme_wdma``, which writes its record. ``wme_swm`` and ``wme_cur`` hold the reference
 windows and current blocks that the search engines read, and ``wme_rdma`` serves all
-reads. Nothing reorders searches after sched, so every unit on the search path sees
-searches in walk order, and a unit can tie its bookkeeping to that order instead of
-tagging it.
+reads. ``wme_agg`` takes the 16x16 SADs of ime's refinement regions and sends the
+area records of the large partitions to wdma. Nothing reorders searches after sched,
+so every unit on the search path sees searches in walk order, and a unit can tie its
+bookkeeping to that order instead of tagging it.
 
 ::
 
@@ -17,6 +18,7 @@ tagging it.
                   ^                   |                 ^                     ^  ^     |                 |
                   |                   +--window cmd--> swm ---19x16 region----+  |     +--24x4 region----+
                   |                   +--cur cmd-----> cur ---current block------+
+                  |                   |                                   ime --SADs--> agg --area records--> wdma
                   +--descriptors--+   |
                                   rdma <-- tile, block and record reads --> AXI4 AR/R
 

@@ -107,7 +107,7 @@ review of partition aggregation, which also read the requirements and the plan o
      - One carry-propagate add above about 16 bits per stage, carry-save SAD tree, lambda
        times table precomputed per job, pipelined reduction, multiplies in their own
        stage.
-     - ``make synth``: the full design meets 2080 ps at the slow corner with 91 ps to spare by the synthesis tool's layout estimate; ``make pnr``: each of the ten units meets 2080 ps at both corners with extracted wires (least setup slack 22.1 ps, cur, slow corner)
+     - ``make synth``: the full design meets 2080 ps at the slow corner with 23 ps to spare by the synthesis tool's layout estimate (release 1.1); ``make pnr``: each of the eleven units meets 2080 ps at both corners with extracted wires (least setup slack 22.1 ps, cur, slow corner)
    * - 12
      - Ranges of ±33 to ±48 on one window: the region and the fme lag fill the ring, the
        new slot's fill is exposed and the array is about 29% busy.
