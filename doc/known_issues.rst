@@ -43,15 +43,13 @@ second attempts at these shapes, and the figures below are the best of them.
 Targets and checks not met
 --------------------------
 
-- ``.ci/run`` took 30 minutes 23 seconds on 8 cores (commit 83f4ab7), just over the
-  half hour it aims at. The coverage run is the longest target: its Verilator builds
-  took 23 minutes beside the other targets. The one-hot lane selects of the fractional
-  search had made the simulation about three times slower, and a run with them was
-  still in coverage after 100 minutes. With the encoded selects of this release,
-  ``unit_fme_s1`` compiles and runs in 9 s of wall time (40 s of CPU) against 17 s
-  (90 s) at 3349c30, one after the other on the same machine, and the coverage run
-  now leaves out the performance tests and the 32-burst top-level runs
-  (see the test plan).
+- ``.ci/run`` took 33 minutes 12 seconds on 8 cores (commit bc49025), over the half
+  hour it aims at (30 minutes 23 seconds at release 1.0). The coverage run is the
+  longest target: its last Verilator build finished after 27 minutes beside the other
+  targets, and its tests after 33. Release 1.1 added 28 tests, among them 20 top-level
+  aggregation tests, and 12 mutants. No test was dropped to save time. The coverage
+  run still leaves out the performance tests and the 32-burst top-level runs (see the
+  test plan).
 - The whole design is timed with routed wires unit by unit only. Each of the ten
   units meets 2080 ps at both corners (``syn/layout``) against port budgets that leave
   100 ps between units for the chip's own wires, which no run has checked. The whole

@@ -131,15 +131,17 @@ pixels. Aggregation needs Level C+, so its Level C+ figure is set against the sa
 Level C run as without it. Aggregation adds no array cycle, and every figure with it
 on equals the figure with it off.
 
-`make coverage` measures 99.3% of the RTL's lines and 98.5% of its branches, and
-every one of the test plan's 137 functional cover points is hit. `make formal` proves
+`make coverage` measures 99.4% of the RTL's lines and 98.6% of its branches, and
+every one of the test plan's 146 functional cover points is hit. `make formal` proves
 the read engine's burst tracking and the bounded wait of each read client by
-k-induction at depth 4, and checks the window memory's slot reuse for 20 cycles (cover
-at depth 14). Of the 30 mutants of `dv/mutants`, 26 are killed by their tests, three
-are proved equivalent by eqy on every run and one is waived. These figures are from
-`.ci/run` on a fresh clone of commit 83f4ab7 with an empty HOME, which passed every
-target in 30 minutes 23 seconds on 8 cores with all targets running at once
-(`make -j`). The commits after it change only documents.
+k-induction at depth 4, proves that agg writes exactly one record per closed area and
+search by k-induction at depth 2 (pictures of up to 5 by 5 blocks), and checks the
+window memory's slot reuse for 20 cycles (cover at depth 14). Of the 42 mutants of
+`dv/mutants`, 37 are killed by their tests, three are proved equivalent by eqy on
+every run and two are waived. These figures are from `.ci/run` on a fresh clone of
+commit bc49025 with an empty HOME, which passed every target in 33 minutes 12 seconds
+on 8 cores with all targets running at once (`make -j`). The commits after it change
+only documents.
 
 ## Layout and netlists
 
