@@ -7,7 +7,8 @@ fetches each job, searches every 16x16 block of its current picture (or pair of
 pictures) against each reference, writes one 64-byte record per block and reference,
 and then writes one completion entry per job into a completion ring. A job can
 also ask for the large partitions (32x32 up to 64x64), which are aggregated from
-the 16x16 SADs and written as area records after the block records of each search. This document
+the 16x16 SADs and written as area records after the block records of each search.
+Pictures are 8-bit luma, or 10-bit luma in two planes where a job asks for it. This document
 defines everything that can be observed at the ports: the registers, the memory
 formats, the exact motion search result, the order of memory traffic where it matters,
 and the behaviour under errors, abort and reset. The reference model and the tests
@@ -75,7 +76,7 @@ Memory formats
 Pictures
 ~~~~~~~~
 
-A picture is 8-bit luma stored in tiles of 16 columns by 4 rows, 64 bytes each,
+An 8-bit picture is luma stored in tiles of 16 columns by 4 rows, 64 bytes each,
 row-major inside the tile. Pixel (x, y) of a picture at base ``B`` with tile-row
 stride ``S`` (in 64-byte units) lies at::
 
@@ -83,6 +84,23 @@ stride ``S`` (in 64-byte units) lies at::
 
 Width ``W`` is 16 to 4096 and height ``H`` 16 to 2304. ``S`` must be at least
 ``ceil(W / 16)``. Tile pixels past the right or bottom edge are never used.
+
+A job with ``depth10`` set reads every picture it names (both current pictures and
+every reference) as 10-bit luma in two planes. The MSB plane holds bits 9:2 of each
+sample at ``B`` in exactly the tile format above. The LSB plane starts at
+``L = B + S * ceil(H / 4)`` (64-byte units) and holds bits 1:0 in tiles of 16 columns
+by 16 rows, 64 bytes each, with the same stride ``S``. The low bits of sample (x, y)
+are bits ``2 (x % 4) + 1 : 2 (x % 4)`` of the byte at::
+
+  L * 64 + (y / 16) * S * 64 + (x / 16) * 64 + ((y % 16) / 4) * 16 + (y % 4) * 4 + (x % 16) / 4
+
+So the 16-byte quarter q of LSB tile (tx, ty) holds the low bits of MSB tile
+(tx, 4 ty + q), and one 128-bit beat of an LSB burst covers one MSB tile. The sample
+is ``4 * msb + lsb``. Software must give a 10-bit picture ``S * (ceil(H / 4) +
+ceil(H / 16))`` units of memory. For example, with ``W = H = 64`` and ``S = 4`` the LSB
+plane starts 64 units after ``B``, and the low bits of sample (21, 37) are bits 3:2
+of byte ``(B + 64) * 64 + 2 * 256 + 64 + 16 + 4 + 1``. An 8-bit job's sample is the
+byte of its single plane.
 
 Record fields
 ~~~~~~~~~~~~~
@@ -123,16 +141,19 @@ Bits                            Field
 ==============================  ==================================================
 ``32p+15 : 32p``                Vector x of area partition p, quarter pel, signed
 ``32p+31 : 32p+16``             Vector y of area partition p, quarter pel, signed
-``288+21p+20 : 288+21p``        Cost of area partition p
+``288+21p+20 : 288+21p``        Cost of area partition p, bits 20:0
 ``477+p``                       Area partition p valid
-``511 : 486``                   Zero
+``486+2p+1 : 486+2p``           Cost of area partition p, bits 22:21
+``511 : 504``                   Zero
 ==============================  ==================================================
 
 Area partitions are numbered p = 0 to 8: 64x64; 64x32 top and bottom; 32x64 left
 and right; 32x32 top-left, top-right, bottom-left and bottom-right. Their vectors
-are integer vectors times four. The cost field holds the exact cost, which needs
-at most 21 bits (a 64x64 SAD below 2^20 plus a vector cost below 2^17). An invalid
-partition has vector, cost and valid bit zero.
+are integer vectors times four. The two cost fields hold the exact cost, which needs
+at most 23 bits (a 10-bit 64x64 SAD of at most 4096 * 1023 plus a vector cost below
+2^17). An 8-bit cost stays below 2^21, so bits 22:21 are zero for every 8-bit job
+and its area records are those of release 1.1. An invalid partition has vector,
+cost and valid bit zero.
 
 Descriptor
 ~~~~~~~~~~
@@ -158,6 +179,7 @@ Word     Bits      Field                   Meaning
 0        17:16     ``refs_a``              References of picture A, 1 or 2
 0        19:18     ``refs_b``              References of picture B, 1 or 2, 0 without pair
 0        22:20     ``gop_log2``            GOP size is 2^gop_log2, at most 16
+0        23        ``depth10``             10-bit pictures in two planes
 0        27:24     ``gop_level``           Level in the GOP, at most gop_log2
 1        12:0      ``width``               Width in pixels
 1        27:16     ``height``              Height in pixels
@@ -234,7 +256,7 @@ All registers are 32 bits. Offsets are bytes from the slave base.
 ======  =====================  ======  ===========  ============================================
 Offset  Name                   Access  Reset        Fields
 ======  =====================  ======  ===========  ============================================
-0x000   ``ID``                 RO      0x574D0101   Block tag and version 1.1
+0x000   ``ID``                 RO      0x574D0102   Block tag and version 1.2
 0x004   ``CTRL``               RW      0            0 ENABLE, 1 ABORT (W1S), 2 INIT (W1),
                                                     3 CLEAR_COUNTERS (W1)
 0x008   ``STATUS``             RO      0            0 BUSY, 1 HALTED, 2 ABORTING,
@@ -410,6 +432,12 @@ once per job. The watermark that a consumer waits for counts block records only,
 an area record write never releases a consumer, and a source field is always read
 from block records.
 
+Jobs of either depth may follow each other in any order, and the searches of one job
+may still be in flight when the next job's first searches start. Every search is
+computed at the depth of its own job, so a job's records, sums and completion are
+those it would have alone. A change of depth between jobs adds no wait beyond an
+ordinary job change.
+
 Motion search
 -------------
 
@@ -425,7 +453,9 @@ Block (bx, by) has its top-left pixel at (X0, Y0) = (16 bx, 16 by), for bx below
 bottom edge repeat the last column or row: ``cur(x, y) = pic(min(x, W-1), min(y,
 H-1))``. Reference samples at any integer position are replicated from the nearest
 edge pixel: ``ref(x, y) = pic(clamp(x, 0, W-1), clamp(y, 0, H-1))``. Vectors are in
-quarter pel unless stated as integer.
+quarter pel unless stated as integer. ``pic`` is the sample value, 0 to 255 for an
+8-bit job and 0 to 1023 for a 10-bit job, and the depth d (8 or 10) of a search is
+that of its job.
 
 Stripes
 ~~~~~~~
@@ -544,9 +574,13 @@ replicated reference:
 * diagonal half sample ``D = clip((sum c[m] Hraw(x, y + m) + 2^(2s-1)) >> 2s)`` at
   (x + 1/2, y + 1/2)
 
-where ``clip`` limits to 0 to 255, ``>>`` is arithmetic and every rounding term is
-zero when s is zero. Sums are exact: Hraw needs 19 bits with sign and the diagonal sum
-29. At a quarter position (a, b),
+where ``clip`` limits to 0 to 2^d - 1 (255 or 1023) by the depth of the search, ``>>``
+is arithmetic and every rounding term is zero when s is zero. Sums are exact. With
+8-bit samples Hraw needs 19 bits with sign and the diagonal sum 29; with 10-bit
+samples Hraw needs 21 bits with sign (eight taps of -128 on samples of 1023 give
+-1,047,552) and the diagonal sum 31 (1,072,693,248 at most), 32 with its rounding
+term. For example, with every tap 127, N = 8 and s = 10, a 10-bit area of 1023 gives
+``Hraw = 1,039,368`` and ``H = clip(1015) = 1015``. At a quarter position (a, b),
 in quarter units, with one or both components odd, the sample is the rounded average
 ``(S1 + S2 + 1) >> 1`` of two even positions: (a - 1, b) and (a + 1, b) when only a is
 odd; (a, b - 1) and (a, b + 1) when only b is odd; (a - 1, b - 1) and (a + 1, b + 1)
@@ -567,6 +601,9 @@ from the 16x16 predictions at the reported 16x16 vectors of list 0 and list 1, a
 cost ``SAD(cur, B) + mvcost(q0, P of list 0) + mvcost(q1, P of list 1)``. The list-1
 record carries this cost with bi valid set. List-0 records and records of pictures
 with one reference have bi valid clear and a zero bi cost.
+
+With 10-bit samples a 16x16 SAD is below 2^18 and every block and bi-prediction
+cost below 2^19, so the 20-bit cost fields of the block record hold them exactly.
 
 Partition aggregation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -641,14 +678,24 @@ and tile rows ``floor((y0 + cy - Ry) / 4)`` to ``floor((y0 + h + cy + Ry - 1) / 
 each tile once per stripe and window. A search's window is its own, or the shared
 window of a pair. Each current block is read as exactly four tile bursts per block and
 picture, at tile rows 4 by to 4 by + 3 clamped to the last tile row of the picture,
-so a block past the bottom edge reads the last tile row more than once. A source record is read at most once per stripe and search.
+so a block past the bottom edge reads the last tile row more than once.
+
+A 10-bit job also reads LSB tiles. A window fill reads, for the same tile columns,
+the LSB tiles of rows ``floor((y0 + cy - Ry) / 16)`` to ``floor((y0 + h + cy + Ry - 1) /
+16)`` that lie in the picture (below ``ceil(H / 16)``), each once per stripe and window,
+so a window whose rows do not start on a multiple of 16 reads a partly used LSB tile
+at its top or bottom. Each current block also reads LSB tile (bx, by) once, so a
+10-bit block is five bursts. LSB bursts of references and current pictures are
+counted in RD_REF and RD_CUR like the MSB bursts. An 8-bit job reads no LSB tile.
+
+A source record is read at most once per stripe and search.
 Descriptors are read as two bursts each.
 
 Errors
 ------
 
-A SLVERR or DECERR response on a picture or source read marks the job with read
-error; on a block or area record write, write error. A job with read error still
+A SLVERR or DECERR response on a picture or source read, LSB bursts included, marks
+the job with read error; on a block or area record write, write error. A job with read error still
 writes all its block and area records. The job still runs to its end with the data
 that arrived, and later jobs are unaffected. An error on a descriptor read or a
 completion write is a fault: the block sets FAULT_STATUS, FAULT_ADDR, HALTED and the
