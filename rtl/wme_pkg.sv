@@ -9,6 +9,8 @@ package wme_pkg;
   localparam int unsigned TileCols = 16;
   localparam int unsigned TileRows = 4;
   localparam int unsigned TileBytes = 64;
+  localparam int unsigned LsbTileRows = 16;
+  localparam int unsigned LsbBitsPerSample = 2;
   localparam int unsigned NumPartitions = 9;
   localparam int unsigned NumSearches = 4;
   localparam int unsigned NumPredictors = 8;
@@ -20,6 +22,8 @@ package wme_pkg;
   localparam int unsigned NumWindows = 4;
 
   // Widths
+  localparam int unsigned SampleWidth = 10;
+  localparam int unsigned MsbWidth = 8;
   localparam int unsigned AddrWidth = 40;
   localparam int unsigned DataWidth = 128;
   localparam int unsigned StrobeWidth = DataWidth / 8;
@@ -40,12 +44,12 @@ package wme_pkg;
   localparam int unsigned ReadTagWidth = 12;
   localparam int unsigned RecordBits = 512;
   localparam int unsigned CompletionBits = 256;
-  localparam int unsigned Sad16Width = 16;
+  localparam int unsigned Sad16Width = 18;
 
   // Partition aggregation
   localparam int unsigned NumAreaPartitions = 9;
   localparam int unsigned AreaBlocks = 4;
-  localparam int unsigned AreaCostWidth = 21;
+  localparam int unsigned AreaCostWidth = 23;
   localparam int unsigned AreaListLength = 4;
   localparam int unsigned AggregateMaxCandidates = 1225;
 
@@ -73,7 +77,7 @@ package wme_pkg;
     WriteQueueDepth: 8,
     CurBlocks: 8,
     SourceRowBlocks: 256,
-    AreaQueueDepth: 6
+    AreaQueueDepth: 8
   };
 
   // Fixed read latencies of the window ports, in cycles from request to data
@@ -86,8 +90,10 @@ package wme_pkg;
   localparam int unsigned FmeRegionCols = 24;
   localparam int unsigned FmeRegionRows = 4;
 
-  // Basic types
-  typedef logic [7:0] pixel_t;
+  // Basic types. A sample is 10 bits at both depths: an 8-bit job's samples are
+  // zero-extended, so its SADs, filters and averages are those of release 1.1.
+  typedef logic [SampleWidth-1:0] pixel_t;
+  typedef logic [MsbWidth-1:0] msb_t;
   typedef logic signed [MvWidth-1:0] mv_comp_t;
   typedef struct packed {
     mv_comp_t y;
@@ -220,6 +226,7 @@ package wme_pkg;
     logic [1:0] refs_b;
     logic [1:0] refs_a;
     logic [7:0] pred_enable;
+    logic depth10;
     logic frac_enable;
     logic merged;
     logic pairing;
@@ -307,6 +314,7 @@ package wme_pkg;
     pel_coord_t row0;
     logic [6:0] num_rows;
     stripe_number_t stripe;
+    logic depth10;
   } window_cmd_t;
 
   // Current block fetch, sched to cur
@@ -315,6 +323,7 @@ package wme_pkg;
     logic picture;
     block_coord_t bx;
     block_coord_t by;
+    logic depth10;
   } cur_cmd_t;
 
   // One search as issued by sched
@@ -337,6 +346,7 @@ package wme_pkg;
     logic [15:0] block_index;
     logic row_end;
     block_coord_t rows_done;
+    logic depth10;
     logic first;
     logic last;
   } search_t;
