@@ -44,7 +44,7 @@
 #define WME_COST_TABLE_ENTRIES  64u
 
 /* Reset values */
-#define WME_ID_VALUE            0x574D0101u
+#define WME_ID_VALUE            0x574D0102u
 #define WME_FILTER_TAPS0_RESET  0x14FB0100u
 #define WME_FILTER_TAPS1_RESET  0x0001FB14u
 #define WME_FILTER_CTRL_RESET   0x65u
@@ -129,6 +129,7 @@
 #define WME_DESC_REFS_B_MASK        (0x3u << WME_DESC_REFS_B_SHIFT)
 #define WME_DESC_GOP_LOG2_SHIFT     20u
 #define WME_DESC_GOP_LOG2_MASK      (0x7u << WME_DESC_GOP_LOG2_SHIFT)
+#define WME_DESC_DEPTH10            (1u << 23)
 #define WME_DESC_GOP_LEVEL_SHIFT    24u
 #define WME_DESC_GOP_LEVEL_MASK     (0xFu << WME_DESC_GOP_LEVEL_SHIFT)
 
@@ -259,10 +260,19 @@
 #define WME_AREA_COST_BIT(p)        (288u + 21u * (uint32_t)(p))
 #define WME_AREA_COST_BITS          21u
 #define WME_AREA_VALID_BIT(p)       (477u + (uint32_t)(p))
+#define WME_AREA_COST_HIGH_BIT(p)   (486u + 2u * (uint32_t)(p))
+#define WME_AREA_COST_HIGH_BITS     2u
 
 /* Picture layout: tiles of 16 columns by 4 rows */
 #define WME_TILE_COLS               16u
 #define WME_TILE_ROWS               4u
 #define WME_TILE_BYTES              64u
+
+/* LSB plane of a 10-bit picture: tiles of 16 columns by 16 rows, 2 bits per sample,
+   stride * ceil(height / 4) units after the MSB plane */
+#define WME_LSB_TILE_ROWS           16u
+#define WME_LSB_SAMPLE_BITS         2u
+#define WME_LSB_PLANE_OFFSET(stride, height) \
+  ((uint32_t)(stride) * (((uint32_t)(height) + 3u) / 4u))
 
 #endif /* WME_REGS_H */

@@ -814,6 +814,14 @@ module wme_ctl #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q[retire_slot_q] == SlotValid && done_q[retire_slot_q] && !later_finished |->
       later_started);
+
+  // The units read a running job's depth from the table, so it must hold until retire
+  for (genvar slot = 0; slot < JobSlots; slot++) begin : gen_depth_held
+    depth_held_while_started :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        job_table_o[slot].started && $past(job_table_o[slot].started) |->
+        $stable(job_table_o[slot].job.depth10));
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -67,6 +67,7 @@ package wme_ctl_pkg;
         result.refs_a = word[17:16];
         result.refs_b = word[19:18];
         result.gop_log2 = word[22:20];
+        result.depth10 = word[23];
         result.gop_level = word[27:24];
       end
       5'd1: begin

@@ -324,6 +324,7 @@ module tb_wme_ctl;
     job.refs_a = d[0][17:16];
     job.refs_b = d[0][19:18];
     job.gop_log2 = d[0][22:20];
+    job.depth10 = d[0][23];
     job.gop_level = d[0][27:24];
     job.width = d[1][12:0];
     job.height = d[1][27:16];
@@ -479,6 +480,8 @@ module tb_wme_ctl;
       d[8][7:0] = 8'($urandom_range(0, 3) == 0 ? 8'h80 : -$urandom_range(0, 17));
       if ($urandom_range(0, 7) == 0) d[21] = d[17];
     end
+    // Either depth is valid with every other field
+    d[0][23] = 1'($urandom_range(0, 1));
     return d;
   endfunction
 
@@ -848,6 +851,7 @@ module tb_wme_ctl;
   bit was_valid[JobSlots];
   bit expected_aggregate[JobSlots];
   int unsigned aggregate_entries = 0;
+  int depth_entries[2] = '{0, 0};
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -876,6 +880,8 @@ module tb_wme_ctl;
           reason = expected_reason(seq);
           check(job_table[slot].job == decode(d), $sformatf("decoded job of entry %0d", index));
           check(job_aggregate[slot] == d[0][7], $sformatf("aggregate bit of entry %0d", index));
+          check(job_table[slot].job.depth10 == d[0][23], $sformatf("depth10 of entry %0d", index));
+          depth_entries[d[0][23]]++;
           expected_aggregate[slot] = d[0][7];
           if (d[0][7]) aggregate_entries++;
           // Entries that name a later producer may only fail once it is checked
@@ -1162,7 +1168,7 @@ module tb_wme_ctl;
 
   // Reset values of every register
   task automatic test_reset_values();
-    expect_reg(RegId, 32'h574D_0101, "ID");
+    expect_reg(RegId, 32'h574D_0102, "ID");
     expect_reg(RegCtrl, 0, "CTRL");
     expect_reg(RegStatus, 0, "STATUS");
     expect_reg(RegIrqStatus, 0, "IRQ_STATUS");
@@ -1242,7 +1248,7 @@ module tb_wme_ctl;
     lite_write(RegFilterCtrl, 32'h65);
     // Read-only and unmapped offsets
     lite_write(RegId, 32'h0);
-    expect_reg(RegId, 32'h574D_0101, "ID is read-only");
+    expect_reg(RegId, 32'h574D_0102, "ID is read-only");
     lite_write(RegStatus, 32'hF);
     expect_reg(RegStatus, 0, "STATUS is read-only");
     lite_write(RegDescCons, 32'h5);
@@ -1331,7 +1337,7 @@ module tb_wme_ctl;
     reg_req.aw_valid = 1'b0;
     reg_req.w_valid  = 1'b0;
     reg_req.ar_valid = 1'b0;
-    check(reg_rsp.r_valid && reg_rsp.r_data == 32'h574D_0101, "second read after the first");
+    check(reg_rsp.r_valid && reg_rsp.r_data == 32'h574D_0102, "second read after the first");
     wait_cycles(2);
     expect_reg(RegCmplCons, 32'h7, "second write after the first");
     lite_write(RegCmplCons, 0);
@@ -2282,7 +2288,7 @@ module tb_wme_ctl;
         value = reg_rsp.r_data;
       end
     join
-    check(value == 32'h574D_0101, "read in the first cycle after reset");
+    check(value == 32'h574D_0102, "read in the first cycle after reset");
     expect_reg(RegDescProd, desc_prod_shadow, "doorbell in the first cycle after reset");
     test_counters_zero();
     configure_rings(desc_size, cmpl_size);
@@ -2480,6 +2486,33 @@ module tb_wme_ctl;
     clear_irq();
   endtask
 
+  // Word 0 bit 23 with its neighbours 22 (gop_log2 4) and 24 (gop_level 1) set, so a
+  // decode one bit off shows in depth10 or in the GOP fields
+  task automatic test_depth10();
+    int first_count[2];
+    first_count = depth_entries;
+    for (int i = 0; i < 8; i++) begin
+      desc_t d = valid_desc(62, $urandom_range(0, 3));
+      d[0][22:20] = 3'd4;
+      d[0][27:24] = 4'd1;
+      d[0][23] = i[0];
+      // The second half also sets Level C+, pairing, fractional search, aggregation and
+      // the temporal predictor
+      if (i >= 4) begin
+        d[0][7:6] = 2'b11;
+        d[0][4:3] = 2'b11;
+        d[0][15:8] = 8'h83;
+      end
+      submit_expect(d, 0, $sformatf("depth10 %0d beside bits 22 and 24", i[0]));
+      ring_doorbell();
+    end
+    drain();
+    check(depth_entries[0] - first_count[0] == 4 && depth_entries[1] - first_count[1] == 4,
+          $sformatf("depth10 entries %0d and %0d of the directed eight",
+                    depth_entries[0] - first_count[0], depth_entries[1] - first_count[1]));
+    clear_irq();
+  endtask
+
   task automatic test_counters_zero();
     logic [31:0] value;
     read_reg(RegCounters + 12'd24, value);
@@ -2562,6 +2595,7 @@ module tb_wme_ctl;
     test_aggregate_slots();
     test_aggregate_boundaries();
     test_aggregate_random(60);
+    test_depth10();
 
     test_reset_mid_traffic();
 
@@ -2570,6 +2604,9 @@ module tb_wme_ctl;
       check(reason_seen[reason] > 0, $sformatf("reason %0d seen in a completion", reason));
     end
     check(aggregate_entries > 0, "entries with the aggregate bit in the table");
+    check(depth_entries[0] > 0 && depth_entries[1] > 0, $sformatf(
+          "entries of both depths in the table: %0d 8-bit, %0d 10-bit", depth_entries[0],
+          depth_entries[1]));
     for (int bit_index = 1; bit_index < 5; bit_index++) begin
       check(status_seen[bit_index] > 0, $sformatf("status bit %0d seen", bit_index));
     end
