@@ -135,6 +135,7 @@ module wme_sched #(
     ctx.slot = slot_q;
     ctx.level_cplus = job.level_cplus;
     ctx.two_walks = job.pair && !job.pairing;
+    ctx.depth10 = job.depth10;
     ctx.width = job.width;
     ctx.height = job.height;
     ctx.stride = job.stride;
@@ -439,6 +440,19 @@ module wme_sched #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) stripe_req_valid_o |-> slot_in_flight(
       stripe_req_o.slot, ctx_busy, ctx_slot
   ));
+
+  // Every fill, block and search carries the depth of the job it belongs to
+  window_depth_of_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+      window_cmd_valid_o |-> window_cmd_o.depth10 == job_table_i[window_cmd_o.slot].job.depth10);
+
+  cur_depth_of_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+      cur_cmd_valid_o |-> cur_cmd_o.depth10 == job_table_i[cur_cmd_o.slot].job.depth10);
+
+  search_depth_of_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+      search_valid_o |-> search_o.depth10 == job_table_i[search_o.slot].job.depth10);
 
   outputs_quiet_in_reset :
   assert property (@(posedge clk_i)

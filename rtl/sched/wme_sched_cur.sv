@@ -108,6 +108,7 @@ module wme_sched_cur (
     cmd.picture = picture_q;
     cmd.bx = bx_q;
     cmd.by = row0_q + block_coord_t'(bottom_q);
+    cmd.depth10 = ctx_i.depth10;
   end
 
   wme_fifo #(

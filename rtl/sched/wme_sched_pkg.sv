@@ -51,6 +51,7 @@ package wme_sched_pkg;
     slot_t slot;
     logic level_cplus;
     logic two_walks;
+    logic depth10;
     logic [12:0] width;
     logic [11:0] height;
     logic [15:0] stride;

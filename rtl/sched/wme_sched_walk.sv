@@ -183,6 +183,7 @@ module wme_sched_walk (
     search.block_index = bottom_q ? block_bottom_q : block_top_q;
     search.row_end = final_walk && stripe_end;
     search.rows_done = info_q.row0 + (info_q.two_rows ? 8'd2 : 8'd1);
+    search.depth10 = ctx.depth10;
     search.first = first_pending_q;
     search.last = info_q.job_last && stripe_end;
   end

@@ -200,6 +200,7 @@ module wme_sched_window (
     entry.cmd.row0 = row0_q[window_q];
     entry.cmd.num_rows = info_q.two_rows ? ctx.rows_two : ctx.rows_one;
     entry.cmd.stripe = stripe_number_q;
+    entry.cmd.depth10 = ctx.depth10;
     entry.stripe_first = (window_q == '0);
     entry.searches = info_q.two_rows ? {plan.row_searches[StripeSearchWidth-2:0], 1'b0} :
         plan.row_searches;

@@ -361,6 +361,7 @@ module tb_wme_mvp;
     job.height = 12'(height);
     job.layer = 2'($urandom_range(0, 3));
     job.level_cplus = 1'($urandom_range(0, 1));
+    job.depth10 = 1'($urandom_range(0, 1));
     job.range_x = 7'($urandom_range(0, 3) == 0 ? $urandom_range(49, 96) : $urandom_range(0, 48));
     job.range_y = 5'($urandom_range(0, 24));
     job.pred_enable = 8'($urandom_range(0, 255));
@@ -560,6 +561,7 @@ module tb_wme_mvp;
   ime_cmd_t expected_cmds[$];
   int unsigned centres_seen;
   int unsigned cmds_seen;
+  int depth_cmds[2];
   int unsigned clamped_preds;
 
   always @(negedge clk) begin
@@ -609,6 +611,9 @@ module tb_wme_mvp;
         ime_cmd_t want;
         bit same;
         want = expected_cmds.pop_front();
+        check(ime_cmd.search.depth10 == job_table[want.search.slot].job.depth10,
+              "ime command depth differs from its job's");
+        depth_cmds[ime_cmd.search.depth10]++;
         same = (ime_cmd.search == want.search) && (ime_cmd.pred_valid == want.pred_valid) &&
             (ime_cmd.cost_pred == want.cost_pred);
         for (int i = 0; i < NumPredictors; i++) begin
@@ -750,6 +755,7 @@ module tb_wme_mvp;
     sent.rows_done = '0;
     sent.first = 1'b0;
     sent.last = 1'b0;
+    sent.depth10 = job_table[slot].job.depth10;
     return sent;
   endfunction
 
@@ -886,6 +892,7 @@ module tb_wme_mvp;
     search_handshakes = 0;
     saturated_spatial = 0;
     overlapped_stripes = 0;
+    depth_cmds = '{0, 0};
     searching_index = 0;
     saturated_temporal = 0;
     clamped_left = 0;
@@ -939,6 +946,8 @@ module tb_wme_mvp;
     $display("saturated vectors: spatial %0d, temporal %0d", saturated_spatial, saturated_temporal);
     $display("stripes requested while another slot's stripe was searched: %0d", overlapped_stripes);
     check(overlapped_stripes != 0, "no stripe request overlapped the previous walk");
+    $display("ime commands of 8-bit jobs %0d, of 10-bit jobs %0d", depth_cmds[0], depth_cmds[1]);
+    check(depth_cmds[0] != 0 && depth_cmds[1] != 0, "ime commands of both depths");
     check(saturated_spatial != 0 && saturated_temporal != 0, "no vector saturated");
     check(clamped_left != 0 && clamped_right != 0 && clamped_top != 0 && clamped_bottom != 0,
           "a picture edge never clamped a centre");

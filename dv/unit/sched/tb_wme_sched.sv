@@ -160,6 +160,8 @@ module tb_wme_sched;
     job.pairing = job.pair && $urandom_range(0, 1);
     job.merged = ($urandom_range(0, 3) == 0);
     job.frac_enable = $urandom_range(0, 1);
+    // Directed jobs alternate in depth, the others draw it
+    job.depth10 = (shape_windows[n] > 0) ? n[0] : 1'($urandom_range(0, 1));
     job.refs_a = 2'($urandom_range(1, 2));
     job.refs_b = job.pair ? 2'($urandom_range(1, 2)) : 2'd0;
     case ($urandom_range(
@@ -617,6 +619,7 @@ module tb_wme_sched;
               cmd.picture = picture[0];
               cmd.bx = block_coord_t'(bx);
               cmd.by = block_coord_t'(row0 + b);
+              cmd.depth10 = job.depth10;
               expect_cur.push_back(cmd);
               cur_left[n]++;
             end
@@ -733,6 +736,7 @@ module tb_wme_sched;
       item.cmd.row0 = pel_coord_t'(row0[k]);
       item.cmd.num_rows = 7'(16 * plan.rows + 2 * int'(job.range_y));
       item.cmd.stripe = stripe_number_t'(window_number);
+      item.cmd.depth10 = job.depth10;
       item.first = (k == 0);
       item.stripe = serial;
       expect_window.push_back(item);
@@ -775,6 +779,7 @@ module tb_wme_sched;
           srch.block_index = 16'((plan.row0 + b) * bw + bx);
           srch.row_end = plan.final_walk && bx == bw - 1 && b == plan.rows - 1 && s == last_search;
           srch.rows_done = block_coord_t'(plan.row0 + plan.rows);
+          srch.depth10 = job.depth10;
           srch.first = stripe_first && plan.row0 == 0 && plan.walk == 0;
           srch.last = plan.job_last && bx == bw - 1 && b == plan.rows - 1 && s == last_search;
           item.search = srch;
@@ -858,6 +863,19 @@ module tb_wme_sched;
   int started_two_refs;
   int started_one_ref;
 
+  // Depth coverage: commands after one of the other depth, and fills issued for a job of
+  // the other depth while the previous job's searches still go out
+  int last_search_job;
+  int last_cur_depth;
+  int last_search_depth;
+  int depth_checks;
+  int cur_depth_changes;
+  int search_depth_changes;
+  int window_depth_changes;
+  int last_window_depth;
+  int early_fills_other_depth;
+  int started_depth[2];
+
 
   function automatic void clear_after_abort();
     expect_stripe_req.delete();
@@ -878,6 +896,7 @@ module tb_wme_sched;
     window_number = 0;
     next_ring = 0;
     last_window_job = -1;
+    last_search_job = -1;
     for (int i = 0; i < JobSlots; i++) begin
       tbl[i] = '0;
       wm[i]  = '0;
@@ -964,6 +983,7 @@ module tb_wme_sched;
         if (job.pair && !job.pairing) started_two_walks++;
         if (job.refs_a == 2) started_two_refs++;
         else started_one_ref++;
+        started_depth[job.depth10]++;
       end
       plan_job(slot_job[slot], slot);
     end
@@ -1021,7 +1041,21 @@ module tb_wme_sched;
         check(1'b0, "unexpected window command");
       end else begin
         window_expect_t want;
+        int job_of_fill;
         want = expect_window.pop_front();
+        job_of_fill = slot_job[window_cmd.slot];
+        check(job_of_fill >= 0 && window_cmd.depth10 == jobs[job_of_fill].depth10, $sformatf(
+              "window command of slot %0d has depth10 %0d", window_cmd.slot, window_cmd.depth10));
+        depth_checks++;
+        if (last_window_depth >= 0 && int'(window_cmd.depth10) != last_window_depth) begin
+          window_depth_changes++;
+        end
+        last_window_depth = int'(window_cmd.depth10);
+        if (last_search_job >= 0 && last_search_job != job_of_fill &&
+            !last_issued[last_search_job] &&
+            jobs[last_search_job].depth10 != window_cmd.depth10) begin
+          early_fills_other_depth++;
+        end
         if (window_cmd != want.cmd) begin
           check(1'b0, $sformatf("window command %p, expected %p", window_cmd, want.cmd));
         end else begin
@@ -1039,6 +1073,12 @@ module tb_wme_sched;
       end else begin
         cur_cmd_t want;
         want = expect_cur.pop_front();
+        check(slot_job[cur_cmd.slot] >= 0 &&
+              cur_cmd.depth10 == jobs[slot_job[cur_cmd.slot]].depth10, $sformatf(
+              "cur command of slot %0d has depth10 %0d", cur_cmd.slot, cur_cmd.depth10));
+        depth_checks++;
+        if (last_cur_depth >= 0 && int'(cur_cmd.depth10) != last_cur_depth) cur_depth_changes++;
+        last_cur_depth = int'(cur_cmd.depth10);
         cur_left[slot_job[want.slot]]--;
         if (cur_cmd != want) begin
           check(1'b0, $sformatf("cur command %p, expected %p", cur_cmd, want));
@@ -1059,6 +1099,15 @@ module tb_wme_sched;
         want = expect_search.pop_front();
         check(expect_window.size() == 0 || expect_window[0].stripe > want.stripe,
               "search ahead of its window commands");
+        check(slot_job[search.slot] >= 0 &&
+              search.depth10 == jobs[slot_job[search.slot]].depth10, $sformatf(
+              "search of slot %0d has depth10 %0d", search.slot, search.depth10));
+        depth_checks++;
+        if (last_search_depth >= 0 && int'(search.depth10) != last_search_depth) begin
+          search_depth_changes++;
+        end
+        last_search_depth = int'(search.depth10);
+        last_search_job = slot_job[search.slot];
         if (search != want.search) begin
           check(1'b0, $sformatf("search %p, expected %p", search, want.search));
         end else begin
@@ -1308,6 +1357,16 @@ module tb_wme_sched;
     aborts_done = 0;
     starts = 0;
     overlapped_starts = 0;
+    last_search_job = -1;
+    last_cur_depth = -1;
+    last_search_depth = -1;
+    last_window_depth = -1;
+    depth_checks = 0;
+    cur_depth_changes = 0;
+    search_depth_changes = 0;
+    window_depth_changes = 0;
+    early_fills_other_depth = 0;
+    started_depth = '{0, 0};
     started_level_cplus = 0;
     started_level_c = 0;
     started_one_block = 0;
@@ -1371,6 +1430,15 @@ module tb_wme_sched;
     check(chained_rounded > 0, "chained stripes after an odd ring were exercised");
     check(aborts_done == 1, "abort was exercised");
     check(overlapped_starts > 0, "starts during the previous job's walk were exercised");
+    check(started_depth[0] > 0 && started_depth[1] > 0, "jobs of both depths were exercised");
+    check(cur_depth_changes > 0 && search_depth_changes > 0 && window_depth_changes > 0,
+          "depth changes between consecutive commands and searches were exercised");
+    check(early_fills_other_depth > 0,
+          "fills for a job of the other depth during the previous job's walk were exercised");
+    $display(
+        "depth: %0d 8-bit and %0d 10-bit starts, %0d checks, changes in %0d fills, %0d blocks, %0d searches, %0d fills of the other depth during a walk",
+        started_depth[0], started_depth[1], depth_checks, window_depth_changes, cur_depth_changes,
+        search_depth_changes, early_fills_other_depth);
     $display(
         "coverage: %0d starts, %0d during a walk, %0d reordered, %0d stall cycles, %0d stripes with producers in flight, %0d paired stripes, %0d chained stripes, ring size %0d",
         starts, overlapped_starts, reordered_starts, stall_cycles, in_flight_stripes,
