@@ -672,6 +672,32 @@ module wme_ime #(
 
   start_with_agg_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> agg_ready_i);
+
+  // Sample depth
+  localparam int unsigned BlockCostLimit = 2 ** (Sad16Width + 1);
+
+  logic block_high_clear;
+
+  always_comb begin
+    block_high_clear = 1'b1;
+    for (int row = 0; row < BlockSize; row++) begin
+      for (int col = 0; col < BlockSize; col++) begin
+        if (block_i[row][col] >= pixel_t'(2 ** MsbWidth)) block_high_clear = 1'b0;
+      end
+    end
+  end
+
+  // cur zero-extends the samples of an 8-bit job
+  eight_bit_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_ready_o && !prep_q.cmd.search.depth10 |-> block_high_clear);
+
+  // A 10-bit 16x16 SAD plus a vector cost still fits the record's cost fields
+  for (genvar part = 0; part < NumPartitions; part++) begin : gen_cost_bound
+    result_cost_fits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_o |-> 32'(result_o.cost[part]) < BlockCostLimit);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -7,9 +7,9 @@ package wme_ime_pkg;
   localparam int unsigned BlockBuffers = 3;
   localparam int unsigned OutstandingSearches = 3;
   localparam int unsigned SubBlocks = 16;
-  localparam int unsigned SubBlockWidth = 12;
-  localparam int unsigned Sad8Width = 14;
-  localparam int unsigned SadWidth = 16;
+  localparam int unsigned SubBlockWidth = Sad16Width - 4;
+  localparam int unsigned Sad8Width = Sad16Width - 2;
+  localparam int unsigned SadWidth = Sad16Width;
   localparam int unsigned GroupWidth = 6;
   localparam int unsigned RowCountWidth = 6;
 

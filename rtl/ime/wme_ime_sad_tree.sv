@@ -38,10 +38,10 @@ module wme_ime_sad_tree (
     return {carry_second, sum_second};
   endfunction
 
-  function automatic logic [7:0] abs_diff(pixel_t a, pixel_t b);
-    logic [8:0] diff;
+  function automatic pixel_t abs_diff(pixel_t a, pixel_t b);
+    logic [SampleWidth:0] diff;
     diff = {1'b0, a} - {1'b0, b};
-    return diff[8] ? 8'(-diff) : diff[7:0];
+    return diff[SampleWidth] ? SampleWidth'(-diff) : diff[SampleWidth-1:0];
   endfunction
 
   // Capture, with the columns of masked lanes forced to zero
@@ -154,7 +154,7 @@ module wme_ime_sad_tree (
 `ifndef SYNTHESIS
   localparam int unsigned TreeStages = 5;
   localparam int unsigned SumStage = 3;
-  localparam int unsigned MaxDiff = 255;
+  localparam int unsigned MaxDiff = 2 ** SampleWidth - 1;
 
   // Captures followed through the stages, with their lane masks
   logic [TreeStages:1] stage_valid_q;

@@ -10,20 +10,26 @@ module tb_wme_ime;
   localparam int unsigned MaxSearches = 128;
   localparam int unsigned PhaseCycleLimit = 400000;
   localparam int unsigned NoiseBits = 2048;
+  // 16x16 SAD of white against black at 10 bits
+  localparam int unsigned LargestSad = 256 * 1023;
 
   // Picture content and current block choices
   typedef enum int {
     ContentRandom,
     ContentFlat,
     ContentPeriodic,
-    ContentGradient
+    ContentGradient,
+    ContentWhite,
+    ContentBlack
   } content_e;
 
   typedef enum int {
     BlockRandom,
     BlockCopy,
     BlockCopyEdge,
-    BlockFlat
+    BlockFlat,
+    BlockWhite,
+    BlockBlack
   } block_mode_e;
 
   typedef enum int {
@@ -71,6 +77,7 @@ module tb_wme_ime;
     bit          back_to_back;
     bit          abort;
     bit          agg_stall;           // agg not ready in random stretches
+    bit          depth10;             // 10-bit samples, zero-extended 8-bit ones otherwise
   } phase_t;
 
   typedef struct packed {
@@ -170,8 +177,8 @@ module tb_wme_ime;
   search_rec_t searches[MaxSearches];
   int search_count;
   block_t blocks[$];
-  logic [7:0] pic[MaxRings][PicRows][PicCols];
-  logic [7:0] window_mem[NumWindows][PicRows][WindowCols];
+  pixel_t pic[MaxRings][PicRows][PicCols];
+  pixel_t window_mem[NumWindows][PicRows][WindowCols];
   int ring_window[MaxRings];
   int ring_capacity[MaxRings];
   int ring_x0[MaxRings];
@@ -180,6 +187,7 @@ module tb_wme_ime;
   int ring_bx[MaxRings];
   int ring_last_left[MaxRings];
   int ring_filled[MaxRings];
+  bit fill_pending[MaxRings];
   bit phase_active;
   int cmd_next;
   int block_next;
@@ -202,6 +210,8 @@ module tb_wme_ime;
   int partial_beats;
   int agg_low_left;
   int agg_blocked;
+  int largest_beats;
+  int ten_bit_results;
 
   function automatic void check(bit condition, string what);
     if (condition) begin
@@ -230,6 +240,22 @@ module tb_wme_ime;
     if (value < low) return low;
     if (value > high) return high;
     return value;
+  endfunction
+
+  // Sample of the phase's depth from the low bits of a value. The bits are copied
+  // rather than cast, because the simulator does not narrow a cast of a function result.
+  function automatic pixel_t sample(int value);
+    logic [31:0] bits;
+    pixel_t result;
+    bits = value;
+    result = '0;
+    result[MsbWidth-1:0] = bits[MsbWidth-1:0];
+    if (phase.depth10) result[SampleWidth-1:MsbWidth] = bits[SampleWidth-1:MsbWidth];
+    return result;
+  endfunction
+
+  function automatic int sample_max();
+    return phase.depth10 ? 1023 : 255;
   endfunction
 
   function automatic int abs_int(int value);
@@ -477,14 +503,19 @@ module tb_wme_ime;
   // Picture content of a ring
   task automatic fill_picture(int ring, content_e content);
     int flat_value;
-    flat_value = random_range(0, 255);
+    flat_value = random_range(0, sample_max());
     for (int y = 0; y < PicRows; y++) begin
       for (int x = 0; x < PicCols; x++) begin
         case (content)
-          ContentFlat: pic[ring][y][x] = 8'(flat_value);
-          ContentPeriodic: pic[ring][y][x] = 8'((x % 4) * 60 + (y % 2) * 20);
-          ContentGradient: pic[ring][y][x] = 8'(x + 2 * y + random_range(0, 3));
-          default: pic[ring][y][x] = 8'($urandom);
+          ContentFlat: pic[ring][y][x] = sample(flat_value);
+          ContentPeriodic: begin
+            pic[ring][y][x] = phase.depth10 ? sample((x % 4) * 240 + (y % 2) * 80 + 3) :
+                sample((x % 4) * 60 + (y % 2) * 20);
+          end
+          ContentGradient: pic[ring][y][x] = sample(x + 2 * y + random_range(0, 3));
+          ContentWhite: pic[ring][y][x] = sample(sample_max());
+          ContentBlack: pic[ring][y][x] = '0;
+          default: pic[ring][y][x] = sample($urandom);
         endcase
       end
     end
@@ -602,6 +633,7 @@ module tb_wme_ime;
       rec.cmd = '0;
       rec.cmd.search = search_t'(random_bits());
       rec.cmd.search.slot = slot_t'(job.slot);
+      rec.cmd.search.depth10 = phase.depth10;
       rec.cmd.search.bx = block_coord_t'(ring_bx[ring]);
       rec.cmd.search.by = block_coord_t'(ring_by[ring]);
       rec.cmd.search.window = window_id_t'(ring_window[ring]);
@@ -659,7 +691,7 @@ module tb_wme_ime;
         case (phase.block_mode)
           BlockFlat: begin
             for (int w = 0; w < 16; w++) begin
-              for (int u = 0; u < 16; u++) current[w][u] = 8'(flat_value);
+              for (int u = 0; u < 16; u++) current[w][u] = sample(flat_value);
             end
           end
           BlockCopy, BlockCopyEdge: begin
@@ -678,14 +710,21 @@ module tb_wme_ime;
             end
             for (int w = 0; w < 16; w++) begin
               for (int u = 0; u < 16; u++) begin
-                current[w][u] =
-                    8'(ref_pixel(ring, 16 * ring_bx[ring] + u + tx, 16 * ring_by[ring] + w + ty));
+                current[w][u] = sample(
+                    ref_pixel(ring, 16 * ring_bx[ring] + u + tx, 16 * ring_by[ring] + w + ty));
+              end
+            end
+          end
+          BlockWhite, BlockBlack: begin
+            for (int w = 0; w < 16; w++) begin
+              for (int u = 0; u < 16; u++) begin
+                current[w][u] = (phase.block_mode == BlockWhite) ? sample(sample_max()) : '0;
               end
             end
           end
           default: begin
             for (int w = 0; w < 16; w++) begin
-              for (int u = 0; u < 16; u++) current[w][u] = 8'($urandom);
+              for (int u = 0; u < 16; u++) current[w][u] = sample($urandom);
             end
           end
         endcase
@@ -746,8 +785,6 @@ module tb_wme_ime;
       end
     end
   endtask
-
-  bit fill_pending[MaxRings];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -844,6 +881,7 @@ module tb_wme_ime;
             if (result.cur !== expected.cur) $display("  current block differs");
           end
           check(result === expected, "result matches the model");
+          if (result.search.depth10) ten_bit_results++;
           check(done_next > result_next, "done before the result");
         end
         result_next <= result_next + 1;
@@ -880,6 +918,9 @@ module tb_wme_ime;
           $display("  expected %p", expected);
         end
         check(got === expected, "SAD beat matches the region walk");
+        for (int lane = 0; lane < 4; lane++) begin
+          if (expected.lanes[lane] && got.sad[lane] === sad16_t'(LargestSad)) largest_beats++;
+        end
         if (!expected.first) check(last_beat_cycle == cycle - 1, "beats of a pass back to back");
         if (expected.lanes != 4'b1111) partial_beats++;
         last_beat_cycle = cycle;
@@ -1097,6 +1138,7 @@ module tb_wme_ime;
     setup.back_to_back = 1'b0;
     setup.abort = 1'b0;
     setup.agg_stall = 1'b0;
+    setup.depth10 = 1'b0;
     return setup;
   endfunction
 
@@ -1129,6 +1171,8 @@ module tb_wme_ime;
     beats_checked = 0;
     partial_beats = 0;
     agg_blocked = 0;
+    largest_beats = 0;
+    ten_bit_results = 0;
     agg_ready = 1'b1;
     reset_dut();
 
@@ -1344,6 +1388,73 @@ module tb_wme_ime;
     setup.agg_stall = 1'b1;
     start_phase(setup);
 
+    // 10-bit samples: random content, the largest differences both ways, the largest
+    // costs, and back-to-back searches at full rate
+    setup = default_phase("10-bit random");
+    setup.depth10 = 1'b1;
+    setup.jobs = 2;
+    setup.rings = 2;
+    start_phase(setup);
+
+    setup = default_phase("10-bit white against black");
+    setup.depth10 = 1'b1;
+    setup.content = ContentWhite;
+    setup.block_mode = BlockBlack;
+    setup.table_mode = TableFull;
+    setup.lambda = 4095;
+    setup.searches = 16;
+    start_phase(setup);
+
+    setup = default_phase("10-bit black against white");
+    setup.depth10 = 1'b1;
+    setup.content = ContentBlack;
+    setup.block_mode = BlockWhite;
+    setup.searches = 16;
+    start_phase(setup);
+
+    setup = default_phase("10-bit lambda max");
+    setup.depth10 = 1'b1;
+    setup.content = ContentGradient;
+    setup.table_mode = TableFull;
+    setup.lambda = 4095;
+    start_phase(setup);
+
+    setup = default_phase("10-bit periodic");
+    setup.depth10 = 1'b1;
+    setup.content = ContentPeriodic;
+    setup.table_mode = TableZero;
+    start_phase(setup);
+
+    setup = default_phase("10-bit full search edges");
+    setup.depth10 = 1'b1;
+    setup.block_mode = BlockCopyEdge;
+    setup.pred_mode = PredCorners;
+    setup.table_mode = TableZero;
+    setup.range_x = 12;
+    setup.range_y = 6;
+    setup.refine_x = 12;
+    setup.refine_y = 6;
+    setup.searches = 16;
+    start_phase(setup);
+
+    setup = default_phase("10-bit back-to-back");
+    setup.depth10 = 1'b1;
+    setup.range_x = 16;
+    setup.range_y = 8;
+    setup.refine_x = 6;
+    setup.refine_y = 6;
+    setup.fills = 8;
+    setup.x0_tiles = 2;
+    setup.center_limit = 4;
+    setup.pred_mode = PredSome;
+    setup.prefill = 1'b1;
+    setup.back_to_back = 1'b1;
+    setup.cmd_percent = 100;
+    setup.block_percent = 100;
+    setup.ready_percent = 100;
+    setup.searches = 10;
+    start_phase(setup);
+
     // Coverage of the key levels and corner cases
     $display("coverage: %0d cost ties, %0d magnitude ties, %0d vertical ties, %0d edge bests,",
              cost_ties, magnitude_ties, vertical_ties, edge_bests);
@@ -1360,6 +1471,10 @@ module tb_wme_ime;
              beats_checked, partial_beats, agg_blocked);
     check(partial_beats > 0, "beats with masked lanes covered");
     check(agg_blocked > 0, "searches held back by agg covered");
+    $display("  %0d 10-bit results, %0d lanes with the SAD of white against black",
+             ten_bit_results, largest_beats);
+    check(ten_bit_results > 0, "10-bit searches covered");
+    check(largest_beats > 0, "16x16 SAD of white against black covered");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
