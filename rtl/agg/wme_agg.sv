@@ -168,21 +168,21 @@ module wme_agg #(
       .busy_o(area_busy)
   );
 
-  // Record queue, a FIFO and the output register behind it
+  // Record queue, a FIFO and the output register behind it, in compact entries
   localparam int unsigned FifoDepth = QueueDepth - 1;
 
   logic push_ready;
   logic fifo_valid;
   logic fifo_pop;
   logic [$clog2(FifoDepth+1)-1:0] fifo_count;
-  area_record_t fifo_head;
+  queue_entry_t fifo_head;
   logic out_valid_q;
-  area_record_t out_q;
+  queue_entry_t out_q;
   logic pop;
   queue_count_t queue_count;
 
   wme_fifo #(
-      .data_t(area_record_t),
+      .data_t(queue_entry_t),
       .Depth (FifoDepth)
   ) u_queue (
       .clk_i(clk_i),
@@ -190,7 +190,7 @@ module wme_agg #(
       .flush_i(abort_i),
       .push_valid_i(record_valid && !abort_i),
       .push_ready_o(push_ready),
-      .push_data_i(record),
+      .push_data_i(compact_record(record)),
       .pop_valid_o(fifo_valid),
       .pop_ready_i(fifo_pop),
       .pop_data_o(fifo_head),
@@ -219,13 +219,14 @@ module wme_agg #(
   end
 
   assign area_valid_o = out_valid_q;
-  assign area_o = out_q;
+  assign area_o = expand_record(out_q);
   assign queue_count = queue_count_t'(fifo_count) + queue_count_t'(out_valid_q);
 
   // Reservations. A block that will write a record reserves its place with its first
-  // beat, one cycle after the beat arrives. Ready keeps a place free for an arriving
-  // first beat, for the next one and for every search ime may have started before its
-  // first beat, so no record ever waits.
+  // beat, one cycle after the beat arrives. Ready keeps a place free for such a first
+  // beat arriving, for the next one and for every search ime may have started before
+  // its first beat, so no record ever waits. First beats of blocks that close no area
+  // do not count, so that other passes never lower ready.
   queue_count_t reserved_q;
   queue_count_t reserved_next;
   queue_count_t queue_next;
@@ -262,6 +263,9 @@ module wme_agg #(
     if (QueueDepth < StartedSearches + 2) begin
       $error("AreaQueueDepth must leave room for the searches ime can start");
     end
+    if (VectorCostWidth > EntryWidth) begin
+      $error("carried costs need a bit above the larger of a 32x32 SAD and a vector cost");
+    end
   end
 
   area_stable :
@@ -293,6 +297,11 @@ module wme_agg #(
   // One cycle of abort leaves nothing in flight, also from a beat in its first cycle
   abort_leaves_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |=> idle_o);
+
+  // The compact queue entry keeps every bit of a record
+  record_survives_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid |-> expand_record(compact_record(record)) == record);
 `endif
 
 endmodule

@@ -39,9 +39,11 @@ module wme_agg_area #(
   localparam int unsigned ColumnWidth = (AreaColumns > 1) ? $clog2(AreaColumns) : 1;
   localparam int unsigned CarryDepth = NumSearches << ColumnWidth;
   localparam int unsigned CarryAddrWidth = $clog2(CarryDepth);
-  localparam int unsigned VectorBits = 2 * MvWidth;
   localparam int unsigned CostBase = NumAreaPartitions * VectorBits;
-  localparam int unsigned ValidBase = CostBase + NumAreaPartitions * AreaCostWidth;
+  localparam int unsigned LowCostWidth = 21;
+  localparam int unsigned HighCostWidth = AreaCostWidth - LowCostWidth;
+  localparam int unsigned ValidBase = CostBase + NumAreaPartitions * LowCostWidth;
+  localparam int unsigned HighCostBase = ValidBase + NumAreaPartitions;
   localparam int unsigned AreaRowWidth = 2 * AreaCoordWidth + 1;
   localparam int unsigned OffsetWidth = 17;
 
@@ -54,6 +56,8 @@ module wme_agg_area #(
     area_cost_t side;
   } capture_t;
 
+  // Cost bits 20:0 keep their release 1.1 place, and bits 22:21 follow the valid bits,
+  // so an 8-bit record, whose costs stay below 2^21, is unchanged
   function automatic logic [RecordBits-1:0] pack_record(
       area_result_t [NumAreaPartitions-1:0] results);
     logic [RecordBits-1:0] data;
@@ -61,8 +65,10 @@ module wme_agg_area #(
     for (int part = 0; part < NumAreaPartitions; part++) begin
       if (results[part].valid) begin
         data[part*VectorBits+:VectorBits] = results[part].vector;
-        data[CostBase+part*AreaCostWidth+:AreaCostWidth] = results[part].cost;
+        data[CostBase+part*LowCostWidth+:LowCostWidth] = results[part].cost[LowCostWidth-1:0];
         data[ValidBase+part] = 1'b1;
+        data[HighCostBase+part*HighCostWidth+:HighCostWidth] =
+            results[part].cost[AreaCostWidth-1:LowCostWidth];
       end
     end
     return data;
@@ -120,9 +126,9 @@ module wme_agg_area #(
     carry_write_data.count = list_count;
     for (int place = 0; place < ListLength; place++) begin
       carry_write_data.list[place].vector = key_vector(list_i[place].key);
-      carry_write_data.list[place].cost = key_cost(list_i[place].key);
-      carry_write_data.list[place].left_cost = list_i[place].left_cost;
-      carry_write_data.list[place].right_cost = list_i[place].right_cost;
+      carry_write_data.list[place].cost = half_cost_t'(key_cost(list_i[place].key));
+      carry_write_data.list[place].left_cost = quad_cost_t'(list_i[place].left_cost);
+      carry_write_data.list[place].right_cost = quad_cost_t'(list_i[place].right_cost);
     end
     carry_write_data.top_left  = left_part;
     carry_write_data.top_right = right_last ? quad_result_i : '0;
@@ -218,7 +224,7 @@ module wme_agg_area #(
       abs_y_q[place] <= component_magnitude(entry.list[place].vector.y);
     end
     top_q[19][0].valid <= entry.count != '0;
-    top_q[19][0].cost <= entry.list[0].cost;
+    top_q[19][0].cost <= AreaCostWidth'(entry.list[0].cost);
     top_q[19][0].vector <= entry.list[0].vector;
     top_q[19][1] <= entry.top_left;
     top_q[19][2] <= entry.top_right;
@@ -250,8 +256,9 @@ module wme_agg_area #(
           area_cost_t full_base;
           area_cost_t side_base;
           full_base = tag_q[19].right ? bottom_left_q[tag_q[19].search][place].full :
-              carried_q[place].cost;
-          side_base = tag_q[19].right ? carried_q[place].right_cost : carried_q[place].left_cost;
+              AreaCostWidth'(carried_q[place].cost);
+          side_base = AreaCostWidth'(tag_q[19].right ? carried_q[place].right_cost :
+                                                       carried_q[place].left_cost);
           capture_q[place].valid <= hit_any_q[place];
           capture_q[place].full  <= full_base + AreaCostWidth'(hit_sad_q[place]);
           capture_q[place].side  <= side_base + AreaCostWidth'(hit_sad_q[place]);
@@ -455,6 +462,30 @@ module wme_agg_area #(
     record_close_valid && closed_valid_q[record_close_search] && !tag_q[LastStage].job_start |->
       {record_close_area_y, record_close_area_x} > closed_area_q[record_close_search]);
   // verilog_format: on
+
+  // Carried costs fit their narrowed fields
+  for (genvar place = 0; place < ListLength; place++) begin : gen_carry_checks
+    // verilog_format: off
+    carried_costs_fit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      carry_write && list_i[place].valid |->
+        32'(key_cost(list_i[place].key)) < 2 ** HalfCostWidth &&
+        32'(list_i[place].left_cost) < 2 ** QuadCostWidth &&
+        32'(list_i[place].right_cost) < 2 ** QuadCostWidth);
+    // verilog_format: on
+  end
+
+  // Every cost stays within the bits its area can reach
+  for (genvar part = 0; part < NumAreaPartitions; part++) begin : gen_cost_checks
+    localparam int unsigned Limit = (part == int'(Area64x64)) ? 2 ** AreaCostWidth :
+        (part < int'(Area32x32TopLeft)) ? 2 ** HalfCostWidth : 2 ** QuadCostWidth;
+
+    // verilog_format: off
+    result_cost_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid_o && results[part].valid |-> 32'(results[part].cost) < Limit);
+    // verilog_format: on
+  end
 
   // Reported vectors are integer vectors in quarter pel
   for (genvar part = 0; part < NumAreaPartitions; part++) begin : gen_part_checks

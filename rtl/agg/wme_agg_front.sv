@@ -14,8 +14,8 @@ module wme_agg_front (
     input logic               sad_valid_i,
     input wme_pkg::sad_beat_t sad_i,
 
-    // First beats: arriving, and of a block that will write an area record (a cycle
-    // later)
+    // First beats of a block that will write an area record: arriving, and again a
+    // cycle later to reserve its place
     output logic arrive_o,
     output logic reserve_o,
 
@@ -133,7 +133,7 @@ module wme_agg_front (
   assign in_tag = decode(
       sad_i, BlockCoordWidth'(width_last >> 4), BlockCoordWidth'(height_last >> 4)
   );
-  assign arrive_o = accept && sad_i.first;
+  assign arrive_o = accept && sad_i.first && in_tag.record_close;
 
   typedef struct packed {
     mv_t cost_pred;

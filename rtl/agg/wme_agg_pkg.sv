@@ -49,6 +49,9 @@ package wme_agg_pkg;
 
   localparam int unsigned AreaCoordWidth = BlockCoordWidth - 2;
   localparam int unsigned VectorCostWidth = 17;
+  // Costs of a 32x32 and a 64x32 SAD plus one vector cost, as carried between stripes
+  localparam int unsigned QuadCostWidth = EntryWidth + 1;
+  localparam int unsigned HalfCostWidth = HalfWidth + 1;
   localparam int unsigned EntrySumWidth = TableWidth + 1;
   localparam int unsigned ProductWidth = LambdaWidth + EntrySumWidth;
   localparam int unsigned AreaKeyWidth = AreaCostWidth + MagWidth + 2 * MvWidth;
@@ -60,6 +63,8 @@ package wme_agg_pkg;
   typedef logic [MapAddrWidth-1:0] map_addr_t;
   typedef logic [AreaCoordWidth-1:0] area_coord_t;
   typedef logic [VectorCostWidth-1:0] vector_cost_t;
+  typedef logic [QuadCostWidth-1:0] quad_cost_t;
+  typedef logic [HalfCostWidth-1:0] half_cost_t;
   typedef logic [MagWidth-1:0] magnitude_t;
   typedef logic [AreaKeyWidth-1:0] area_key_t;
   typedef logic [CountWidth-1:0] list_count_t;
@@ -137,12 +142,13 @@ package wme_agg_pkg;
     mv_t vector;
   } area_result_t;
 
-  // Carried candidate of the bottom stripe
+  // Carried candidate of the bottom stripe. Its costs take only the bits they can
+  // reach, so that a carried entry still fits eight macro columns.
   typedef struct packed {
     mv_t vector;
-    area_cost_t cost;
-    area_cost_t left_cost;
-    area_cost_t right_cost;
+    half_cost_t cost;
+    quad_cost_t left_cost;
+    quad_cost_t right_cost;
   } carried_t;
 
   // What the top stripe of an area leaves for its bottom stripe
@@ -152,6 +158,52 @@ package wme_agg_pkg;
     area_result_t top_left;
     area_result_t top_right;
   } carry_t;
+
+  // Area record as queued. Bits that are always zero are left out: the byte offset
+  // and top bits of the address, the fraction bits of the integer vectors and the
+  // reserved top byte of the data. So eight entries stay within 4,096 flops.
+  localparam int unsigned VectorBits = 2 * MvWidth;
+  localparam int unsigned VectorFieldsBits = NumAreaPartitions * VectorBits;
+  localparam int unsigned PackedVectorBits = 2 * (MvWidth - 2);
+  localparam int unsigned CostFieldsBits = RecordBits - 8 - VectorFieldsBits;
+
+  typedef struct packed {
+    slot_t slot;
+    line_addr_t line;
+    logic [NumAreaPartitions-1:0][PackedVectorBits-1:0] vectors;
+    logic [CostFieldsBits-1:0] costs;
+    logic last;
+  } queue_entry_t;
+
+  function automatic queue_entry_t compact_record(area_record_t record);
+    queue_entry_t entry;
+    entry.slot = record.slot;
+    entry.line = record.addr[6+:$bits(line_addr_t)];
+    for (int part = 0; part < NumAreaPartitions; part++) begin
+      entry.vectors[part] = {
+        record.data[part*VectorBits+MvWidth+2+:MvWidth-2], record.data[part*VectorBits+2+:MvWidth-2]
+      };
+    end
+    entry.costs = record.data[VectorFieldsBits+:CostFieldsBits];
+    entry.last = record.last;
+    return entry;
+  endfunction
+
+  function automatic area_record_t expand_record(queue_entry_t entry);
+    area_record_t record;
+    record.slot = entry.slot;
+    record.addr = addr_t'({entry.line, 6'b0});
+    record.data = '0;
+    for (int part = 0; part < NumAreaPartitions; part++) begin
+      record.data[part*VectorBits+:MvWidth] = {entry.vectors[part][0+:MvWidth-2], 2'b00};
+      record.data[part*VectorBits+MvWidth+:MvWidth] = {
+        entry.vectors[part][MvWidth-2+:MvWidth-2], 2'b00
+      };
+    end
+    record.data[VectorFieldsBits+:CostFieldsBits] = entry.costs;
+    record.last = entry.last;
+    return record;
+  endfunction
 
   // Key of a quarter-pel candidate with its magnitude formed ahead
   function automatic area_key_t area_key(area_cost_t cost, magnitude_t magnitude, mv_t vector);

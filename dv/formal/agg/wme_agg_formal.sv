@@ -44,6 +44,10 @@ module wme_agg_formal (
 
   localparam wme_cfg_t Cfg = make_cfg();
   localparam int unsigned QueueDepth = Cfg.AreaQueueDepth;
+  localparam int unsigned QueueBits = $clog2(QueueDepth + 1);
+  localparam int unsigned PointerBits = QueueBits + 1;
+
+  typedef logic [QueueBits-1:0] queue_count_t;
 
   // Tag registers from the first beat stage to the record close, and the cycles a
   // record needs from there to wdma
@@ -476,7 +480,8 @@ module wme_agg_formal (
   cover property (@(posedge clk_i) checking && take && area.last &&
       (match & final_area & closed_q[area.slot]) != '0 && areas_x[area.slot] == 2'd2);
   cover_queue_full :
-  cover property (@(posedge clk_i) checking && !ready && u_dut.queue_count == 3'(QueueDepth));
+  cover property (@(posedge clk_i) checking && !ready &&
+      u_dut.queue_count == QueueBits'(QueueDepth));
   cover_record_after_abort :
   cover property (@(posedge clk_i) checking && take && closed_q != '0 && aborted_q);
 
@@ -487,7 +492,7 @@ module wme_agg_formal (
   shadow_tag_t [Stages-1:0] shadow_q;
   shadow_tag_t shadow_in;
   record_id_t [QueueDepth-1:0] queue_q;
-  logic [2:0] queue_count_q;
+  queue_count_t queue_count_q;
   logic push;
   record_id_t push_id;
 
@@ -526,7 +531,7 @@ module wme_agg_formal (
         shadow_q[stage].valid <= shadow_q[stage-1].valid && !abort_i;
       end
       if (abort_i) queue_count_q <= '0;
-      else queue_count_q <= queue_count_q + 3'(push) - 3'(take);
+      else queue_count_q <= queue_count_q + QueueBits'(push) - QueueBits'(take);
     end
   end
 
@@ -534,7 +539,7 @@ module wme_agg_formal (
     for (int index = 0; index < QueueDepth; index++) begin
       if (take) queue_q[index] <= (index + 1 < QueueDepth) ? queue_q[index+1] : queue_q[index];
     end
-    if (push) queue_q[queue_count_q-3'(take)] <= push_id;
+    if (push) queue_q[queue_count_q-QueueBits'(take)] <= push_id;
   end
 
   function automatic logic record_known(record_id_t id);
@@ -640,44 +645,46 @@ module wme_agg_formal (
       u_dut.u_area.line_q == record_line(shadow_q[22]));
 
   // Queue contents: the output register holds the oldest record, the FIFO the others
-  logic [2:0] fifo_count;
-  logic [2:0] fifo_read;
+  queue_count_t fifo_count;
+  queue_count_t fifo_read;
   logic out_valid;
 
   area_record_t [QueueDepth-2:0] fifo_entries;
 
   always_comb begin
     for (int entry = 0; entry < QueueDepth - 1; entry++) begin
-      fifo_entries[entry] = u_dut.u_queue.storage_q[entry];
+      fifo_entries[entry] = wme_agg_pkg::expand_record(u_dut.u_queue.storage_q[entry]);
     end
   end
 
-  assign fifo_count = 3'(u_dut.u_queue.count_q);
-  assign fifo_read = 3'(u_dut.u_queue.read_ptr_q);
+  assign fifo_count = QueueBits'(u_dut.u_queue.count_q);
+  assign fifo_read = QueueBits'(u_dut.u_queue.read_ptr_q);
   assign out_valid = u_dut.out_valid_q;
 
   queue_follows_shadow :
   assert property (@(posedge clk_i) !checking ||
-      queue_count_q == 3'(out_valid) + fifo_count);
+      queue_count_q == QueueBits'(out_valid) + fifo_count);
   out_record :
   assert property (@(posedge clk_i) !checking || !out_valid ||
-      same_record(u_dut.out_q, queue_q[0]));
+      same_record(wme_agg_pkg::expand_record(u_dut.out_q), queue_q[0]));
   fifo_pointers :
-  assert property (@(posedge clk_i) !checking || (fifo_count <= 3'(QueueDepth - 1) &&
-      fifo_read < 3'(QueueDepth - 1) && 4'(u_dut.u_queue.write_ptr_q) ==
-      ((4'(fifo_read) + 4'(fifo_count) >= 4'(QueueDepth - 1)) ?
-       4'(fifo_read) + 4'(fifo_count) - 4'(QueueDepth - 1) : 4'(fifo_read) + 4'(fifo_count))));
+  assert property (@(posedge clk_i) !checking || (fifo_count <= QueueBits'(QueueDepth - 1) &&
+      fifo_read < QueueBits'(QueueDepth - 1) && PointerBits'(u_dut.u_queue.write_ptr_q) ==
+      ((PointerBits'(fifo_read) + PointerBits'(fifo_count) >= PointerBits'(QueueDepth - 1)) ?
+       PointerBits'(fifo_read) + PointerBits'(fifo_count) - PointerBits'(QueueDepth - 1) :
+       PointerBits'(fifo_read) + PointerBits'(fifo_count))));
   out_filled_first :
-  assert property (@(posedge clk_i) !checking || out_valid || fifo_count <= 3'd1);
+  assert property (@(posedge clk_i) !checking || out_valid || fifo_count <= QueueBits'(1));
 
   for (genvar entry = 0; entry < QueueDepth - 1; entry++) begin : gen_fifo
-    logic [2:0] place;
-    assign place = (4'(fifo_read) + 4'(entry) >= 4'(QueueDepth - 1)) ?
-        3'(4'(fifo_read) + 4'(entry) - 4'(QueueDepth - 1)) : fifo_read + 3'(entry);
+    queue_count_t place;
+    assign place = (PointerBits'(fifo_read) + PointerBits'(entry) >= PointerBits'(QueueDepth - 1)) ?
+        QueueBits'(PointerBits'(fifo_read) + PointerBits'(entry) - PointerBits'(QueueDepth - 1)) :
+        fifo_read + QueueBits'(entry);
 
     fifo_record :
-    assert property (@(posedge clk_i) !checking || 3'(entry) >= fifo_count ||
-        same_record(fifo_entries[place], queue_q[3'(entry)+3'(out_valid)]));
+    assert property (@(posedge clk_i) !checking || QueueBits'(entry) >= fifo_count ||
+        same_record(fifo_entries[place], queue_q[QueueBits'(entry)+QueueBits'(out_valid)]));
   end
 
   // Records in flight from the oldest to the youngest: the queue, then the record
@@ -690,7 +697,7 @@ module wme_agg_formal (
 
   always_comb begin
     for (int index = 0; index < QueueDepth; index++) begin
-      place_valid[index] = 3'(index) < queue_count_q;
+      place_valid[index] = QueueBits'(index) < queue_count_q;
       place_id[index] = queue_q[index];
     end
     for (int stage = 0; stage < Stages; stage++) begin
@@ -729,7 +736,7 @@ module wme_agg_formal (
     last_seen[0] = '0;
     for (int index = 0; index < QueueDepth; index++) begin
       last_seen[index+1] = last_seen[index];
-      if (3'(index) < queue_count_q && queue_q[index].last) begin
+      if (QueueBits'(index) < queue_count_q && queue_q[index].last) begin
         last_seen[index+1][queue_q[index].slot] = 1'b1;
       end
     end
@@ -743,7 +750,7 @@ module wme_agg_formal (
 
   for (genvar index = 0; index < QueueDepth; index++) begin : gen_queue_entry
     queued_record_known :
-    assert property (@(posedge clk_i) !checking || 3'(index) >= queue_count_q ||
+    assert property (@(posedge clk_i) !checking || QueueBits'(index) >= queue_count_q ||
         (record_known(queue_q[index]) && !last_seen[index][queue_q[index].slot]));
   end
 
@@ -863,7 +870,8 @@ module wme_agg_formal (
          shadow_q[0].record_close) + 5'(current_reserved));
   ready_leaves_room :
   assert property (@(posedge clk_i) !checking || !ready || 6'(u_dut.reserved_q) +
-      6'(queue_count_q) + 6'(shadow_q[0].valid && shadow_q[0].first) + 6'd4 <= 6'(QueueDepth));
+      6'(queue_count_q) + 6'(shadow_q[0].valid && shadow_q[0].first && shadow_q[0].record_close) +
+      6'd4 <= 6'(QueueDepth));
   started_fit :
   assert property (@(posedge clk_i) !checking || waiting <= 6'(QueueDepth));
   pass_of_active_job :

@@ -4,7 +4,19 @@ module tb_wme_agg;
   import wme_pkg::*;
   import tb_wme_agg_pkg::*;
 
-  localparam wme_cfg_t Cfg = WmeDefaultCfg;
+  // Depth of the area record queue, to compare the default with a deeper one
+  parameter int unsigned AreaQueueDepth = WmeDefaultCfg.AreaQueueDepth;
+
+  function automatic wme_cfg_t make_cfg();
+    wme_cfg_t cfg;
+    cfg = WmeDefaultCfg;
+    cfg.AreaQueueDepth = AreaQueueDepth;
+    return cfg;
+  endfunction
+
+  localparam wme_cfg_t Cfg = make_cfg();
+  // Least queue depth that keeps ready_o high through four record closes in a row
+  localparam int unsigned FullRateDepth = 8;
   localparam longint MaxCycles = 4000000;
   // ime loads its own 66-cycle cost table for a new job before the job's first pass,
   // so a job is in the table at least this long before its first beat
@@ -116,6 +128,8 @@ module tb_wme_agg;
   int cover_right;
   int cover_bottom;
   int cover_four;
+  int cover_high_cost;
+  int cover_ten_bit;
 
   // Scoreboard of area records by slot and byte address
   area_expect expected[longint];
@@ -168,10 +182,11 @@ module tb_wme_agg;
       bit seen_valid;
       seen_x = int'($signed(data[32*p+:16]));
       seen_y = int'($signed(data[32*p+16+:16]));
-      seen_cost = int'(data[288+21*p+:21]);
+      seen_cost = int'({data[486+2*p+:2], data[288+LowCostBits*p+:LowCostBits]});
       seen_valid = data[477+p];
-      if (data[32*p+:32] !== e.data[32*p+:32] || data[288+21*p+:21] !== e.data[288+21*p+:21] ||
-          data[477+p] !== e.data[477+p]) begin
+      if (data[32*p+:32] !== e.data[32*p+:32] ||
+          data[288+LowCostBits*p+:LowCostBits] !== e.data[288+LowCostBits*p+:LowCostBits] ||
+          data[486+2*p+:2] !== e.data[486+2*p+:2] || data[477+p] !== e.data[477+p]) begin
         text = {
           text,
           $sformatf(
@@ -189,7 +204,7 @@ module tb_wme_agg;
         };
       end
     end
-    if (data[RecordBits-1:486] !== '0) text = {text, "\n    reserved bits 511:486 not zero"};
+    if (data[RecordBits-1:504] !== '0) text = {text, "\n    reserved bits 511:504 not zero"};
     text = {text, $sformatf("\n    64x32-top candidates %0d, lambda %0d, pattern %s, blocks:",
                             e.list_size, e.job.lambda, e.job.area_pattern(e.search, e.a, e.r).name())};
     for (int dy = 0; dy < 4; dy++) begin
@@ -241,6 +256,11 @@ module tb_wme_agg;
     end
     check(e.closed, {"record before the last block of its area was streamed: ", e.describe()});
     check(rec.data === e.data, {"area record data of ", e.describe(), partition_diff(e, rec.data)});
+    // Cost bits 22:21 and the reserved bits stay zero for an 8-bit job
+    if (!e.job.depth10) begin
+      check(rec.data[RecordBits-1:486] === '0, {"high cost bits set in the 8-bit record of ",
+                                                e.describe()});
+    end
     check(rec.last === e.last, $sformatf("last %0d, expected %0d, on %s", rec.last, e.last,
                                          e.describe()));
     if (e.last) begin
@@ -255,6 +275,8 @@ module tb_wme_agg;
       if (e.short_hit) cover_short++;
       if (e.right_edge) cover_right++;
       if (e.bottom_edge) cover_bottom++;
+      if (e.job.depth10) cover_ten_bit++;
+      if (rec.data[503:486] != '0) cover_high_cost++;
     end
   endfunction
 
@@ -585,6 +607,7 @@ module tb_wme_agg;
   longint steady_first;
   string steady_where;
   int ready_low;
+  int held_low;
 
   task automatic stream(agg_job jobs[$], bit check_steady, int abort_beat);
     started_t started[$];
@@ -608,6 +631,7 @@ module tb_wme_agg;
     first_start = 1'b0;
     steady_low = 0;
     ready_low = 0;
+    held_low = 0;
     pass_began = -longint'(PassSpacing);
     paused = -1;
     spacing_held = 1'b1;
@@ -657,9 +681,11 @@ module tb_wme_agg;
         drive_idle();
       end
 
-      // Starts
+      // Starts. The array is held when it has no started search left to run while
+      // ready_o is low and later passes wait.
       if (first_start) begin
         if (!ready) ready_low++;
+        if (!ready && !streaming && started.size() == 0 && start_job < jobs.size()) held_low++;
         if (!ready && check_steady) begin
           if (steady_low == 0) begin
             steady_first = cycle;
@@ -699,7 +725,7 @@ module tb_wme_agg;
           paused = longint'(start_job) << 32 | longint'(start_pass);
         end
       end
-      if (ready && !hold && started.size() < OutstandingSearches && start_job < installed) begin
+      if (ready && !hold && start_job < installed && started.size() < jobs[start_job].ahead) begin
         job = jobs[start_job];
         if (cycle >= job.install_cycle + LeadCycles && $urandom_range(99) >= job.start_holdoff)
         begin
@@ -838,6 +864,7 @@ module tb_wme_agg;
     job = new(next_uid, name);
     next_uid++;
     job.lambda = random_lambda();
+    job.ahead = OutstandingSearches;
     return job;
   endfunction
 
@@ -1238,6 +1265,100 @@ module tb_wme_agg;
     ready_mode = ReadyAlways;
   endtask
 
+  // 10-bit jobs. White against black with the largest vector costs takes the 64x64 and
+  // 64x32 costs past 2^21, beside the same job at 8 bits. Random 10-bit jobs follow,
+  // alternating with 8-bit ones.
+  task automatic phase_ten_bit();
+    agg_job jobs[$];
+    int high;
+    phase = "10-bit white against black";
+    ready_mode = ReadyRandom;
+    ready_percent = 70;
+    set_cost_table(2);
+    high = cover_high_cost;
+    for (int n = 0; n < 4; n++) begin
+      agg_job job;
+      job = new_job((n == 1) ? "8-bit white against black" : "10-bit white against black");
+      job.depth10 = (n != 1);
+      job.set_size((n == 3) ? 80 : 64, (n == 3) ? 72 : 64);
+      job.set_searches(2, 0);
+      job.lambda = 4095;
+      job.rx = 2;
+      job.ry = 2;
+      job.pattern = PatternWhite;
+      job.predict = PredictAny;
+      job.place = (n == 2) ? PlaceMixed : PlaceSame;
+      job.base_x = 16 * urand(-400, 400);
+      job.base_y = 4 * urand(-500, 500);
+      jobs.push_back(job);
+    end
+    run_jobs(jobs, 1'b0);
+    check(cover_high_cost > high, "no area record with cost bits 22:21 set");
+
+    phase = "10-bit random";
+    ready_mode = ReadyRandom;
+    ready_percent = 80;
+    set_cost_table(1);
+    jobs.delete();
+    for (int n = 0; n < 8; n++) begin
+      agg_job job;
+      job = new_job((n % 2 == 0) ? "random 10-bit" : "random 8-bit");
+      job.depth10 = (n % 2 == 0);
+      pick_size(job, 4 + n);
+      pick_searches(job);
+      pick_region(job, BeatBudget / 2);
+      pick_spread(job);
+      pick_base(job);
+      job.place = PlaceMixed;
+      if (n == 2) job.pattern = PatternWide;
+      if (n == 4) job.pattern = PatternMax;
+      jobs.push_back(job);
+    end
+    run_jobs(jobs, 1'b0);
+  endtask
+
+  // Four searches that close one area, each pass of L beats after P predictor reads, so
+  // a pass begins every L + P cycles as in ime at full rate. ime holds two started
+  // searches beside the one in the array. Reports the cycles of ready_o low and those in
+  // which no started search was left. Passes that begin at least PassSpacing cycles apart
+  // must never be held, and with a queue of FullRateDepth no pass may be.
+  task automatic phase_short_passes();
+    agg_job jobs[$];
+    int pass_rx[7] = '{0, 4, 6, 4, 12, 14, 8};
+    int pass_ry[7] = '{0, 0, 1, 2, 1, 1, 2};
+    int predictor_reads[2] = '{1, 8};
+    ready_mode = ReadyAlways;
+    set_cost_table(0);
+    for (int reads = 0; reads < 2; reads++) begin
+      for (int n = 0; n < 7; n++) begin
+        agg_job job;
+        int spacing;
+        jobs.delete();
+        job = new_job("short passes");
+        job.set_size(128, 64);
+        job.set_searches(2, 2);
+        job.pairing = 1'b1;
+        job.rx = pass_rx[n];
+        job.ry = pass_ry[n];
+        job.place = PlaceMixed;
+        job.latency_max = 0;
+        job.ahead = OutstandingSearches - 1;
+        spacing = job.beats() + predictor_reads[reads];
+        job.pass_spacing = spacing;
+        phase = $sformatf("short passes, L %0d, P %0d", job.beats(), predictor_reads[reads]);
+        jobs.push_back(job);
+        run_jobs(jobs, 1'b0);
+        $display("%s: ready_o low for %0d cycles, array held for %0d cycles in %0d passes", phase,
+                 ready_low, held_low, job.passes.size());
+        if (spacing >= PassSpacing || Cfg.AreaQueueDepth >= FullRateDepth) begin
+          check(ready_low == 0 && held_low == 0, $sformatf(
+                "ready_o low for %0d cycles with passes %0d cycles apart, queue of %0d", ready_low,
+                spacing, Cfg.AreaQueueDepth));
+        end
+      end
+    end
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1275,6 +1396,8 @@ module tb_wme_agg;
     cover_right = 0;
     cover_bottom = 0;
     cover_four = 0;
+    cover_high_cost = 0;
+    cover_ten_bit = 0;
     ready_mode = ReadyAlways;
     ready_percent = 100;
     stall_left = 0;
@@ -1318,6 +1441,8 @@ module tb_wme_agg;
     phase_wide_costs();
     phase_abort();
     phase_stalls();
+    phase_ten_bit();
+    phase_short_passes();
 
     phase = "end";
     $display("%0d jobs in %0d cycles", next_uid - 1, cycle);
@@ -1337,6 +1462,9 @@ module tb_wme_agg;
     check(cover_right > 0, "no area closed at the right edge was checked");
     check(cover_bottom > 0, "no area closed at the bottom edge was checked");
     check(cover_four > 0, "never four searches with open areas");
+    $display("cover: 10-bit records %0d, records with cost bits 22:21 set %0d", cover_ten_bit,
+             cover_high_cost);
+    check(cover_ten_bit > 0, "no 10-bit area record was checked");
     check(cover_idle_beat > 0, "idle_o was never checked after a beat");
     check(cover_idle_due > 0, "idle_o was never checked with a record due");
     check(cover_idle_quiet > 0, "idle_o was never checked in a quiet period");

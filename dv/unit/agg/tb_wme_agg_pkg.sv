@@ -13,7 +13,8 @@ package tb_wme_agg_pkg;
     PatternSmall,
     PatternMax,
     PatternMirror,
-    PatternMixed
+    PatternMixed,
+    PatternWhite
   } pattern_e;
 
   // Region placement of an area
@@ -50,6 +51,8 @@ package tb_wme_agg_pkg;
   localparam int PartYHi[9] = '{3, 1, 3, 3, 3, 1, 1, 3, 3};
 
   localparam int MaxSad16 = 255 * 256;
+  localparam int MaxSad16Ten = 1023 * 256;
+  localparam int LowCostBits = 21;
 
   function automatic int unsigned mix(int unsigned x);
     x = x ^ (x >> 16);
@@ -120,6 +123,7 @@ package tb_wme_agg_pkg;
     int centre_jitter;
     int unsigned record_addr[4];
     int unsigned seed;
+    bit depth10;
     pattern_e pattern;
     place_e place;
     predict_e predict;
@@ -132,6 +136,7 @@ package tb_wme_agg_pkg;
     int start_holdoff;
     int latency_max;
     int pass_spacing;
+    int ahead;
     bit settle;
     bit stripe_pause;
 
@@ -165,6 +170,7 @@ package tb_wme_agg_pkg;
       base_y = 0;
       centre_jitter = 1;
       seed = $urandom();
+      depth10 = 1'b0;
       pattern = PatternMixed;
       place = PlaceJitter;
       predict = PredictMixed;
@@ -173,6 +179,7 @@ package tb_wme_agg_pkg;
       start_holdoff = 0;
       latency_max = 2;
       pass_spacing = 0;
+      ahead = 3;
       settle = 1'b0;
       stripe_pause = 1'b0;
       streamed = 1'b0;
@@ -266,9 +273,17 @@ package tb_wme_agg_pkg;
         PatternSmall: value = int'(h % 4);
         PatternMirror: value = mirror(s, a, r, vx, vy) ? int'(hb % 20000) :
             int'(hb % 20000) + 300 + int'(h % 64);
+        PatternWhite: return max_sad();
         default: value = MaxSad16 - int'(h % 4);
       endcase
-      return imin(value, MaxSad16);
+      // A 10-bit job scales the 8-bit pattern, with its own low bits
+      if (depth10) value = 4 * value + int'((h >> 28) % 4);
+      return imin(value, max_sad());
+    endfunction
+
+    // Largest 16x16 SAD of the job's sample depth (white against black)
+    function int max_sad();
+      return depth10 ? MaxSad16Ten : MaxSad16;
     endfunction
 
     // Two vectors of equal magnitude that tie on SAD, mirrored in x or y or swapped, so
@@ -483,6 +498,7 @@ package tb_wme_agg_pkg;
       e.job.refs_a = 2'(refs_a);
       e.job.refs_b = 2'(refs_b);
       e.job.lambda = LambdaWidth'(lambda);
+      e.job.depth10 = depth10;
       e.job.refine_x = 7'(rx);
       e.job.refine_y = 5'(ry);
       e.job.range_x = 7'(rx + spread_x);
@@ -704,8 +720,9 @@ package tb_wme_agg_pkg;
         if (!e.valid[p]) continue;
         d[32*p+:16] = 16'(e.qx[p]);
         d[32*p+16+:16] = 16'(e.qy[p]);
-        d[288+21*p+:21] = 21'(e.cost[p]);
+        d[288+LowCostBits*p+:LowCostBits] = LowCostBits'(e.cost[p]);
         d[477+p] = 1'b1;
+        d[486+2*p+:2] = 2'(e.cost[p] >> LowCostBits);
       end
       return d;
     endfunction
