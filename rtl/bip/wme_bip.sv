@@ -36,8 +36,8 @@ module wme_bip #(
 
   import wme_pkg::*;
 
-  localparam int unsigned SadWidth = 16;
-  localparam int unsigned RowSumWidth = 12;
+  localparam int unsigned SadWidth = Sad16Width;
+  localparam int unsigned RowSumWidth = SampleWidth + $clog2(BlockSize);
   localparam int unsigned VectorBits = 32;
   localparam int unsigned CostBase = NumPartitions * VectorBits;
   localparam int unsigned BiCostBase = CostBase + NumPartitions * CostWidth;
@@ -170,7 +170,10 @@ module wme_bip #(
         for (int col = 0; col < BlockSize; col++) begin
           pixel_t average;
           pixel_t current;
-          average = 8'((9'(held_q.pred[row][col]) + 9'(fme_result_i.pred[row][col]) + 9'd1) >> 1);
+          logic [SampleWidth:0] sum;
+          sum = (SampleWidth + 1)'(held_q.pred[row][col]) +
+              (SampleWidth + 1)'(fme_result_i.pred[row][col]) + 1'b1;
+          average = pixel_t'(sum >> 1);
           current = fme_result_i.cur[row][col];
           stage1_diff_q[row][col] <= (current > average) ? current - average : average - current;
         end
@@ -284,6 +287,20 @@ module wme_bip #(
       held_q.by == fme_result_i.search.by);
   no_ready_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !fme_result_ready_o);
+
+  // 10-bit sums: a row of differences at most 16 * 1023, and a bi cost below 2^19 (a
+  // SAD below 2^18 and two vector costs below 2^17), so the cost field holds it
+  for (genvar row = 0; row < BlockSize; row++) begin : gen_row_checks
+    row_sum_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stage2_valid_q && !$isunknown(stage2_row_sum_q[row]) |->
+        32'(stage2_row_sum_q[row]) <= BlockSize * (2 ** SampleWidth - 1));
+  end
+
+  bi_cost_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_valid_q && record_q.bi_valid && !$isunknown(record_q.bi_cost) |->
+      32'(record_q.bi_cost) < 2 ** (Sad16Width + 1));
 `endif
 
 endmodule

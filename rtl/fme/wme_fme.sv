@@ -271,7 +271,9 @@ module wme_fme #(
   end
 
   // Window read of the current step; rows are clamped into the window and the
-  // tag says how far the returned rows are shifted
+  // tag says how far the returned rows are shifted. The tag also carries the
+  // depth held with the search, because the filter clips every row by the depth
+  // of its own search and rows of two jobs can be in the filter at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) read_valid_q <= 1'b0;
     else if (abort_i) read_valid_q <= 1'b0;
@@ -306,6 +308,7 @@ module wme_fme #(
       read_tag_q.strip <= 1'(strip);
       read_tag_q.read <= 3'(read);
       read_tag_q.shift <= 4'(clamped - row);
+      read_tag_q.depth10 <= held_q[fetch_buffer_q].search.depth10;
       read_tag_q.last <= fetch_last;
     end
   end
@@ -687,6 +690,10 @@ module wme_fme #(
       pass_start |-> buffer_state_q[pass_ptr_q] == BufferReady);
   accept_after_share :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !shared_busy_q);
+  // The held search, whose depth the tags carry, is never written while it is fetched
+  fetch_search_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_active_q |-> !(in_ready_q && fetch_ptr_q == fetch_buffer_q));
   ready_step_in_fetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_ready |-> buffer_state_q[fetch_buffer_q] == BufferFilling);

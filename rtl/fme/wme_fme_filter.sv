@@ -6,8 +6,9 @@
 // filters the unrounded horizontal sums two stages later. Every
 // filter sum is a carry-save tree over the partial products of its eight taps, so
 // only the sum and carry are registered. The next stage adds them together with the
-// rounding term, shifts and clips, and registers the 8-bit sample, because the
-// samples have a whole cycle of wire ahead of them to the planes.
+// rounding term, shifts, clips to the depth of the row's own search and registers
+// the sample, because the samples have a whole cycle of wire ahead of them to the
+// planes.
 module wme_fme_filter
   import wme_pkg::*;
   import wme_fme_pkg::*;
@@ -54,7 +55,8 @@ module wme_fme_filter
 
   localparam int unsigned WindowRows = HistoryRows + FetchRows;
   localparam int unsigned PixelWidth = $bits(pixel_t);
-  // One partial product per tap and multiplier bit, reduced by 4:2 compressors
+  localparam int unsigned NarrowDepth = 8;
+  // One partial product per tap bit in both sums, reduced by 4:2 compressors
   localparam int unsigned Operands = NumTaps * TapWidth;
   localparam int unsigned CompressLevels = $clog2(Operands) - 1;
   // A horizontal or vertical sum plus its rounding term needs one bit more than the sum
@@ -70,12 +72,17 @@ module wme_fme_filter
   typedef draw_t [Operands-1:0] operands_t;
   typedef logic [$clog2(NumTaps+1)-1:0] negated_count_t;
 
-  // Every pixel partial product is 2^7 and every sample partial product 2^18 too
-  // large, times its shift; these constants take the excess off, modulo the sum width
-  localparam int unsigned PixelExcessSum = NumTaps * (2 ** PixelWidth - 1) * 2 ** (TapWidth - 1);
-  localparam int unsigned SampleExcessSum = NumTaps * (2 ** TapWidth - 1) * 2 ** (HrawWidth - 1);
-  localparam draw_t PixelExcess = draw_t'(-PixelExcessSum) & draw_t'(2 ** PairWidth - 1);
-  localparam draw_t SampleExcess = draw_t'(-SampleExcessSum) & draw_t'(2 ** DiaSumWidth - 1);
+  // The top-bit product of every pixel tap is 2^17 and every sample partial product
+  // 2^20 too large, times its shift; these constants take the excess off, modulo the
+  // sum width
+  localparam longint PixelExcessSum =
+      longint'(NumTaps) * (longint'(1) << (PixelWidth + TapWidth - 1));
+  localparam longint SampleExcessSum =
+      longint'(NumTaps) * ((longint'(1) << TapWidth) - 1) * (longint'(1) << (HrawWidth - 1));
+  localparam draw_t PixelExcess =
+      draw_t'(-PixelExcessSum) & draw_t'((longint'(1) << PairWidth) - 1);
+  localparam draw_t SampleExcess =
+      draw_t'(-SampleExcessSum) & draw_t'((longint'(1) << DiaSumWidth) - 1);
 
   typedef struct packed {
     draw_t carry;
@@ -120,7 +127,7 @@ module wme_fme_filter
   settings_t settings;
   settings_t settings_q;
 
-  taps_t [FetchRows-1:0] stage2_taps;
+  weights_t [FetchRows-1:0] stage2_weights;
   weights_t [FetchRows-1:0] stage4_weights;
   round_t [FetchRows-1:0] hor_round;
   round_t [FetchRows-1:0] ver_round;
@@ -183,21 +190,21 @@ module wme_fme_filter
   end
 
   for (genvar row = 0; row < FetchRows; row++) begin : gen_row_settings
-    (* keep *) taps_t stage2_taps_q;
+    (* keep *) weights_t stage2_weights_q;
     (* keep *) weights_t stage4_weights_q;
     (* keep *) round_t hor_round_q;
     (* keep *) round_t ver_round_q;
     (* keep *) round_t dia_round_q;
 
     always_ff @(posedge clk_i) begin
-      stage2_taps_q <= settings_q.weights.taps;
+      stage2_weights_q <= settings_q.weights;
       stage4_weights_q <= settings_q.weights;
       hor_round_q <= settings_q.round;
       ver_round_q <= settings_q.round;
       dia_round_q <= settings_q.round;
     end
 
-    assign stage2_taps[row] = stage2_taps_q;
+    assign stage2_weights[row] = stage2_weights_q;
     assign stage4_weights[row] = stage4_weights_q;
     assign hor_round[row] = hor_round_q;
     assign ver_round[row] = ver_round_q;
@@ -230,24 +237,36 @@ module wme_fme_filter
     return '{carry: values[1], sum: values[0]};
   endfunction
 
-  // Partial products of unsigned pixels and signed taps, one per pixel bit. Each
-  // product keeps only its tap width: the sign bit enters inverted, and a zero
-  // pixel bit gives 2^7 instead of zero, so every product is 2^7 too large and one
-  // constant takes the excess of all of them off. The constant rides in free high
-  // bits of the first product.
-  function automatic pixel_pair_t pixel_sum(pixel_t [NumTaps-1:0] pixels,
-                                            tap_t [NumTaps-1:0] weights);
+  // Partial products of unsigned pixels and signed taps, one per tap bit, so that a
+  // wider pixel widens the products but keeps their number. The top tap bit weighs
+  // minus 2^7, so its product takes the inverted pixel with ones in the seven free
+  // bits below it, plus a bit above the pixel that is set unless the tap is
+  // negative, which makes that product 2^17 too large for every tap. The missing
+  // ones, one per negative tap, ride in the free low bits of the tap 0 bit 6
+  // product, and the excess constant in free high bits of the first.
+  function automatic pixel_pair_t pixel_sum(pixel_t [NumTaps-1:0] pixels, weights_t weights);
     operands_t operands;
     draw_pair_t pair;
     for (int tap = 0; tap < NumTaps; tap++) begin
-      for (int bit_index = 0; bit_index < PixelWidth; bit_index++) begin
-        tap_t product;
-        product = pixels[tap][bit_index] ? weights[tap] : '0;
-        product[TapWidth-1] = !product[TapWidth-1];
-        operands[tap*TapWidth+bit_index] = draw_t'(product) << bit_index;
+      for (int bit_index = 0; bit_index < TapWidth; bit_index++) begin
+        logic [PixelWidth:0] product;
+        draw_t low_ones;
+        product  = '0;
+        low_ones = '0;
+        if (bit_index == TapWidth - 1) begin
+          product[PixelWidth] = !weights.taps[tap][bit_index];
+          if (weights.taps[tap][bit_index]) begin
+            product[PixelWidth-1:0] = ~pixels[tap];
+            low_ones = draw_t'(2 ** (TapWidth - 1) - 1);
+          end
+        end else if (weights.taps[tap][bit_index]) begin
+          product[PixelWidth-1:0] = pixels[tap];
+        end
+        operands[tap*TapWidth+bit_index] = (draw_t'(product) << bit_index) | low_ones;
       end
     end
     operands[0] = operands[0] | PixelExcess;
+    operands[TapWidth-2] = operands[TapWidth-2] | draw_t'(weights.negated);
     pair = compress(operands);
     return '{carry: pair_sum_t'(pair.carry), sum: pair_sum_t'(pair.sum)};
   endfunction
@@ -297,28 +316,31 @@ module wme_fme_filter
     return sum + carry;
   endfunction
 
-  function automatic pixel_t shift_clip(draw_t value, logic [ShiftWidth:0] shift);
-    draw_t shifted;
-    shifted = value >>> shift;
-    if (shifted < 0) return '0;
-    if (shifted > 255) return 8'd255;
-    return pixel_t'(shifted);
-  endfunction
-
-  function automatic pixel_t pixel_round(pixel_pair_t pair, round_t round);
+  function automatic draw_t pixel_shifted(pixel_pair_t pair, round_t round);
     pair_sum_t total;
     total = pair_sum_t'(add_three(draw_t'(unsigned'(pair.sum)), draw_t'(unsigned'(pair.carry)),
                                   draw_t'(round.half)));
-    return shift_clip(draw_t'(total), {1'b0, round.shift});
+    return draw_t'(total) >>> round.shift;
   endfunction
 
-  // The total keeps the width of the diagonal sum. It can wrap only at s = 15, where
-  // every diagonal sample clips to zero whether it wraps or not.
-  function automatic pixel_t diagonal_round(dia_pair_t pair, round_t round);
+  // The total keeps the width of the diagonal sum, which holds it exactly even with
+  // the rounding term of s = 15
+  function automatic draw_t diagonal_shifted(dia_pair_t pair, round_t round);
     dia_sum_t total;
     total = dia_sum_t'(add_three(draw_t'(unsigned'(pair.sum)), draw_t'(unsigned'(pair.carry)),
                                  draw_t'(double_half(round.half))));
-    return shift_clip(draw_t'(total), {round.shift, 1'b0});
+    return draw_t'(total) >>> {round.shift, 1'b0};
+  endfunction
+
+  // Clip to 0 .. 255 or 0 .. 1023. The limits are all ones, so the high test is a
+  // reduction over the bits above the depth.
+  function automatic pixel_t clip(draw_t value, logic depth10);
+    logic high;
+    high = (|value[DrawWidth-2:PixelWidth]) ||
+        (!depth10 && (|value[PixelWidth-1:NarrowDepth]));
+    if (value[DrawWidth-1]) return '0;
+    if (high) return depth10 ? '1 : pixel_t'(2 ** NarrowDepth - 1);
+    return pixel_t'(value);
   endfunction
 
   // Stage 1: rows aligned to the requested rows after the row clamp. The strip's
@@ -369,7 +391,7 @@ module wme_fme_filter
         for (int col = 0; col < StripHalf; col++) begin
           pixel_t [NumTaps-1:0] pixels;
           for (int tap = 0; tap < NumTaps; tap++) pixels[tap] = stage1_rows_q[row][col+tap];
-          stage2_hor_q[row][col] <= pixel_sum(pixels, stage2_taps[row]);
+          stage2_hor_q[row][col] <= pixel_sum(pixels, stage2_weights[row]);
         end
         for (int col = 0; col < StripInt; col++) begin
           pixel_t [NumTaps-1:0] pixels;
@@ -377,13 +399,15 @@ module wme_fme_filter
             pixels[tap] = pixel_window[row+tap][col+FilterMargin-1];
           end
           stage2_int_q[row][col] <= stage1_rows_q[row][col+FilterMargin-1];
-          stage2_ver_q[row][col] <= pixel_sum(pixels, stage2_taps[row]);
+          stage2_ver_q[row][col] <= pixel_sum(pixels, stage2_weights[row]);
         end
       end
     end
   end
 
-  // Stage 3: sums and rounded horizontal and vertical samples
+  // Stage 3: sums and rounded horizontal and vertical samples. The depth of the
+  // tag reaches only the clips, after the add and shift, so one flag serves every
+  // sample of the stage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage3_valid_q <= 1'b0;
     else if (flush_i) stage3_valid_q <= 1'b0;
@@ -398,10 +422,12 @@ module wme_fme_filter
         for (int col = 0; col < StripHalf; col++) begin
           stage3_hraw_q[row][col] <= hraw_t'(stage2_hor_q[row][col].sum) +
               hraw_t'(stage2_hor_q[row][col].carry);
-          stage3_hor_q[row][col] <= pixel_round(stage2_hor_q[row][col], hor_round[row]);
+          stage3_hor_q[row][col] <= clip(pixel_shifted(stage2_hor_q[row][col], hor_round[row]),
+                                         stage2_tag_q.depth10);
         end
         for (int col = 0; col < StripInt; col++) begin
-          stage3_ver_q[row][col] <= pixel_round(stage2_ver_q[row][col], ver_round[row]);
+          stage3_ver_q[row][col] <= clip(pixel_shifted(stage2_ver_q[row][col], ver_round[row]),
+                                         stage2_tag_q.depth10);
         end
       end
     end
@@ -475,7 +501,8 @@ module wme_fme_filter
       stage5_tag_q <= stage4_tag_q;
       for (int row = 0; row < FetchRows; row++) begin
         for (int col = 0; col < StripHalf; col++) begin
-          stage5_dia_q[row][col] <= diagonal_round(stage4_dia_q[row][col], dia_round[row]);
+          stage5_dia_q[row][col] <= clip(
+              diagonal_shifted(stage4_dia_q[row][col], dia_round[row]), stage4_tag_q.depth10);
         end
       end
     end
@@ -500,8 +527,8 @@ module wme_fme_filter
       stage5_valid_q;
 
 `ifndef SYNTHESIS
-  if (PixelWidth > TapWidth || $clog2(NumTaps + 1) > TapWidth - 2 ||
-      (PixelExcess & draw_t'(2 ** TapWidth - 1)) != 0 ||
+  if ($clog2(NumTaps + 1) > TapWidth - 2 || DiaSumWidth > DrawWidth ||
+      PixelWidth + TapWidth > PairWidth || (PixelExcess & draw_t'(2 ** PixelWidth - 1)) != 0 ||
       (SampleExcess & draw_t'(2 ** HrawWidth - 1)) != 0) begin : gen_operand_check
     $error("partial products do not fit the operand layout");
   end
@@ -509,8 +536,7 @@ module wme_fme_filter
   for (genvar row = 0; row < FetchRows; row++) begin : gen_settings_checks
     copies_equal :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        stage2_taps[row] == stage2_taps[0] && stage4_weights[row].taps == stage2_taps[0] &&
-        stage4_weights[row].negated == stage4_weights[0].negated &&
+        stage2_weights[row] == stage2_weights[0] && stage4_weights[row] == stage2_weights[0] &&
         hor_round[row] == hor_round[0] && ver_round[row] == hor_round[0] &&
         dia_round[row] == hor_round[0]);
   end
@@ -529,6 +555,125 @@ module wme_fme_filter
   shift_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_valid_i |-> read_tag_i.shift >= -4 && read_tag_i.shift <= 4);
+
+  // Clip events of the rows leaving stages 3 and 5, from the unclipped values of
+  // each row, counted only where the row is written
+  function automatic int unsigned depth_limit(logic depth10);
+    return depth10 ? 2 ** PixelWidth - 1 : 2 ** NarrowDepth - 1;
+  endfunction
+
+  typedef struct packed {
+    logic low;
+    logic high;
+  } clip_event_t;
+
+  function automatic clip_event_t clip_event(draw_t value, logic depth10);
+    clip_event_t result;
+    result.low  = !$isunknown(value) && value < 0;
+    result.high = !$isunknown(value) && value > draw_t'(depth_limit(depth10));
+    return result;
+  endfunction
+
+  clip_event_t [FetchRows-1:0] hor_clip_q;
+  clip_event_t [FetchRows-1:0] ver_clip_q;
+  clip_event_t [FetchRows-1:0] dia_clip_q;
+  logic row_clip_low;
+  logic row_clip_high;
+  logic dia_clip_low;
+  logic dia_clip_high;
+
+  always_ff @(posedge clk_i) begin
+    if (stage2_valid_q) begin
+      for (int row = 0; row < FetchRows; row++) begin
+        clip_event_t hor_event;
+        clip_event_t ver_event;
+        hor_event = '0;
+        ver_event = '0;
+        for (int col = 0; col < StripHalf; col++) begin
+          hor_event |= clip_event(pixel_shifted(stage2_hor_q[row][col], hor_round[row]),
+                                  stage2_tag_q.depth10);
+        end
+        for (int col = 0; col < StripInt; col++) begin
+          ver_event |= clip_event(pixel_shifted(stage2_ver_q[row][col], ver_round[row]),
+                                  stage2_tag_q.depth10);
+        end
+        hor_clip_q[row] <= hor_event;
+        ver_clip_q[row] <= ver_event;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage4_valid_q) begin
+      for (int row = 0; row < FetchRows; row++) begin
+        clip_event_t dia_event;
+        dia_event = '0;
+        for (int col = 0; col < StripHalf; col++) begin
+          dia_event |= clip_event(diagonal_shifted(stage4_dia_q[row][col], dia_round[row]),
+                                  stage4_tag_q.depth10);
+        end
+        dia_clip_q[row] <= dia_event;
+      end
+    end
+  end
+
+  always_comb begin
+    row_clip_low  = 1'b0;
+    row_clip_high = 1'b0;
+    dia_clip_low  = 1'b0;
+    dia_clip_high = 1'b0;
+    for (int row = 0; row < FetchRows; row++) begin
+      row_clip_low |= (row_enable_o[row] && hor_clip_q[row].low) ||
+          (ver_enable_o[row] && ver_clip_q[row].low);
+      row_clip_high |= (row_enable_o[row] && hor_clip_q[row].high) ||
+          (ver_enable_o[row] && ver_clip_q[row].high);
+      dia_clip_low |= dia_enable_o[row] && dia_clip_q[row].low;
+      dia_clip_high |= dia_enable_o[row] && dia_clip_q[row].high;
+    end
+  end
+
+  // Every filtered sample of an 8-bit search stays within 0 .. 255
+  localparam int unsigned RowSamples = FetchRows * StripInt;
+
+  function automatic bit narrow_samples(logic [RowSamples-1:0][PixelWidth-1:0] samples,
+                                        int unsigned count);
+    for (int index = 0; index < count; index++) begin
+      if (!$isunknown(samples[index]) && samples[index] >= PixelWidth'(2 ** NarrowDepth)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  narrow_rows_clipped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_write_o && !stage3_tag_q.depth10 |->
+      narrow_samples(ver_rows_o, RowSamples) &&
+      narrow_samples((RowSamples * PixelWidth)'(hor_rows_o), FetchRows * StripHalf));
+
+  narrow_diagonal_clipped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dia_write_o && !stage5_tag_q.depth10 |->
+      narrow_samples((RowSamples * PixelWidth)'(dia_rows_o), FetchRows * StripHalf));
+
+  for (genvar depth = 0; depth < 2; depth++) begin : gen_clip_covers
+    row_clip_low_seen :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        row_write_o && stage3_tag_q.depth10 == 1'(depth) && row_clip_low);
+    row_clip_high_seen :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        row_write_o && stage3_tag_q.depth10 == 1'(depth) && row_clip_high);
+    diagonal_clip_low_seen :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        dia_write_o && stage5_tag_q.depth10 == 1'(depth) && dia_clip_low);
+    diagonal_clip_high_seen :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        dia_write_o && stage5_tag_q.depth10 == 1'(depth) && dia_clip_high);
+  end
+
+  row_depth_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_valid_i |-> !$isunknown(read_tag_i.depth10));
 `endif
 
 endmodule

@@ -23,9 +23,11 @@ package wme_fme_pkg;
   localparam int unsigned NumSegments = 12;
   localparam int unsigned StepWidth = $clog2(NumReads);
   localparam int unsigned PartWidth = 4;
-  localparam int unsigned HrawWidth = 19;
+  // Exact filter sums: eight products of a sample and a tap, then of such a sum
+  // and a tap; the diagonal sum with its rounding term fits the 32 bits
+  localparam int unsigned HrawWidth = SampleWidth + TapWidth + $clog2(NumTaps);
   localparam int unsigned DrawWidth = 32;
-  localparam int unsigned SadWidth = 16;
+  localparam int unsigned SadWidth = Sad16Width;
   localparam int unsigned SelWidth = 3;
   // Schedule of the shared planes (levels 2 and 3). A search is accepted once the
   // previous pass has reached ShareFreeCount, and a pass starts once its fetch is
@@ -53,6 +55,7 @@ package wme_fme_pkg;
     logic strip;
     logic [2:0] read;
     logic signed [3:0] shift;
+    logic depth10;
     logic last;
   } fetch_tag_t;
 

@@ -52,8 +52,8 @@ module wme_fme_sad
 
   localparam int unsigned Quads = BlockSize / 4;
   localparam int unsigned Pairs = BlockSize / 2;
-  localparam int unsigned PairWidth = 9;
-  localparam int unsigned StripSumWidth = 13;
+  localparam int unsigned PairWidth = SampleWidth + 1;
+  localparam int unsigned StripSumWidth = PairWidth + 4;
 
   int_plane_t int_plane[2][NumPartitions];
   hor_plane_t hor_plane[2][NumPartitions];
@@ -156,7 +156,9 @@ module wme_fme_sad
   endfunction
 
   function automatic pixel_t average(pixel_t first, pixel_t second);
-    return pixel_t'((9'(first) + 9'(second) + 9'd1) >> 1);
+    logic [SampleWidth:0] sum;
+    sum = (SampleWidth + 1)'(first) + (SampleWidth + 1)'(second) + 1'b1;
+    return pixel_t'(sum >> 1);
   endfunction
 
   // Stage 2: samples
@@ -323,7 +325,7 @@ module wme_fme_sad
   assign pred_o = pred_q;
 
 `ifndef SYNTHESIS
-  localparam int unsigned MaxDiff = 255;
+  localparam int unsigned MaxDiff = 2 ** SampleWidth - 1;
   localparam int unsigned StripPixels = 32;
 
   // SAD register stage, followed for the checks

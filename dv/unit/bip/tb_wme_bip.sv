@@ -349,6 +349,55 @@ module tb_wme_bip;
     wait_drain();
   endtask
 
+  // 10-bit averages at both ends of the range, odd sums included: 1023 + 1022 must
+  // round up to 1023 and 0 + 1 to 1. One pair drives the SAD and both vector costs
+  // close to their largest values, so the bi cost nears 2^19.
+  task automatic run_rounding(slot_t slot);
+    int corner[8][2];
+    corner = '{'{1023, 1022}, '{1022, 1023}, '{1023, 1023}, '{0, 1}, '{1, 0}, '{0, 0},
+               '{255, 254}, '{512, 511}};
+    new_job(slot);
+    job_table[slot].job.refs_a = 2'd2;
+    ready_percent = 80;
+    for (int b = 0; b < 6; b++) begin
+      fme_result_t list0;
+      fme_result_t list1;
+      list0 = random_result(slot, 2'd0, 1'b0, b, 2, b == 0, 1'b0);
+      list1 = random_result(slot, 2'd1, 1'b1, b, 2, 1'b0, b == 5);
+      for (int y = 0; y < 16; y++) begin
+        for (int x = 0; x < 16; x++) begin
+          int pick;
+          pick = (b < 4) ? (y * 16 + x + b) % 8 : b - 4;
+          list0.pred[y][x] = pixel_t'(corner[pick][0]);
+          list1.pred[y][x] = pixel_t'(corner[pick][1]);
+          case (b)
+            0: list1.cur[y][x] = pixel_t'((corner[pick][0] + corner[pick][1] + 1) / 2);
+            1: list1.cur[y][x] = '0;
+            2: list1.cur[y][x] = '1;
+            default: list1.cur[y][x] = pixel_t'($urandom_range(1023));
+          endcase
+        end
+      end
+      // Largest SAD: every average is 1023 against a current block of zeros
+      if (b == 4) begin
+        job_table[slot].job.lambda = '1;
+        for (int i = 0; i < 64; i++) engine_cfg.cost_table[i] = 8'd255;
+        list0.best[0] = '{x: mv_comp_t'(-400), y: mv_comp_t'(300)};
+        list0.cost_pred = '{x: mv_comp_t'(100), y: mv_comp_t'(-100)};
+        list1.best[0] = '{x: mv_comp_t'(200), y: mv_comp_t'(200)};
+        list1.cost_pred = '{x: mv_comp_t'(-200), y: mv_comp_t'(-200)};
+        list1.cur = '0;
+      end
+      send(list0, 0);
+      send(list1, 0);
+      if (b == 4) begin
+        check(expected[$].rec.bi_cost > cost_t'(2 ** 18 + 2 ** 17),
+              $sformatf("largest bi cost only %0d", expected[$].rec.bi_cost));
+      end
+    end
+    wait_drain();
+  endtask
+
   initial begin
     passed = 0;
     accepted = 0;
@@ -386,6 +435,7 @@ module tb_wme_bip;
     run_abort(2'd2);
     ready_percent = 60;
     run_job(2'd3, 16, 10);
+    run_rounding(2'd1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_wme_bip failed");

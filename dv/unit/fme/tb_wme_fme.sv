@@ -47,6 +47,7 @@ module tb_wme_fme;
     int area_right;
     int area_top;
     int area_bottom;
+    bit depth10;
   } ring_map_t;
   ring_map_t ring_map[4];
   ring_map_t pending_map[$];
@@ -86,11 +87,14 @@ module tb_wme_fme;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog expired");
   end
 
+  // Name of the running sequence, for the messages
+  string current_run = "reset";
+
   function automatic void check(bit ok, string what);
     if (ok) passed++;
     else begin
       failed++;
-      $error("%s", what);
+      $error("%s: %s", current_run, what);
     end
   endfunction
 
@@ -99,7 +103,10 @@ module tb_wme_fme;
   // ---------------------------------------------------------------------------
 
   class fme_model;
-    byte unsigned pic[PicHeight][PicWidth];
+    // One picture per depth; a search reads the one of its own depth
+    int pic[2][PicHeight][PicWidth];
+    bit depth10;
+    int clips[2][2];
     logic [7:0] cost_table[64];
     bit trace;
     // Tap c[k] sits at index k + 3
@@ -120,16 +127,27 @@ module tb_wme_fme;
       return (value < low) ? low : (value > high) ? high : value;
     endfunction
 
+    function int pic_px(bit depth, int x, int y);
+      return pic[depth][clampi(y, 0, PicHeight-1)][clampi(x, 0, PicWidth-1)];
+    endfunction
+
     function int ref_px(int x, int y);
-      return pic[clampi(y, 0, PicHeight-1)][clampi(x, 0, PicWidth-1)];
+      return pic_px(depth10, x, y);
+    endfunction
+
+    function int max_sample();
+      return depth10 ? 1023 : 255;
     endfunction
 
     function bit tap_used(int k);
       return (k >= -(length / 2 - 1)) && (k <= length / 2);
     endfunction
 
-    function int clip8(int value);
-      return clampi(value, 0, 255);
+    // Clip by the depth of the search, counting the samples clipped at each limit
+    function int clip(int value);
+      if (value < 0) clips[depth10][0]++;
+      if (value > max_sample()) clips[depth10][1]++;
+      return clampi(value, 0, max_sample());
     endfunction
 
     function int hraw(int x, int y);
@@ -161,17 +179,17 @@ module tb_wme_fme;
       if ((hx & 1) == 0 && (hy & 1) == 0) begin
         value = ref_px(x, y);
       end else if ((hy & 1) == 0) begin
-        value = clip8(round_shift(hraw(x, y), shift));
+        value = clip(round_shift(hraw(x, y), shift));
       end else if ((hx & 1) == 0) begin
         int sum;
         sum = 0;
         for (int k = -3; k <= 4; k++) if (tap_used(k)) sum += taps[k+3] * ref_px(x, y + k);
-        value = clip8(round_shift(sum, shift));
+        value = clip(round_shift(sum, shift));
       end else begin
         longint sum;
         sum = 0;
         for (int m = -3; m <= 4; m++) if (tap_used(m)) sum += longint'(taps[m+3]) * hraw(x, y + m);
-        value = clip8(round_shift(sum, 2 * shift));
+        value = clip(round_shift(sum, 2 * shift));
       end
       even_memo[key] = value;
       return value;
@@ -279,6 +297,7 @@ module tb_wme_fme;
       fme_result_t e;
       int x0;
       int y0;
+      depth10 = r.search.depth10;
       hraw_memo.delete();
       even_memo.delete();
       x0 = 16 * int'(r.search.bx);
@@ -337,10 +356,12 @@ module tb_wme_fme;
   endclass
 
   fme_model ref_model;
+  bit plane_check;
 
   // ---------------------------------------------------------------------------
   // Window port: 24x4 regions in ring coordinates, two cycles late; pixels
-  // outside the search's window area come back unknown
+  // outside the search's window area come back unknown, except in the runs that
+  // check the filter rows, which see the flat picture everywhere
   // ---------------------------------------------------------------------------
 
   function automatic fme_region_t region(window_read_t req);
@@ -361,9 +382,10 @@ module tb_wme_fme;
         while (x >= map.area_left - 16 + ring_cols) x -= ring_cols;
         while (x < map.area_left - 16) x += ring_cols;
         y = map.win_y0 + int'(req.row) + row;
-        if (x < map.area_left || x > map.area_right || y < map.area_top || y > map.area_bottom)
+        if (!plane_check &&
+            (x < map.area_left || x > map.area_right || y < map.area_top || y > map.area_bottom))
           data[row][col] = 'x;
-        else data[row][col] = pixel_t'(ref_model.ref_px(x, y));
+        else data[row][col] = pixel_t'(ref_model.pic_px(map.depth10, x, y));
       end
     end
     return data;
@@ -456,6 +478,79 @@ module tb_wme_fme;
     end
   end
 
+  // Rows leaving the filter in a run on a flat picture: every sample of an enabled
+  // row must be the model's sample of that picture
+  int plane_expected[3];
+  int plane_checked[3];
+
+  function automatic void check_sample(int plane, pixel_t sample);
+    if ($isunknown(sample)) return;
+    plane_checked[plane]++;
+    check(int'(sample) == plane_expected[plane], $sformatf(
+          "plane %0d sample %0d, expected %0d", plane, sample, plane_expected[plane]));
+  endfunction
+
+  always @(posedge clk) begin
+    if (armed && plane_check && u_dut.u_filter.row_write_o) begin
+      for (int row = 0; row < 4; row++) begin
+        if (u_dut.u_filter.row_enable_o[row]) begin
+          for (int col = 0; col < 9; col++) check_sample(0, u_dut.u_filter.hor_rows_o[row][col]);
+        end
+        if (u_dut.u_filter.ver_enable_o[row]) begin
+          for (int col = 0; col < 10; col++) check_sample(1, u_dut.u_filter.ver_rows_o[row][col]);
+        end
+      end
+    end
+    if (armed && plane_check && u_dut.u_filter.dia_write_o) begin
+      for (int row = 0; row < 4; row++) begin
+        if (u_dut.u_filter.dia_enable_o[row]) begin
+          for (int col = 0; col < 9; col++) check_sample(2, u_dut.u_filter.dia_rows_o[row][col]);
+        end
+      end
+    end
+  end
+
+  // Cover points: searches of each depth, and rows of each depth clipped at each
+  // limit, counted so that the end of the test can require every one
+  int depth_seen[2];
+  int row_clips[2][2];
+  int dia_clips[2][2];
+
+  for (genvar depth = 0; depth < 2; depth++) begin : gen_depth_covers
+    searches_of_depth :
+    cover property (@(posedge clk) armed && !abort && in_valid && in_ready &&
+        in_data.search.depth10 == 1'(depth)) depth_seen[depth]++;
+    row_clip_low :
+    cover property (@(posedge clk) armed && u_dut.u_filter.row_write_o &&
+        u_dut.u_filter.stage3_tag_q.depth10 == 1'(depth) && u_dut.u_filter.row_clip_low)
+      row_clips[depth][0]++;
+    row_clip_high :
+    cover property (@(posedge clk) armed && u_dut.u_filter.row_write_o &&
+        u_dut.u_filter.stage3_tag_q.depth10 == 1'(depth) && u_dut.u_filter.row_clip_high)
+      row_clips[depth][1]++;
+    diagonal_clip_low :
+    cover property (@(posedge clk) armed && u_dut.u_filter.dia_write_o &&
+        u_dut.u_filter.stage5_tag_q.depth10 == 1'(depth) && u_dut.u_filter.dia_clip_low)
+      dia_clips[depth][0]++;
+    diagonal_clip_high :
+    cover property (@(posedge clk) armed && u_dut.u_filter.dia_write_o &&
+        u_dut.u_filter.stage5_tag_q.depth10 == 1'(depth) && u_dut.u_filter.dia_clip_high)
+      dia_clips[depth][1]++;
+  end
+
+  function automatic void check_covers();
+    for (int depth = 0; depth < 2; depth++) begin
+      check(depth_seen[depth] > 0, $sformatf("no search of depth %0d", depth ? 10 : 8));
+      for (int high = 0; high < 2; high++) begin
+        check(row_clips[depth][high] > 0 && dia_clips[depth][high] > 0, $sformatf(
+              "%0d-bit searches: no clip at %s (rows %0d, diagonal %0d)", depth ? 10 : 8,
+              high ? "the top" : "zero", row_clips[depth][high], dia_clips[depth][high]));
+        check(ref_model.clips[depth][high] > 0, $sformatf(
+              "%0d-bit model: no clip at %s", depth ? 10 : 8, high ? "the top" : "zero"));
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -464,7 +559,8 @@ module tb_wme_fme;
     ContentRandom,
     ContentSmooth,
     ContentFlat,
-    ContentContrast
+    ContentContrast,
+    ContentEdge
   } content_e;
 
   typedef enum {
@@ -475,6 +571,7 @@ module tb_wme_fme;
   int search_count;
   int pred_spread;
   slot_t job_slot;
+  bit job_depth10;
 
   task automatic set_filter(int t0, int t1, int t2, int t3, int t4, int t5, int t6, int t7, int s,
                             int n);
@@ -490,19 +587,38 @@ module tb_wme_fme;
     ref_model.length = n;
   endtask
 
-  task automatic set_content(content_e content);
+  // Content of the picture of one depth; a flat picture can be given its level
+  task automatic set_content(content_e content, bit depth10 = 1'b0, int flat_level = -1);
     int level;
-    level = $urandom_range(255);
-    for (int y = 0; y < PicHeight; y++) begin
-      for (int x = 0; x < PicWidth; x++) begin
-        case (content)
-          ContentRandom: ref_model.pic[y][x] = 8'($urandom());
-          ContentSmooth:
-          ref_model.pic[y][x] = 8'(ref_model.clampi(128 + ((x * 7 + y * 3) % 64) - 32 +
-                                                    (x * y) % 17 + $urandom_range(6), 0, 255));
-          ContentFlat: ref_model.pic[y][x] = 8'(level);
-          default: ref_model.pic[y][x] = ($urandom_range(1) != 0) ? 8'd255 : 8'd0;
-        endcase
+    if (!depth10) begin
+      level = (flat_level < 0) ? $urandom_range(255) : flat_level;
+      for (int y = 0; y < PicHeight; y++) begin
+        for (int x = 0; x < PicWidth; x++) begin
+          case (content)
+            ContentRandom: ref_model.pic[0][y][x] = int'(8'($urandom()));
+            ContentSmooth:
+            ref_model.pic[0][y][x] = ref_model.clampi(128 + ((x * 7 + y * 3) % 64) - 32 +
+                                                      (x * y) % 17 + $urandom_range(6), 0, 255);
+            ContentFlat: ref_model.pic[0][y][x] = level;
+            ContentEdge: ref_model.pic[0][y][x] = ((x / 4 + y / 4) % 2 != 0) ? 255 : 0;
+            default: ref_model.pic[0][y][x] = ($urandom_range(1) != 0) ? 255 : 0;
+          endcase
+        end
+      end
+    end else begin
+      level = (flat_level < 0) ? $urandom_range(1023) : flat_level;
+      for (int y = 0; y < PicHeight; y++) begin
+        for (int x = 0; x < PicWidth; x++) begin
+          case (content)
+            ContentRandom: ref_model.pic[1][y][x] = $urandom_range(1023);
+            ContentSmooth:
+            ref_model.pic[1][y][x] = ref_model.clampi(512 + 4 * (((x * 7 + y * 3) % 64) - 32 +
+                                                      (x * y) % 17) + $urandom_range(24), 0, 1023);
+            ContentFlat: ref_model.pic[1][y][x] = level;
+            ContentEdge: ref_model.pic[1][y][x] = ((x / 4 + y / 4) % 2 != 0) ? 1023 : 0;
+            default: ref_model.pic[1][y][x] = ($urandom_range(1) != 0) ? 1023 : 0;
+          endcase
+        end
       end
     end
   endtask
@@ -559,6 +675,10 @@ module tb_wme_fme;
     r.search.rows_done = block_coord_t'($urandom());
     r.search.first = first;
     r.search.last = last;
+    r.search.depth10 = job_depth10;
+    job_table[job_slot].job.depth10 = job_depth10;
+    ref_model.depth10 = job_depth10;
+    map.depth10 = job_depth10;
     map.chained = r.search.chained;
     map.seq_left = int'(r.search.seq_left);
     map.area_left = x0 + cx - range_x;
@@ -588,7 +708,9 @@ module tb_wme_fme;
       for (int u = 0; u < 16; u++) begin
         int value;
         value = ref_model.quarter_sample(4 * (x0 + u) + tx, 4 * (y0 + w) + ty);
-        if (content != ContentFlat) value = ref_model.clampi(value + $urandom_range(6) - 3, 0, 255);
+        if (content != ContentFlat) begin
+          value = ref_model.clampi(value + $urandom_range(6) - 3, 0, ref_model.max_sample());
+        end
         r.cur[w][u] = pixel_t'(value);
       end
     end
@@ -651,6 +773,12 @@ module tb_wme_fme;
   task automatic run(string name, content_e content, vectors_e vectors, int searches,
                      int gap_percent, int ready);
     set_content(content);
+    run_searches(name, content, vectors, searches, gap_percent, ready);
+  endtask
+
+  task automatic run_searches(string name, content_e content, vectors_e vectors, int searches,
+                              int gap_percent, int ready);
+    current_run = name;
     ready_percent = ready;
     for (int s = 0; s < searches; s++) begin
       ime_result_t r;
@@ -664,6 +792,7 @@ module tb_wme_fme;
   // A second job follows without a drain; only the slot and lambda change, as
   // the cost table and filter must hold still while the block is busy
   task automatic run_two_jobs();
+    current_run = "job change";
     set_content(ContentSmooth);
     ready_percent = 100;
     pred_spread   = 0;
@@ -687,6 +816,7 @@ module tb_wme_fme;
 
   // Back to back at full rate: results must leave every 64 cycles
   task automatic run_rate(int searches);
+    current_run = "rate";
     ready_percent = 100;
     handshake_cycles.delete();
     set_content(ContentSmooth);
@@ -715,6 +845,7 @@ module tb_wme_fme;
   // Back to back across job changes with a new lambda each time: no drain at the
   // boundary, so results still leave every 64 cycles
   task automatic run_rate_jobs(int jobs, int searches);
+    current_run = "rate across jobs";
     ready_percent = 100;
     handshake_cycles.delete();
     set_content(ContentSmooth);
@@ -746,6 +877,7 @@ module tb_wme_fme;
 
   // Abort in the middle of a stream, then a fresh job
   task automatic run_abort();
+    current_run = "abort";
     set_content(ContentRandom);
     ready_percent = 50;
     fork
@@ -776,6 +908,120 @@ module tb_wme_fme;
     run("after abort", ContentRandom, VectorsNear, 4, 0, 80);
   endtask
 
+  // Largest filter sums on a flat picture, eight equal taps. The rows leaving the
+  // filter are checked sample by sample besides the results.
+  task automatic run_extreme(string name, bit depth10, int level, int tap, int s, int searches);
+    set_filter(tap, tap, tap, tap, tap, tap, tap, tap, s, 8);
+    new_job(1'b1, $urandom_range(30), 8, 6);
+    job_depth10 = depth10;
+    set_content(ContentFlat, depth10, level);
+    ref_model.depth10 = depth10;
+    ref_model.clear_memo();
+    plane_expected[0] = ref_model.even_sample(2 * 40 + 1, 2 * 28);
+    plane_expected[1] = ref_model.even_sample(2 * 40, 2 * 28 + 1);
+    plane_expected[2] = ref_model.even_sample(2 * 40 + 1, 2 * 28 + 1);
+    plane_checked = '{0, 0, 0};
+    plane_check = 1'b1;
+    run_searches(name, ContentFlat, VectorsNear, searches, 0, 100);
+    plane_check = 1'b0;
+    check(plane_checked[0] > 0 && plane_checked[1] > 0 && plane_checked[2] > 0, $sformatf(
+          "%s: filter rows not seen (%0d %0d %0d)", name, plane_checked[0], plane_checked[1],
+          plane_checked[2]));
+    job_depth10 = 1'b0;
+  endtask
+
+  // Jobs of alternating depth back to back at full rate. Each search must be clipped
+  // by its own depth while the rows of the job before are still in the filter, and
+  // results must still leave every 64 cycles.
+  task automatic run_rate_depths(string name, bit first_depth10, int jobs, int searches,
+                                 content_e content);
+    current_run = name;
+    ready_percent = 100;
+    handshake_cycles.delete();
+    set_content(content, 1'b0);
+    set_content(content, 1'b1);
+    for (int job = 0; job < jobs; job++) begin
+      if (job != 0) begin
+        job_table[slot_t'(job_slot+1)] = job_table[job_slot];
+        job_slot = slot_t'(job_slot + 1);
+        ref_model.lambda = $urandom_range(40);
+        job_table[job_slot].job.lambda = LambdaWidth'(ref_model.lambda);
+      end
+      job_depth10 = first_depth10 ^ job[0];
+      for (int s = 0; s < searches; s++) begin
+        ime_result_t r;
+        ring_map_t   map;
+        r = make_search(VectorsNear, s == 0, s == searches - 1, map, content);
+        send(r, map, 0);
+      end
+    end
+    wait_drain(name);
+    for (int i = 2; i < handshake_cycles.size(); i++) begin
+      check(handshake_cycles[i] - handshake_cycles[i-1] == 64, $sformatf(
+            "%s: results %0d and %0d are %0d cycles apart", name, i - 1, i,
+            handshake_cycles[i] - handshake_cycles[i-1]));
+    end
+    check(handshake_cycles.size() == jobs * searches, $sformatf("%s: result count", name));
+    job_depth10 = 1'b0;
+  endtask
+
+  // One run of 10-bit searches
+  task automatic run_ten(string name, content_e content, vectors_e vectors, int searches,
+                         int gap_percent, int ready);
+    job_depth10 = 1'b1;
+    set_content(content, 1'b1);
+    run_searches(name, content, vectors, searches, gap_percent, ready);
+    job_depth10 = 1'b0;
+  endtask
+
+  // 10-bit searches, the largest filter sums, and depths back to back
+  task automatic run_depths();
+    // 10-bit searches with the filters above
+    set_filter(-1, 4, -11, 40, 40, -11, 4, -1, 6, 8);
+    new_job(1'b1, $urandom_range(30), 12, 8);
+    run_ten("ten-bit eight-tap", ContentSmooth, VectorsNear, 8, 10, 70);
+    new_job(1'b1, $urandom_range(200), 24, 16);
+    run_ten("ten-bit random", ContentRandom, VectorsNear, 6, 0, 100);
+    new_job(1'b1, $urandom_range(30), 44, 20);
+    run_ten("ten-bit edge large", ContentSmooth, VectorsEdge, 6, 0, 100);
+    set_filter(-9, 21, -52, 104, 104, -52, 21, -9, 7, 8);
+    new_job(1'b1, $urandom_range(30), 10, 8);
+    run_ten("ten-bit clipping", ContentContrast, VectorsNear, 8, 0, 100);
+
+    // Bars of four columns: with the reset filter the 8-bit edge 0, 0, 255, 255, 255,
+    // 255 gives 287, which must clip to 255, and 10-bit samples above 255 must stay
+    set_filter(0, 1, -5, 20, 20, -5, 1, 0, 5, 6);
+    new_job(1'b1, $urandom_range(30), 8, 6);
+    run("eight-bit bars", ContentEdge, VectorsNear, 6, 0, 100);
+    new_job(1'b1, $urandom_range(30), 8, 6);
+    run_ten("ten-bit bars", ContentEdge, VectorsNear, 6, 0, 100);
+
+    // Largest taps on samples of 1023 (and 255): the exact sums reach 21 bits with
+    // sign horizontally and 32 with the rounding term diagonally
+    run_extreme("taps of 127", 1'b1, 1023, 127, 10, 3);
+    check(plane_expected[0] == 1015, $sformatf("model gives %0d for H, not 1015",
+                                               plane_expected[0]));
+    run_extreme("taps of 127 clipped", 1'b1, 1023, 127, 9, 3);
+    run_extreme("taps of -128", 1'b1, 1023, -128, 10, 3);
+    run_extreme("taps of -128, shift 11", 1'b1, 1023, -128, 11, 3);
+    run_extreme("taps of -128, shift 15", 1'b1, 1023, -128, 15, 3);
+    run_extreme("eight-bit taps of 127", 1'b0, 255, 127, 8, 3);
+    set_filter(127, 127, 127, 127, 127, 127, 127, 127, 10, 8);
+    new_job(1'b1, $urandom_range(30), 10, 8);
+    run_ten("taps of 127, contrast", ContentContrast, VectorsNear, 4, 0, 100);
+    set_filter(-128, 127, -128, 127, 127, -128, 127, -128, 9, 8);
+    new_job(1'b1, $urandom_range(30), 10, 8);
+    run_ten("taps of -128 and 127, contrast", ContentContrast, VectorsNear, 4, 0, 100);
+
+    // Depths back to back in both orders
+    set_filter(0, 1, -5, 20, 20, -5, 1, 0, 5, 6);
+    new_job(1'b1, $urandom_range(30), 16, 8);
+    run_rate_depths("ten then eight", 1'b1, 6, 2, ContentEdge);
+    set_filter(-9, 21, -52, 104, 104, -52, 21, -9, 7, 8);
+    new_job(1'b1, $urandom_range(30), 12, 8);
+    run_rate_depths("eight then ten", 1'b0, 8, 1, ContentContrast);
+  endtask
+
   initial begin
     passed = 0;
     ref_model = new();
@@ -784,6 +1030,8 @@ module tb_wme_fme;
     failed = 0;
     cycle = 0;
     search_count = 0;
+    job_depth10 = 1'b0;
+    plane_check = 1'b0;
     pred_spread = 20;
     ready_percent = 100;
     in_valid = 1'b0;
@@ -805,6 +1053,15 @@ module tb_wme_fme;
     armed = 1'b1;
     repeat (2) @(posedge clk);
     @(negedge clk);
+
+    // Only the depth sequences, which still meet every cover point
+    if ($test$plusargs("depth_only")) begin
+      run_depths();
+      check_covers();
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "tb_wme_fme failed");
+      $finish;
+    end
 
     // Lengths 0 and 1 use no tap, so every half sample is zero
     if ($test$plusargs("short_filter")) begin
@@ -885,6 +1142,9 @@ module tb_wme_fme;
     // Abort
     new_job(1'b1, $urandom_range(30), 16, 8);
     run_abort();
+
+    run_depths();
+    check_covers();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_wme_fme failed");
