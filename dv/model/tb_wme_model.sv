@@ -46,6 +46,30 @@ module tb_wme_model;
     for (int x = 0; x < w; x++) model.mem.write8(pixel_addr(base, stride, x, y), byte'(value));
   endfunction
 
+  // Ten-bit samples: bits 9:2 in the tile format, bits 1:0 in 16 by 16 tiles after it
+  function automatic maddr_t low_addr(bit [31:0] base, int stride, int h, int x, int y);
+    maddr_t plane;
+    plane = (maddr_t'(base) + maddr_t'(stride) * maddr_t'((h + 3) / 4)) << 6;
+    return plane + maddr_t'((y / 16) * stride * 64 + (x / 16) * 64 + ((y % 16) / 4) * 16 +
+                            (y % 4) * 4 + (x % 16) / 4);
+  endfunction
+
+  function automatic void write_sample10(bit [31:0] base, int stride, int h, int x, int y,
+                                         int value);
+    byte unsigned low;
+    maddr_t where;
+    model.mem.write8(pixel_addr(base, stride, x, y), byte'(value >> 2));
+    where = low_addr(base, stride, h, x, y);
+    low = model.mem.read8(where);
+    low[2*(x%4)+:2] = 2'(value);
+    model.mem.write8(where, low);
+  endfunction
+
+  function automatic void write_flat10(bit [31:0] base, int stride, int w, int h, int value);
+    for (int y = 0; y < h; y++)
+    for (int x = 0; x < w; x++) write_sample10(base, stride, h, x, y, value);
+  endfunction
+
   function automatic void write_vector(bit [31:0] field, int block, int vx, int vy);
     model.mem.write32((maddr_t'(field) << 6) + maddr_t'(block) * 64, {vy[15:0], vx[15:0]});
   endfunction
@@ -106,9 +130,10 @@ module tb_wme_model;
       check($sformatf("%s p%0d valid", tag, p), rec[477+p], values[first+4*p]);
       check($sformatf("%s p%0d x", tag, p), sext16(rec[32*p+:16]), values[first+4*p+1]);
       check($sformatf("%s p%0d y", tag, p), sext16(rec[32*p+16+:16]), values[first+4*p+2]);
-      check($sformatf("%s p%0d cost", tag, p), rec[288+21*p+:21], values[first+4*p+3]);
+      check($sformatf("%s p%0d cost", tag, p), {rec[486+2*p+:2], rec[288+21*p+:21]},
+            values[first+4*p+3]);
     end
-    check($sformatf("%s zero bits", tag), rec[511:486], 0);
+    check($sformatf("%s zero bits", tag), rec[511:504], 0);
   endfunction
 
   // Signed decimal numbers of a line
@@ -906,15 +931,170 @@ module tb_wme_model;
     end
   endtask
 
+  // Layout of the example picture: W = H = 64, S = 4, so the LSB plane starts 64 units on
+  task automatic case_layout10();
+    wme_plane plane;
+    maddr_t   where;
+    fresh_model();
+    write_flat10(32'h1000, 4, 64, 64, 0);
+    write_sample10(32'h1000, 4, 64, 21, 37, 695);
+    where = (maddr_t'(32'h1000 + 64) << 6) + 2 * 256 + 64 + 16 + 4 + 1;
+    check("layout low byte", low_addr(32'h1000, 4, 64, 21, 37), where);
+    check("layout low bits", model.mem.read8(where), 8'b0000_1100);
+    check("layout model plane", lsb_plane(32'h1000, 4, 64), 32'h1000 + 64);
+    check("layout model byte", lsb_byte(32'h1000, 4, 64, 21, 37), where);
+    plane = new();
+    plane.load(model.mem, 32'h1000, 4, 64, 64, 1);
+    check("layout sample", plane.at(21, 37), 695);
+    check("layout neighbour", plane.at(20, 37), 0);
+    check("layout replicated", plane.at(21, 99), 0);
+    plane.load(model.mem, 32'h1000, 4, 64, 64, 0);
+    check("layout 8-bit sample", plane.at(21, 37), 173);
+  endtask
+
+  // Planes that differ only in bits 1:0: a 10-bit job sees SAD 512 per block, the same
+  // memory read as an 8-bit job sees none
+  task automatic case_low_bits(bit depth10);
+    wme_desc d;
+    wme_job_result r;
+    string tag;
+    tag = depth10 ? "low bits 10" : "low bits 8";
+    fresh_model();
+    write_flat10(32'h1000, 4, 64, 64, 403);
+    write_flat10(32'h2000, 4, 64, 64, 401);
+    d = base_desc(64, 64);
+    d.depth10 = depth10;
+    r = run_one(d);
+    check({tag, " reason"}, r.reason, 0);
+    for (int b = 0; b < 16; b++) begin
+      check_partition(tag, r.search[0].rec[b], 0, 0, 0, depth10 ? 512 : 0);
+      check_partition(tag, r.search[0].rec[b], 2, 0, 0, depth10 ? 256 : 0);
+      check_partition(tag, r.search[0].rec[b], 8, 0, 0, depth10 ? 128 : 0);
+    end
+    check({tag, " sum"}, r.completion() [64+:32], depth10 ? 16 * 512 : 0);
+    // Tile rows per stripe 6, 8, 8, 6 of four columns, and LSB rows 2, 3, 3, 2
+    check({tag, " ref bytes"}, r.ref_bytes, depth10 ? 4 * 28 * 64 + 4 * 10 * 64 : 4 * 28 * 64);
+    check({tag, " cur bytes"}, r.cur_bytes, (depth10 ? 5 : 4) * 64 * 16);
+  endtask
+
+  // Filter sums and the clip at 10 bits: taps of 127, N = 8, s = 10 on samples of 1023
+  task automatic case_filter10();
+    wme_plane plane;
+    fresh_model();
+    write_flat10(32'h2000, 1, 16, 16, 1023);
+    plane = new();
+    plane.load(model.mem, 32'h2000, 1, 16, 16, 1);
+    plane.taps   = '{127, 127, 127, 127, 127, 127, 127, 127};
+    plane.length = 8;
+    plane.shift  = 10;
+    check("filter10 hraw", plane.hraw(5, 5), 1039368);
+    check("filter10 h", plane.sample(22, 20), 1015);
+    check("filter10 v", plane.sample(20, 22), 1015);
+    // 8 * 127 * 1,039,368 = 1,055,997,888 needs the 31-bit diagonal sum
+    check("filter10 d", plane.sample(22, 22), 1007);
+    check("filter10 quarter", plane.sample(21, 20), 1019);
+    check("filter10 quarter diagonal", plane.sample(21, 21), 1015);
+    plane.shift = 9;
+    plane.memo.delete();
+    check("filter10 upper clip", plane.sample(22, 20), 1023);
+    plane.taps  = '{-128, -128, -128, -128, -128, -128, -128, -128};
+    plane.shift = 10;
+    plane.memo.delete();
+    check("filter10 hraw negative", plane.hraw(5, 5), -1047552);
+    check("filter10 lower clip", plane.sample(22, 20), 0);
+    // The largest diagonal sum, 1,072,693,248, rounds to exactly 1023
+    check("filter10 largest diagonal", plane.sample(22, 22), 1023);
+
+    // The same taps on an 8-bit picture of 255
+    write_flat(32'h3000, 1, 16, 16, 255);
+    plane.load(model.mem, 32'h3000, 1, 16, 16, 0);
+    plane.taps = '{127, 127, 127, 127, 127, 127, 127, 127};
+    check("filter8 h", plane.sample(22, 20), 253);
+    plane.shift = 9;
+    plane.memo.delete();
+    check("filter8 upper clip", plane.sample(22, 20), 255);
+  endtask
+
+  // Bi-prediction of 400 and 403 rounds to 402 against a current picture of 404
+  task automatic case_bi10();
+    int pixels[9] = '{256, 128, 128, 128, 128, 64, 64, 64, 64};
+    wme_desc d;
+    wme_job_result r;
+    fresh_model();
+    write_flat10(32'h1000, 1, 16, 16, 404);
+    write_flat10(32'h2000, 1, 16, 16, 400);
+    write_flat10(32'h3000, 1, 16, 16, 403);
+    d = base_desc(16, 16);
+    d.refs_a = 2;
+    d.depth10 = 1;
+    d.frac_enable = 1;
+    r = run_one(d);
+    check("bi10 reason", r.reason, 0);
+    for (int p = 0; p < 9; p++) begin
+      check_partition("bi10 list 0", r.search[0].rec[0], p, 0, 0, 4 * pixels[p]);
+      check_partition("bi10 list 1", r.search[1].rec[0], p, 0, 0, pixels[p]);
+    end
+    check("bi10 list 1 valid", r.search[1].rec[0][488], 1);
+    check("bi10 list 1 cost", r.search[1].rec[0][468+:20], 2 * 256);
+    check("bi10 sum", r.completion() [192+:32], 2 * 256);
+  endtask
+
+  // A 10-bit 64x64 cost needs bits 22:21. Every candidate costs the same, as in the
+  // 8-bit case: 4096 * 1023 + 130528 = 4,320,736.
+  task automatic case_area_wide_cost10();
+    int blocks[9] = '{16, 8, 8, 8, 8, 4, 4, 4, 4};
+    int expected[$];
+    wme_desc d;
+    wme_job_result r;
+    d = area_desc(64, 64);
+    write_flat10(32'h1000, 4, 64, 64, 1023);
+    write_flat10(32'h2000, 4, 64, 64, 0);
+    for (int i = 0; i < 64; i++) model.cost_table[i] = 8'd255;
+    for (int b = 0; b < 16; b++) write_vector(32'h5000, b, 400, 0);
+    d.pred_enable = 8'h80;
+    d.lambda = 4095;
+    d.depth10 = 1;
+    r = run_one(d);
+    for (int p = 0; p < 9; p++) begin
+      expected.push_back(1);
+      expected.push_back(80);
+      expected.push_back(0);
+      expected.push_back(256 * 1023 * blocks[p] + 130528);
+    end
+    check_area("wide cost10", r.search[0].area[0], expected, 0);
+    check("wide cost10 bits 22:21", r.search[0].area[0][487:486], 2);
+    check("wide cost10 64x32 bits 22:21", r.search[0].area[0][489:488], 1);
+    check("wide cost10 32x32 bits 22:21", r.search[0].area[0][497:496], 0);
+    // Every block record still holds its cost in 20 bits
+    check_partition("wide cost10 block", r.search[0].rec[5], 0, 80, 0, 256 * 1023 + 130528);
+  endtask
+
   // Pictures defined by formulas, shared with the Python cross-check
   function automatic int ref_formula(int kind, int x, int y);
     if (kind == 0) return (x * 37 + y * 91 + ((x * y) % 13) * 7) & 255;
     return (x * 23 + y * 59 + ((x + 3 * y) % 11) * 13) & 255;
   endfunction
 
+  function automatic int ref_formula10(int kind, int x, int y);
+    if (kind == 0) return (x * 151 + y * 367 + ((x * y) % 29) * 23) & 1023;
+    return (x * 89 + y * 233 + ((x + 5 * y) % 17) * 41) & 1023;
+  endfunction
+
+  // Ten-bit scenes of crosscheck.py: "wrap" and "bright" (a dark reference)
+  function automatic int ref_scene10(bit bright, int kind, int x, int y);
+    return bright ? ref_formula10(kind, x, y) >> 2 : ref_formula10(kind, x, y);
+  endfunction
+
+  function automatic int cur_scene10(bit bright, int w, int x, int y);
+    int moved;
+    moved = ref_formula10(0, x + 1 < w ? x + 1 : w - 1, y > 1 ? y - 2 : 0);
+    if (bright) return 1023 - (moved >> 2) - ((x ^ y) & 3);
+    return (moved + (((3 * x) ^ y) & 7)) & 1023;
+  endfunction
+
   // Jobs of crosscheck.py against its records in crosscheck_expected.txt
   task automatic case_crosscheck();
-    wme_desc d[5];
+    wme_desc d[8];
     int fd;
     int bi;
     int lines;
@@ -1040,7 +1220,67 @@ module tb_wme_model;
         endcase
     for (int b = 0; b < 16; b++) write_vector(32'h5300, b, 9, -5);
     model.run(3, 2);
-    for (int j = 0; j < 5; j++)
+
+    // Ten-bit jobs, each picture in its own two planes
+    d[5] = base_desc(48, 40);
+    d[5].level_cplus = 1;
+    d[5].frac_enable = 1;
+    d[5].range_x = 8;
+    d[5].range_y = 4;
+    d[5].refine_x = 3;
+    d[5].refine_y = 2;
+    d[5].lambda = 11;
+    d[5].cur_a = 32'h8000;
+    d[5].ref_pic[0] = 32'h8100;
+    d[5].temporal[0] = 32'h5400;
+    d[6] = base_desc(40, 24);
+    d[6].refs_a = 2;
+    d[6].frac_enable = 1;
+    d[6].range_x = 6;
+    d[6].range_y = 4;
+    d[6].refine_x = 2;
+    d[6].refine_y = 2;
+    d[6].lambda = 20;
+    d[6].cur_a = 32'h8200;
+    d[6].ref_pic[0] = 32'h8300;
+    d[6].ref_pic[1] = 32'h8400;
+    d[6].temporal[0] = 32'h5440;
+    d[6].temporal[1] = 32'h5440;
+    d[7] = base_desc(64, 64);
+    d[7].level_cplus = 1;
+    d[7].aggregate = 1;
+    d[7].range_x = 8;
+    d[7].range_y = 8;
+    d[7].refine_x = 3;
+    d[7].refine_y = 3;
+    d[7].lambda = 30;
+    d[7].cur_a = 32'h8500;
+    d[7].ref_pic[0] = 32'h8600;
+    d[7].temporal[0] = 32'h5480;
+    for (int j = 5; j < 8; j++) begin
+      d[j].depth10 = 1;
+      d[j].pred_enable = 8'h83;
+      d[j].record[0] = 32'h4000 + 32'h40 * j;
+      d[j].record[1] = 32'h4400 + 32'h40 * j;
+      for (int y = 0; y < d[j].height; y++)
+      for (int x = 0; x < d[j].width; x++) begin
+        write_sample10(d[j].cur_a, d[j].stride, d[j].height, x, y, cur_scene10(
+                       j == 7, d[j].width, x, y));
+        for (int k = 0; k < d[j].refs_a; k++)
+        write_sample10(d[j].ref_pic[k], d[j].stride, d[j].height, x, y, ref_scene10(j == 7, k, x, y
+                       ));
+      end
+      put_desc(j, d[j]);
+    end
+    for (int b = 0; b < 9; b++) write_vector(32'h5400, b, -14, 10);
+    for (int b = 0; b < 6; b++) write_vector(32'h5440, b, 9, -5);
+    for (int b = 0; b < 16; b++) write_vector(32'h5480, b, 6, -10);
+    model.set_filter('{-1, 4, -11, 40, 40, -11, 4, -1}, 6, 8);
+    model.run(5, 1);
+    model.set_filter('{0, 1, -5, 20, 20, -5, 1, 0}, 5, 6);
+    model.run(6, 2);
+
+    for (int j = 0; j < 8; j++)
       check($sformatf("crosscheck job %0d reason", j), model.results[j].reason, 0);
     fd = $fopen("dv/model/crosscheck_expected.txt", "r");
     if (fd == 0) begin
@@ -1126,8 +1366,8 @@ module tb_wme_model;
               bi);
     end
     $fclose(fd);
-    check("crosscheck lines", lines, 29 + 2 * 42);
-    check("crosscheck area lines", area_lines, 9);
+    check("crosscheck lines", lines, 29 + 2 * 42 + 9 + 2 * 6 + 16);
+    check("crosscheck area lines", area_lines, 10);
 
     // The jobs must reach the cases they were chosen for
     empty_sets = 0;
@@ -1136,6 +1376,8 @@ module tb_wme_model;
         empty_sets += $countones(model.results[3].search[s].area_empty[a]);
     check("crosscheck empty candidate sets seen", empty_sets > 0, 1);
     check("crosscheck write bytes", model.results[3].write_bytes, 32 + 2 * 64 * (42 + 4));
+    check("crosscheck 64x64 cost bit 21", model.results[7].search[0].area[0][486], 1);
+    check("crosscheck 10-bit cur bytes", model.results[7].cur_bytes, 5 * 64 * 16);
   endtask
 
   initial begin
@@ -1159,6 +1401,12 @@ module tb_wme_model;
     case_area_example();
     case_area_edges();
     case_area_wide_cost();
+    case_layout10();
+    case_low_bits(0);
+    case_low_bits(1);
+    case_filter10();
+    case_bi10();
+    case_area_wide_cost10();
     case_chain();
     case_pairing(0);
     case_pairing(1);

@@ -145,6 +145,7 @@ package wme_model_pkg;
     int refs_a;
     int refs_b;
     int gop_log2;
+    bit depth10;
     int gop_level;
     int width;
     int height;
@@ -203,6 +204,7 @@ package wme_model_pkg;
       refs_a = int'(w[0][17:16]);
       refs_b = int'(w[0][19:18]);
       gop_log2 = int'(w[0][22:20]);
+      depth10 = w[0][23];
       gop_level = int'(w[0][27:24]);
       width = int'(w[1][12:0]);
       height = int'(w[1][27:16]);
@@ -247,6 +249,7 @@ package wme_model_pkg;
       w[0][17:16] = refs_a[1:0];
       w[0][19:18] = refs_b[1:0];
       w[0][22:20] = gop_log2[2:0];
+      w[0][23] = depth10;
       w[0][27:24] = gop_level[3:0];
       w[1][12:0] = width[12:0];
       w[1][27:16] = height[11:0];
@@ -312,26 +315,55 @@ package wme_model_pkg;
     endfunction
   endclass
 
+  // Byte of sample (x, y) in the MSB plane, or the only plane of an 8-bit picture
+  function automatic maddr_t msb_byte(bit [31:0] base, int stride, int x, int y);
+    return (maddr_t'(base) << 6) +
+        maddr_t'((y / 4) * stride * 64 + (x / 16) * 64 + (y % 4) * 16 + (x % 16));
+  endfunction
+
+  // LSB plane of a 10-bit picture, in 64-byte units
+  function automatic bit [31:0] lsb_plane(bit [31:0] base, int stride, int h);
+    return base + 32'(stride) * 32'((h + 3) / 4);
+  endfunction
+
+  // Byte holding the low bits of sample (x, y), at bits 2 (x % 4) + 1 : 2 (x % 4)
+  function automatic maddr_t lsb_byte(bit [31:0] base, int stride, int h, int x, int y);
+    return (maddr_t'(lsb_plane(base, stride, h)) << 6) + maddr_t'
+        ((y / 16) * stride * 64 + (x / 16) * 64 + ((y % 16) / 4) * 16 + (y % 4) * 4 + (x % 16) / 4);
+  endfunction
+
   // Reference or current picture held as a plain array, with the filter
   class wme_plane;
     int width;
     int height;
-    byte unsigned pix[];
+    int depth;
+    shortint unsigned pix[];
     int taps[8];
     int shift;
     int length;
     int memo[longint];
 
-    function void load(wme_mem mem, bit [31:0] base, int stride, int w, int h);
-      maddr_t origin;
+    function new();
+      depth = 8;
+    endfunction
+
+    function void load(wme_mem mem, bit [31:0] base, int stride, int w, int h, bit depth10 = 0);
+      int msb;
+      int lsb;
       width = w;
       height = h;
+      depth = depth10 ? 10 : 8;
       pix = new[w * h];
-      origin = maddr_t'(base) << 6;
       for (int y = 0; y < h; y++)
-      for (int x = 0; x < w; x++)
-      pix[y*w+x] = mem.read8(
-          origin + maddr_t'((y / 4) * stride * 64 + (x / 16) * 64 + (y % 4) * 16 + (x % 16)));
+      for (int x = 0; x < w; x++) begin
+        msb = int'(mem.read8(msb_byte(base, stride, x, y)));
+        if (depth10) begin
+          lsb = int'(mem.read8(lsb_byte(base, stride, h, x, y)) >> (2 * (x % 4))) & 3;
+          pix[y*w+x] = shortint'(4 * msb + lsb);
+        end else begin
+          pix[y*w+x] = shortint'(msb);
+        end
+      end
       memo.delete();
     endfunction
 
@@ -354,8 +386,8 @@ package wme_model_pkg;
       return (v + (longint'(1) << (s - 1))) >>> s;
     endfunction
 
-    function int clip8(longint v);
-      return int'(clamp(v, 0, 255));
+    function int clip(longint v);
+      return int'(clamp(v, 0, (longint'(1) << depth) - 1));
     endfunction
 
     function longint hraw(longint x, longint y);
@@ -373,14 +405,14 @@ package wme_model_pkg;
       x = a >>> 2;
       y = b >>> 2;
       if (a[1] == 1'b0 && b[1] == 1'b0) return at(x, y);
-      if (a[1] == 1'b1 && b[1] == 1'b0) return clip8(round_shift(hraw(x, y), shift));
+      if (a[1] == 1'b1 && b[1] == 1'b0) return clip(round_shift(hraw(x, y), shift));
       sum = 0;
       if (a[1] == 1'b0) begin
         for (int k = -3; k <= 4; k++) if (tap_used(k)) sum += longint'(taps[k+3]) * at(x, y + k);
-        return clip8(round_shift(sum, shift));
+        return clip(round_shift(sum, shift));
       end
       for (int m = -3; m <= 4; m++) if (tap_used(m)) sum += longint'(taps[m+3]) * hraw(x, y + m);
-      return clip8(round_shift(sum, 2 * shift));
+      return clip(round_shift(sum, 2 * shift));
     endfunction
 
     // Sample at any quarter position (a, b) in quarter units
@@ -1236,6 +1268,7 @@ package wme_model_pkg;
           rec[32*p+16+:16] = best_y[15:0];
           rec[288+21*p+:21] = best_cost[20:0];
           rec[477+p] = 1'b1;
+          rec[486+2*p+:2] = best_cost[22:21];
 
           // Carried list: the least 64x32-top keys, in key order
           if (p == 1) begin
@@ -1266,12 +1299,13 @@ package wme_model_pkg;
       end
     endfunction
 
+    // Bytes of the tiles of a window that lie in the picture, with rows of tile_rows pixels
     function longint tile_bytes(int w, int h, longint col_lo, longint col_hi, longint row_lo,
-                                longint row_hi);
+                            longint row_hi, int tile_rows = 4);
       longint cols;
       longint rows;
       cols = min2(col_hi, (w + 15) / 16 - 1) - max2(col_lo, 0) + 1;
-      rows = min2(row_hi, (h + 3) / 4 - 1) - max2(row_lo, 0) + 1;
+      rows = min2(row_hi, (h + tile_rows - 1) / tile_rows - 1) - max2(row_lo, 0) + 1;
       if (cols <= 0 || rows <= 0) return 0;
       return cols * rows * 64;
     endfunction
@@ -1340,7 +1374,7 @@ package wme_model_pkg;
           refs[s].taps = taps;
           refs[s].shift = filter_shift;
           refs[s].length = filter_length;
-          refs[s].load(mem, d.ref_pic[s], d.stride, d.width, d.height);
+          refs[s].load(mem, d.ref_pic[s], d.stride, d.width, d.height, d.depth10);
           pred_x[s] = new[bw * bh];
           pred_y[s] = new[bw * bh];
         end
@@ -1350,9 +1384,9 @@ package wme_model_pkg;
       for (int pic = 0; pic < 2; pic++) begin
         if (pic == 1 && !d.pair) continue;
         cur[pic] = new();
-        cur[pic].load(mem, pic == 0 ? d.cur_a : d.cur_b, d.stride, d.width, d.height);
-        // Tile addresses are clamped, so every block reads four
-        r.cur_bytes += 4 * 64 * bw * bh;
+        cur[pic].load(mem, pic == 0 ? d.cur_a : d.cur_b, d.stride, d.width, d.height, d.depth10);
+        // Tile addresses are clamped, so every block reads four, and a 10-bit block one more
+        r.cur_bytes += (d.depth10 ? 5 : 4) * 64 * bw * bh;
       end
 
       // Primary predictors read before any record of this job is written
@@ -1450,6 +1484,24 @@ package wme_model_pkg;
               floor_div(
                   y0 + h + cy[s] + d.range_y - 1, 4)
           );
+          if (d.depth10)
+            r.ref_bytes += tile_bytes(
+                d.width,
+                d.height,
+                cx[s] / 16 - ceil_div(
+                    d.range_x, 16
+                ),
+                bw - 1 + cx[s] / 16 + ceil_div(
+                    d.range_x, 16
+                ),
+                floor_div(
+                    y0 + cy[s] - d.range_y, 16
+                ),
+                floor_div(
+                    y0 + h + cy[s] + d.range_y - 1, 16
+                ),
+                16
+            );
         end
 
         // Source records of each search

@@ -354,27 +354,58 @@ package wme_tb_pkg;
     endtask
   endclass
 
-  // Picture in tile layout
+  // Picture in tile layout. An 8-bit picture keeps its samples in pix, a 10-bit one in
+  // pix10 and writes them as an MSB and an LSB plane.
   class wme_picture;
     bit [31:0] base;
     int width;
     int height;
     int stride;
+    bit depth10;
     byte unsigned pix[];
+    shortint unsigned pix10[];
 
-    function new(int w, int h, int stride);
+    function new(int w, int h, int stride, bit depth10 = 0);
       width = w;
       height = h;
       this.stride = stride;
-      pix = new[w * h];
+      this.depth10 = depth10;
+      if (depth10) pix10 = new[w * h];
+      else pix = new[w * h];
     endfunction
 
+    function int get(int x, int y);
+      if (depth10) return int'(pix10[y*width+x]);
+      return int'(pix[y*width+x]);
+    endfunction
+
+    function void set(int x, int y, int value);
+      if (depth10) pix10[y*width+x] = shortint'(value & 1023);
+      else pix[y*width+x] = byte'(value);
+    endfunction
+
+    // Byte of the sample, or of its bits 9:2 in a 10-bit picture. The addresses are
+    // worked out here again rather than taken from the model, so that a layout mistake
+    // in the model does not also hide in the pictures the tests write.
     function maddr_t addr(int x, int y);
       return (maddr_t'(base) << 6) + maddr_t'((y / 4) * stride * 64 + (x / 16) * 64 + (y % 4) * 16
                                               + (x % 16));
     endfunction
 
+    function bit [31:0] lsb_base();
+      return base + 32'(stride * ((height + 3) / 4));
+    endfunction
+
+    // Bits 1:0 of the sample are bits 2 (x % 4) + 1 : 2 (x % 4) of this byte
+    function maddr_t lsb_addr(int x, int y);
+      int offset;
+      offset = (y / 16) * stride * 64 + (x / 16) * 64;
+      offset += ((y % 16) / 4) * 16 + (y % 4) * 4 + (x % 16) / 4;
+      return (maddr_t'(lsb_base()) << 6) + maddr_t'(offset);
+    endfunction
+
     function int bytes();
+      if (depth10) return ((height + 3) / 4 + (height + 15) / 16) * stride * 64;
       return ((height + 3) / 4) * stride * 64;
     endfunction
   endclass
@@ -415,6 +446,27 @@ package wme_tb_pkg;
       if (v > 255) v = 255;
       return v;
     endfunction
+
+    // The same scene at 10 bits. The corners are interpolated without rounding away the
+    // low bits and the grain is four times as large, so bits 1:0 vary from pixel to pixel.
+    function int value10(int x, int y);
+      int gx;
+      int gy;
+      int fx;
+      int fy;
+      int v;
+      gx = x >>> 3;
+      gy = y >>> 3;
+      fx = x & 7;
+      fy = y & 7;
+      v = (hash(gx, gy) * (8 - fx) * (8 - fy) + hash(gx + 1, gy) * fx * (8 - fy) +
+           hash(gx, gy + 1) * (8 - fx) * fy + hash(gx + 1, gy + 1) * fx * fy + 8) >>> 4;
+      v = v + (hash(x + 3571, y + 7907) & 3);
+      if (grain > 0) v = v + (hash(x + 7919, y + 104729) % (8 * grain + 1)) - 4 * grain;
+      if (v < 0) v = 0;
+      if (v > 1023) v = 1023;
+      return v;
+    endfunction
   endclass
 
   // Scoreboard of records and completion entries
@@ -426,6 +478,9 @@ package wme_tb_pkg;
     int rec_search[maddr_t];
     int rec_block[maddr_t];
     wme_write_burst rec_writes[maddr_t][$];
+    // Every job expected to write an address, and how many writes each has been given
+    wme_job_result rec_owners[maddr_t][$];
+    int owner_writes[maddr_t][$];
     maddr_t cmpl_base;
     int cmpl_size;
     int completions;
@@ -449,16 +504,13 @@ package wme_tb_pkg;
         if (r.reason != 0) continue;
         for (int s = 0; s < 4; s++) begin
           if (!r.search[s].present) continue;
-          for (int b = 0; b < r.bw * r.bh; b++) begin
+          // Area records count on from the last block of the field
+          for (int b = 0; b < r.bw * r.bh + r.aw * r.ah; b++) begin
             rec_job[r.record_addr(s, b)] = r;
             rec_search[r.record_addr(s, b)] = s;
             rec_block[r.record_addr(s, b)] = b;
-          end
-          // Area records count on from the last block of the field
-          for (int a = 0; a < r.aw * r.ah; a++) begin
-            rec_job[r.area_addr(s, a)] = r;
-            rec_search[r.area_addr(s, a)] = s;
-            rec_block[r.area_addr(s, a)] = r.bw * r.bh + a;
+            rec_owners[r.record_addr(s, b)].push_back(r);
+            owner_writes[r.record_addr(s, b)].push_back(0);
           end
         end
       end
@@ -468,6 +520,8 @@ package wme_tb_pkg;
     function void flush();
       expected.delete();
       rec_writes.delete();
+      rec_owners.delete();
+      owner_writes.delete();
     endfunction
 
     function bit in_cmpl_ring(maddr_t addr);
@@ -489,10 +543,48 @@ package wme_tb_pkg;
         end
       end else if (rec_job.exists(wb.addr)) begin
         tally.check(wb.len == 3, $sformatf("record burst length %0d", wb.len + 1));
-        if (wb.strobe_seen) rec_writes[wb.addr].push_back(wb);
+        if (wb.strobe_seen && first_write(wb)) rec_writes[wb.addr].push_back(wb);
       end else if (wb.strobe_seen && !ignore_unknown) begin
         tally.check(0, $sformatf("write to unexpected address %h", wb.addr));
       end
+    endfunction
+
+    // Each job writes each of its records once. A write is given to the first owner of
+    // its address that has none yet. Owners are counted rather than ordered, because a
+    // later job can write a shared field before the earlier one completes, so a
+    // duplicate can be reported against the job whose own write arrives after it.
+    function bit first_write(wme_write_burst wb);
+      wme_job_result r;
+      int last;
+      int block;
+      if (!rec_owners.exists(wb.addr)) return 1;
+      for (int i = 0; i < owner_writes[wb.addr].size(); i++) begin
+        if (owner_writes[wb.addr][i] == 0) begin
+          owner_writes[wb.addr][i] = 1;
+          return 1;
+        end
+      end
+      last  = rec_owners[wb.addr].size() - 1;
+      r     = rec_owners[wb.addr][last];
+      block = rec_block[wb.addr];
+      owner_writes[wb.addr][last]++;
+      if (block < r.bw * r.bh)
+        tally.check(0, $sformatf(
+                    "job %0d block (%0d,%0d) search %0d: record written more than once",
+                    r.index,
+                    block % r.bw,
+                    block / r.bw,
+                    rec_search[wb.addr]
+                    ));
+      else
+        tally.check(0, $sformatf(
+                    "job %0d area (%0d,%0d) search %0d: area record written more than once",
+                    r.index,
+                    (block - r.bw * r.bh) % r.aw,
+                    (block - r.bw * r.bh) / r.aw,
+                    rec_search[wb.addr]
+                    ));
+      return 0;
     endfunction
 
     function void check_completion(wme_write_burst wb);
@@ -578,12 +670,6 @@ package wme_tb_pkg;
           wb = rec_writes[addr].pop_front();
           if (wb.b_cycle >= cmpl_aw_cycle)
             tally.check(0, {where, ": completion address issued before the area record response"});
-          // Another write answered before the completion, while no later job owns the address
-          if (rec_job[addr] == r && rec_writes[addr].size() > 0 &&
-              rec_writes[addr][0].b_cycle < cmpl_aw_cycle) begin
-            tally.check(0, {where, ": area record written more than once"});
-            void'(rec_writes[addr].pop_front());
-          end
           if (bad < 4 && !compare_area(where, r.search[s].area[a], wb.data)) bad++;
         end
       end
@@ -617,11 +703,21 @@ package wme_tb_pkg;
           return field_error(where, p, "x", sext16(exp[32*p+:16]), sext16(seen[32*p+:16]));
         if (exp[32*p+16+:16] != seen[32*p+16+:16])
           return field_error(where, p, "y", sext16(exp[32*p+16+:16]), sext16(seen[32*p+16+:16]));
-        if (exp[288+21*p+:21] != seen[288+21*p+:21])
-          return field_error(where, p, "cost", exp[288+21*p+:21], seen[288+21*p+:21]);
+        if ({exp[486+2*p+:2], exp[288+21*p+:21]} != {seen[486+2*p+:2], seen[288+21*p+:21]})
+          return field_error(
+              where,
+              p,
+              "cost",
+              {
+                exp[486+2*p+:2], exp[288+21*p+:21]
+              },
+              {
+                seen[486+2*p+:2], seen[288+21*p+:21]
+              }
+          );
       end
-      if (exp[511:486] != seen[511:486])
-        return field_error(where, -1, "zero bits", 0, seen[511:486]);
+      if (exp[511:504] != seen[511:504])
+        return field_error(where, -1, "zero bits", 0, seen[511:504]);
       tally.check(1, "");
       return 1;
     endfunction
@@ -707,19 +803,41 @@ package wme_tb_pkg;
       return p;
     endfunction
 
+    function wme_picture new_picture10(int w, int h, int stride = 0);
+      wme_picture p;
+      p = new(w, h, stride == 0 ? (w + 15) / 16 : stride, 1);
+      p.base = alloc(p.bytes());
+      return p;
+    endfunction
+
+    // Both planes of a 10-bit picture. Bits of tile samples past the edge are zero.
     function void put_picture(wme_picture p);
+      byte unsigned low;
+      if (!p.depth10) begin
+        for (int y = 0; y < p.height; y++)
+        for (int x = 0; x < p.width; x++) sw_write8(p.addr(x, y), p.pix[y*p.width+x]);
+        return;
+      end
       for (int y = 0; y < p.height; y++)
-      for (int x = 0; x < p.width; x++) sw_write8(p.addr(x, y), p.pix[y*p.width+x]);
+      for (int x = 0; x < p.width; x++) sw_write8(p.addr(x, y), byte'(p.get(x, y) >> 2));
+      for (int y = 0; y < p.height; y++)
+      for (int x = 0; x < p.width; x += 4) begin
+        low = 0;
+        for (int k = 0; k < 4 && x + k < p.width; k++)
+        low |= byte'((p.get(x + k, y) & 3) << (2 * k));
+        sw_write8(p.lsb_addr(x, y), low);
+      end
     endfunction
 
     function void fill_scene(wme_picture p, wme_scene scene, int dx, int dy);
       for (int y = 0; y < p.height; y++)
-      for (int x = 0; x < p.width; x++) p.pix[y*p.width+x] = byte'(scene.value(x + dx, y + dy));
+      for (int x = 0; x < p.width; x++)
+      p.set(x, y, p.depth10 ? scene.value10(x + dx, y + dy) : scene.value(x + dx, y + dy));
       put_picture(p);
     endfunction
 
     function void fill_flat(wme_picture p, int value);
-      foreach (p.pix[i]) p.pix[i] = byte'(value);
+      for (int y = 0; y < p.height; y++) for (int x = 0; x < p.width; x++) p.set(x, y, value);
       put_picture(p);
     endfunction
 
