@@ -726,7 +726,9 @@ completes with WSTRB zero and CMPL_PROD does not move. Its job runs again from
 DESC_CONS. When every read and write burst has its last beat and response, the abort
 ends: ABORTING clears, ABORT_DONE is set, the job table is empty, and DESC_CONS names
 the first job without a completion entry. Setting ENABLE then resumes fetch from
-DESC_CONS. Records of aborted jobs are undefined.
+DESC_CONS. Records of aborted jobs are undefined. To drop the jobs that were not
+completed instead, software sets DESC_PROD back to DESC_CONS after ABORT_DONE and
+before it sets ENABLE, and may then rewrite those entries.
 
 Requests that meet
 ------------------
