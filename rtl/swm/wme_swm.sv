@@ -82,6 +82,10 @@ module wme_swm #(
     $error("window geometry of the configuration is not supported");
   end
 
+  if ($bits(tile_tag_t) != ReadTagWidth) begin : gen_tag_check
+    $error("tile tag does not fill the read tag");
+  end
+
   // Command queue
   wme_fifo #(
       .data_t(window_cmd_t),

@@ -4,7 +4,8 @@
 // tile rows to a request generator, which sends one read a cycle. Rings of the oldest
 // stripe are urgent and go first; fills of the next stripe use what is left, with their
 // own queue and generator and at most AheadBursts reads in flight. A queued ahead fill
-// whose stripe has become the oldest counts as urgent again.
+// whose stripe has become the oldest counts as urgent again. A 10-bit fill reads its LSB
+// tiles right after its MSB tiles, from the same generator.
 module wme_swm_fill #(
     parameter int unsigned AheadBursts = wme_pkg::WmeDefaultCfg.ReadBursts / 2
 ) (
@@ -70,6 +71,7 @@ module wme_swm_fill #(
     logic chained;
     logic [15:0] stride;
     tile_index_t tiles;
+    tile_index_t low_tiles;
     event_count_t tile_events;
     tile_col_t last_column;
     fill_rows_t geometry;
@@ -79,8 +81,10 @@ module wme_swm_fill #(
   // Tile rows of one fill
   typedef struct packed {
     addr_t addr;
+    addr_t low_addr;
     logic [15:0] stride;
     tile_index_t tiles;
+    tile_index_t low_tiles;
     slot_id_t slot;
     slot_t job_slot;
     stripe_number_t stripe;
@@ -95,6 +99,11 @@ module wme_swm_fill #(
   tile_row_t last_picture_tile_row_q;
   tile_row_t last_tile_row_q;
   window_row_t offset_q;
+  window_row_t low_offset_q;
+  tile_row_t low_plane_row_q;
+  logic [ProductWidth-1:0] low_product_q;
+  addr_t low_addr_q;
+  tile_index_t low_tiles_q;
   row_t top_rows_q;
   logic signed [15:0] last_row_full_q;
   logic [7:0] last_row_q;
@@ -110,6 +119,7 @@ module wme_swm_fill #(
   pel_coord_t [NumRings-1:0] ring_column_q;
   logic [NumRings-1:0][8:0] ring_columns_left_q;
   addr_t [NumRings-1:0] ring_addr_q;
+  addr_t [NumRings-1:0] ring_low_addr_q;
 
   logic [11:0] width_last;
   tile_row_t last_window_tile_row;
@@ -117,6 +127,7 @@ module wme_swm_fill #(
   logic [NumRings-1:0] busy_windows;
   logic load_ring;
   fill_rows_t load_geometry;
+  event_count_t repeat_rows;
 
   logic [NumRings-1:0] left_pad;
   logic [NumRings-1:0] right_pad;
@@ -150,6 +161,10 @@ module wme_swm_fill #(
   addr_t [NumClasses-1:0] request_addr_q;
   logic [NumClasses-1:0][15:0] request_stride_q;
   tile_index_t [NumClasses-1:0] request_left_q;
+  logic [NumClasses-1:0] request_low_q;
+  addr_t [NumClasses-1:0] request_low_addr_q;
+  tile_index_t [NumClasses-1:0] request_low_left_q;
+  logic [NumClasses-1:0] request_switch;
   tile_index_t [NumClasses-1:0] request_tile_q;
   slot_id_t [NumClasses-1:0] request_slot_q;
   slot_t [NumClasses-1:0] request_job_slot_q;
@@ -222,11 +237,16 @@ module wme_swm_fill #(
         last_picture_tile_row_q <= tile_row_t'((cmd_q.height - 1'b1) >> 2);
         offset_q <= cmd_q.row0[PelWidth-1] ? window_row_t'(-cmd_q.row0) :
             -window_row_t'({1'b0, cmd_q.row0[1:0]});
+        low_offset_q <= cmd_q.row0[PelWidth-1] ? window_row_t'(-cmd_q.row0) :
+            -window_row_t'({1'b0, cmd_q.row0[3:0]});
+        low_plane_row_q <= tile_row_t'(({1'b0, cmd_q.height} + 13'd3) >> 2) +
+            (cmd_q.row0[PelWidth-1] ? '0 : tile_row_t'(cmd_q.row0[PelWidth-1:4]));
         top_rows_q <= cmd_q.row0[PelWidth-1] ? row_t'(-cmd_q.row0) : '0;
         last_row_full_q <= 16'(signed'({1'b0, cmd_q.height})) - 16'sd1 - 16'(cmd_q.row0);
       end
       SetupProduct: begin
         product_q <= ProductWidth'(first_tile_row_q) * ProductWidth'(cmd_q.stride);
+        low_product_q <= ProductWidth'(low_plane_row_q) * ProductWidth'(cmd_q.stride);
         column_base_q <= cmd_q.ref_base + (addr_t'(signed'(cmd_q.tile_col0)) << 6);
         last_tile_row_q <= (last_window_tile_row_q < last_picture_tile_row_q) ?
             last_window_tile_row_q : last_picture_tile_row_q;
@@ -235,7 +255,10 @@ module wme_swm_fill #(
       end
       SetupBase: begin
         first_addr_q <= column_base_q + (addr_t'(product_q) << 6);
+        low_addr_q <= column_base_q + (addr_t'(low_product_q) << 6);
         tiles_q <= tile_index_t'(last_tile_row_q - first_tile_row_q + 1'b1);
+        low_tiles_q <= cmd_q.depth10 ?
+            tile_index_t'((last_tile_row_q >> 2) - (first_tile_row_q >> 2) + 1'b1) : '0;
         bottom_rows_q <= bottom_repeat_q ? row_t'(cmd_q.num_rows - 1'b1 - row_t'(last_row_q)) : '0;
       end
       default: ;
@@ -243,8 +266,10 @@ module wme_swm_fill #(
   end
 
   always_comb begin
+    load_geometry.depth10 = cmd_q.depth10;
     load_geometry.rows = cmd_q.num_rows;
     load_geometry.offset = offset_q;
+    load_geometry.low_offset = low_offset_q;
     load_geometry.top_rows = top_rows_q;
     load_geometry.last_row = last_row_q;
     load_geometry.top_repeat = top_rows_q != '0;
@@ -274,13 +299,14 @@ module wme_swm_fill #(
 
   // Fill choice, round robin over the rings that can start one now
   for (genvar index = 0; index < NumRings; index++) begin : gen_ring
-    logic [1:0] repeats;
+    logic [2:0] repeats;
     assign left_pad[index] = ring_column_q[index] < 0;
     assign right_pad[index] = ring_column_q[index] > pel_coord_t'(ring_cmd_q[index].last_column);
     assign left_edge[index] = ring_column_q[index] == '0;
     assign right_edge[index] = ring_column_q[index] == pel_coord_t'(ring_cmd_q[index].last_column);
-    assign repeats = 2'(ring_cmd_q[index].geometry.top_repeat) +
-        2'(ring_cmd_q[index].geometry.bottom_repeat);
+    // A 10-bit fill repeats its edge rows once per plane
+    assign repeats = (3'(ring_cmd_q[index].geometry.top_repeat) +
+        3'(ring_cmd_q[index].geometry.bottom_repeat)) << ring_cmd_q[index].geometry.depth10;
     assign tiles_ready[index] = job_push_ready[urgent_q[index] ? ClassUrgent : ClassAhead] &&
         repeat_credits_i >= credit_t'(repeats) &&
         (!left_edge[index] || edge_ready_i[index][SideLeft]) &&
@@ -377,6 +403,8 @@ module wme_swm_fill #(
     start_o.kind = left_pad[ring] ? FillPadLeft : (right_pad[ring] ? FillPadRight : FillTiles);
     start_o.events = (start_o.kind == FillTiles) ? ring_cmd_q[ring].tile_events :
         event_count_t'(ring_cmd_q[ring].geometry.rows);
+    start_o.tiles = (start_o.kind == FillTiles) ? ring_cmd_q[ring].tiles : '0;
+    start_o.low_tiles = (start_o.kind == FillTiles) ? ring_cmd_q[ring].low_tiles : '0;
     start_o.left_edge = left_edge[ring];
     start_o.right_edge = right_edge[ring];
     start_o.geometry = ring_cmd_q[ring].geometry;
@@ -398,27 +426,33 @@ module wme_swm_fill #(
     end
   end
 
+  assign repeat_rows = event_count_t'(top_rows_q) + event_count_t'(bottom_rows_q);
+
   always_ff @(posedge clk_i) begin
     if (load_ring) begin
       ring_cmd_q[cmd_q.window].job_slot <= cmd_q.slot;
       ring_cmd_q[cmd_q.window].chained <= cmd_q.chained;
       ring_cmd_q[cmd_q.window].stride <= cmd_q.stride;
       ring_cmd_q[cmd_q.window].tiles <= tiles_q;
-      // Every beat of the fill counts, including those outside the window rows
+      ring_cmd_q[cmd_q.window].low_tiles <= low_tiles_q;
+      // Every beat of the fill counts, including those outside the window rows, and a
+      // 10-bit fill writes each repeated row once per plane
       ring_cmd_q[cmd_q.window].tile_events <= {1'b0, tiles_q, 2'b0} +
-          event_count_t'(top_rows_q) + event_count_t'(bottom_rows_q);
+          {1'b0, low_tiles_q, 2'b0} + repeat_rows + (cmd_q.depth10 ? repeat_rows : '0);
       ring_cmd_q[cmd_q.window].last_column <= last_column_q;
       ring_cmd_q[cmd_q.window].geometry <= load_geometry;
       ring_cmd_q[cmd_q.window].stripe <= cmd_q.stripe;
       ring_column_q[cmd_q.window] <= cmd_q.tile_col0;
       ring_columns_left_q[cmd_q.window] <= cmd_q.num_cols;
       ring_addr_q[cmd_q.window] <= first_addr_q;
+      ring_low_addr_q[cmd_q.window] <= low_addr_q;
     end
     for (int index = 0; index < NumRings; index++) begin
       if (start_valid_o && grant[index]) begin
         ring_column_q[index] <= ring_column_q[index] + 1'b1;
         ring_columns_left_q[index] <= ring_columns_left_q[index] - 1'b1;
         ring_addr_q[index] <= ring_addr_q[index] + addr_t'(TileBytes);
+        ring_low_addr_q[index] <= ring_low_addr_q[index] + addr_t'(TileBytes);
       end
     end
   end
@@ -428,8 +462,10 @@ module wme_swm_fill #(
   assign job_push[ClassUrgent] = start_valid_o && start_o.kind == FillTiles && !start_class;
   assign job_push[ClassAhead] = start_valid_o && start_o.kind == FillTiles && start_class;
   assign job_push_data.addr = ring_addr_q[ring];
+  assign job_push_data.low_addr = ring_low_addr_q[ring];
   assign job_push_data.stride = ring_cmd_q[ring].stride;
   assign job_push_data.tiles = ring_cmd_q[ring].tiles;
+  assign job_push_data.low_tiles = ring_cmd_q[ring].low_tiles;
   assign job_push_data.slot = start_o.slot;
   assign job_push_data.job_slot = ring_cmd_q[ring].job_slot;
   assign job_push_data.stripe = ring_cmd_q[ring].stripe;
@@ -449,7 +485,8 @@ module wme_swm_fill #(
     end
   end
 
-  // One request generator per class, one tile read a cycle
+  // One request generator per class, one tile read a cycle. The LSB tiles of a fill
+  // follow its MSB tiles without a gap.
   for (genvar class_index = 0; class_index < NumClasses; class_index++) begin : gen_class
     wme_fifo #(
         .data_t(tile_job_t),
@@ -468,8 +505,12 @@ module wme_swm_fill #(
     );
 
     assign request_done[class_index] = request_offer[class_index] && fill_req_ready_i;
+    assign request_switch[class_index] = request_done[class_index] &&
+        request_left_q[class_index] == tile_index_t'(1) && !request_low_q[class_index] &&
+        request_low_left_q[class_index] != '0;
     assign request_load[class_index] = !request_valid_q[class_index] ||
-        (request_done[class_index] && request_left_q[class_index] == tile_index_t'(1));
+        (request_done[class_index] && request_left_q[class_index] == tile_index_t'(1) &&
+         !request_switch[class_index]);
     assign job_pop[class_index] = request_load[class_index] && job_pop_valid[class_index] &&
         !flush_i;
 
@@ -489,9 +530,17 @@ module wme_swm_fill #(
         request_stride_q[class_index] <= job_pop_data[class_index].stride;
         request_left_q[class_index] <= job_pop_data[class_index].tiles;
         request_tile_q[class_index] <= '0;
+        request_low_q[class_index] <= 1'b0;
+        request_low_addr_q[class_index] <= job_pop_data[class_index].low_addr;
+        request_low_left_q[class_index] <= job_pop_data[class_index].low_tiles;
         request_slot_q[class_index] <= job_pop_data[class_index].slot;
         request_job_slot_q[class_index] <= job_pop_data[class_index].job_slot;
         request_stripe_q[class_index] <= job_pop_data[class_index].stripe;
+      end else if (request_switch[class_index]) begin
+        request_addr_q[class_index] <= request_low_addr_q[class_index];
+        request_left_q[class_index] <= request_low_left_q[class_index];
+        request_tile_q[class_index] <= '0;
+        request_low_q[class_index] <= 1'b1;
       end else if (request_done[class_index]) begin
         request_addr_q[class_index] <=
             request_addr_q[class_index] + (addr_t'(request_stride_q[class_index]) << 6);
@@ -541,7 +590,7 @@ module wme_swm_fill #(
     end
   end
 
-  assign request_tag.unused = '0;
+  assign request_tag.low = request_low_q[request_ahead];
   assign request_tag.ahead = request_marked;
   assign request_tag.slot = request_slot_q[request_ahead];
   assign request_tag.tile = request_tile_q[request_ahead];
@@ -633,6 +682,15 @@ module wme_swm_fill #(
     assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
         not ((arbiter_request[index] && !grant[index]) [* NumRings]));
   end
+  // LSB tiles only for 10-bit fills, at most six for 80 rows
+  low_tiles_of_deep_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      (job_push != '0) |-> (job_push_data.low_tiles == '0) == !ring_cmd_q[ring].geometry.depth10 &&
+      job_push_data.low_tiles <= tile_index_t'(6));
+  low_reads_after_high :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      fill_req_valid_o && request_tag.low |-> request_low_q[request_ahead] &&
+      request_left_q[request_ahead] != '0);
   start_granted_ring_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_o |-> ring_active_q[ring]);
   // The registered flag never claims a slot the slot table holds

@@ -9,10 +9,15 @@ package wme_swm_pkg;
   localparam int unsigned WindowRows = 80;
   localparam int unsigned RowWidth = 7;
   localparam int unsigned SlotPixels = wme_pkg::TileCols;
-  localparam int unsigned RowBits = SlotPixels * 8;
+  localparam int unsigned RowBits = SlotPixels * wme_pkg::MsbWidth;
+  localparam int unsigned LowBits = wme_pkg::LsbBitsPerSample;
+  localparam int unsigned LowRowBits = SlotPixels * LowBits;
+  localparam int unsigned LowLanes = wme_pkg::TileRows;
   localparam int unsigned TileIndexWidth = 5;
   localparam int unsigned WordPixels = 8;
-  localparam int unsigned WordBits = WordPixels * 8;
+  localparam int unsigned WordBits = WordPixels * wme_pkg::MsbWidth;
+  localparam int unsigned LowWordPixels = 32;
+  localparam int unsigned LowWordBits = LowWordPixels * LowBits;
   localparam int unsigned RepeatDepth = 8;
   localparam int unsigned CreditWidth = $clog2(RepeatDepth + 1);
 
@@ -22,6 +27,7 @@ package wme_swm_pkg;
   typedef logic signed [8:0] window_row_t;
   typedef logic [TileIndexWidth-1:0] tile_index_t;
   typedef logic [RowBits-1:0] row_data_t;
+  typedef logic [LowRowBits-1:0] low_row_t;
   typedef logic [CreditWidth-1:0] credit_t;
   typedef logic [7:0] event_count_t;
 
@@ -36,10 +42,13 @@ package wme_swm_pkg;
   localparam int unsigned SideLeft = 0;
   localparam int unsigned SideRight = 1;
 
-  // Row mapping of one fill, shared by all fills of a command
+  // Row mapping of one fill, shared by all fills of a command. The low offset is the
+  // window row of the first LSB tile's first row.
   typedef struct packed {
+    logic depth10;
     row_t rows;
     window_row_t offset;
+    window_row_t low_offset;
     row_t top_rows;
     logic [7:0] last_row;
     logic top_repeat;
@@ -55,21 +64,28 @@ package wme_swm_pkg;
     logic chained;
     fill_kind_e kind;
     event_count_t events;
+    tile_index_t tiles;
+    tile_index_t low_tiles;
     logic left_edge;
     logic right_edge;
     fill_rows_t geometry;
   } fill_start_t;
 
-  // One 16-pixel row written into both copies
+  // One write into both copies: the high bits of one 16-pixel row and the low bits of
+  // up to four rows, lane i at low_rows[i]
   typedef struct packed {
     slot_id_t slot;
+    logic high;
     row_t row;
     row_data_t data;
+    logic [LowLanes-1:0] low;
+    row_t [LowLanes-1:0] low_rows;
+    low_row_t [LowLanes-1:0] low_data;
   } row_write_t;
 
-  // Read tag of a tile request
+  // Read tag of a tile request. The tile index of an LSB read counts LSB tile rows.
   typedef struct packed {
-    logic [wme_pkg::ReadTagWidth-SlotWidth-TileIndexWidth-2:0] unused;
+    logic low;
     logic ahead;
     slot_id_t slot;
     tile_index_t tile;

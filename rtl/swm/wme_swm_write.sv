@@ -3,7 +3,10 @@
 // or H-1 go through a small queue, and slots outside the picture are painted from
 // the edge column that the edge fill of the same ring left behind. Everything meets
 // in one row write a cycle, and beats always win it. Each beat, kept or dropped, and
-// each row write is an event of its slot for the completion count.
+// each row write is an event of its slot for the completion count. An LSB beat holds
+// the low bits of four rows and writes them at once. Edge rows and columns of a 10-bit
+// fill are repeated per plane. The copies hold 10-bit samples, so an MSB beat of an
+// 8-bit fill writes its zero-extended bytes into both planes.
 module wme_swm_write (
     input logic clk_i,
     input logic rst_ni,
@@ -50,7 +53,10 @@ module wme_swm_write (
     slot_id_t slot;
     row_t first;
     row_t last;
+    logic high;
+    logic low;
     row_data_t data;
+    low_row_t low_data;
   } repeat_item_t;
 
   slot_desc_t [NumSlots-1:0] desc_q;
@@ -61,22 +67,36 @@ module wme_swm_write (
   logic [1:0] beat_index_q;
   slot_id_t beat_slot_q;
   tile_index_t beat_tile_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // top tag bits are always zero
+  logic beat_low_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the ahead flag is for the fill side
   tile_tag_t beat_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   fill_rows_t beat_geometry;
   logic beat_right_edge;
   window_row_t beat_row;
-  logic beat_in_window;
+  window_row_t [LowLanes-1:0] lane_row;
+  logic [LowLanes-1:0] lane_in_window;
+  logic [LowLanes-1:0] lane_top;
+  logic [LowLanes-1:0] lane_bottom;
+  logic [1:0] edge_lane;
   row_data_t beat_data;
+  low_row_t [LowLanes-1:0] beat_low_data;
+  row_data_t shallow_data;
+  low_row_t shallow_low_data;
 
   logic row_beat_q;
   logic row_valid_q;
+  logic row_low_q;
+  logic row_depth10_q;
+  logic [LowLanes-1:0] row_lanes_q;
+  row_t [LowLanes-1:0] row_lane_rows_q;
   slot_id_t row_slot_q;
   row_t row_q;
   row_data_t row_data_q;
+  low_row_t [LowLanes-1:0] row_low_data_q;
   logic row_top_q;
   logic row_bottom_q;
+  logic [1:0] row_edge_lane_q;
   row_t row_top_rows_q;
   logic [7:0] row_last_row_q;
   row_t row_rows_q;
@@ -93,7 +113,7 @@ module wme_swm_write (
   row_t repeat_row;
   logic repeat_take;
   credit_t credits_q;
-  logic [1:0] credits_taken;
+  logic [2:0] credits_taken;
 
   // Padding and edge columns
   logic [NumEdges-1:0] edge_busy_q;
@@ -105,6 +125,9 @@ module wme_swm_write (
   row_t [NumEdges-1:0] pad_rows_q;
   row_t [NumEdges-1:0] pad_row_q;
   pixel_t [NumEdges-1:0] pad_pixel;
+  logic [WindowRows-1:0] low_column_write;
+  logic [WindowRows-1:0][LowBits-1:0] low_column_left;
+  logic [WindowRows-1:0][LowBits-1:0] low_column_right;
   logic [NumEdges-1:0] pad_run;
   logic [NumEdges-1:0] pad_grant;
   logic [$clog2(NumEdges)-1:0] pad_grant_index;
@@ -148,24 +171,65 @@ module wme_swm_write (
       beat_index_q <= beat_i.beat;
       beat_slot_q  <= beat_tag.slot;
       beat_tile_q  <= beat_tag.tile;
+      beat_low_q   <= beat_tag.low;
     end
   end
 
-  // Window row of the beat, and pixels past the right edge replaced by the last one
+  // Window rows of the beat: one for an MSB beat, four for an LSB beat (lane i is row
+  // i of its MSB tile), with the rows that repeat an edge row
   assign beat_geometry = desc_q[beat_slot_q].geometry;
   assign beat_right_edge = desc_q[beat_slot_q].right_edge;
   assign beat_row = beat_geometry.offset + window_row_t'({beat_tile_q, beat_index_q});
-  assign beat_in_window = !beat_row[8] &&
-      beat_row < window_row_t'({1'b0, beat_geometry.rows}) &&
-      beat_row <= window_row_t'(beat_geometry.last_row);
 
   always_comb begin
-    pixel_t last;
-    last = beat_raw_q[beat_geometry.last_pixel*8+:8];
+    edge_lane = '0;
+    for (int lane = 0; lane < LowLanes; lane++) begin
+      lane_row[lane] = beat_low_q ?
+          beat_geometry.low_offset + window_row_t'({beat_tile_q, beat_index_q, 2'(lane)}) :
+          beat_row;
+      lane_in_window[lane] = !lane_row[lane][8] &&
+          lane_row[lane] < window_row_t'({1'b0, beat_geometry.rows}) &&
+          lane_row[lane] <= window_row_t'(beat_geometry.last_row) && (beat_low_q || lane == 0);
+      lane_top[lane] = lane_in_window[lane] && beat_geometry.top_repeat &&
+          lane_row[lane] == window_row_t'({1'b0, beat_geometry.top_rows});
+      lane_bottom[lane] = lane_in_window[lane] && beat_geometry.bottom_repeat &&
+          lane_row[lane] == window_row_t'(beat_geometry.last_row);
+      if (lane_top[lane] || lane_bottom[lane]) edge_lane = 2'(lane);
+    end
+  end
+
+  // Pixels past the right edge replaced by the last one, in both planes
+  always_comb begin
+    msb_t last;
+    last = beat_raw_q[beat_geometry.last_pixel*MsbWidth+:MsbWidth];
     for (int pixel = 0; pixel < SlotPixels; pixel++) begin
-      beat_data[pixel*8+:8] = beat_raw_q[pixel*8+:8];
+      beat_data[pixel*MsbWidth+:MsbWidth] = beat_raw_q[pixel*MsbWidth+:MsbWidth];
       if (beat_right_edge && 4'(pixel) > beat_geometry.last_pixel) begin
-        beat_data[pixel*8+:8] = last;
+        beat_data[pixel*MsbWidth+:MsbWidth] = last;
+      end
+    end
+  end
+
+  // Zero-extended bytes of an 8-bit fill, split at the plane boundary
+  always_comb begin
+    for (int pixel = 0; pixel < SlotPixels; pixel++) begin
+      shallow_data[pixel*MsbWidth+:MsbWidth] =
+          {{LowBits{1'b0}}, beat_data[pixel*MsbWidth+LowBits+:MsbWidth-LowBits]};
+      shallow_low_data[pixel*LowBits+:LowBits] = beat_data[pixel*MsbWidth+:LowBits];
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LowLanes; lane++) begin
+      low_row_t raw;
+      logic [LowBits-1:0] last;
+      raw  = beat_raw_q[lane*LowRowBits+:LowRowBits];
+      last = raw[beat_geometry.last_pixel*LowBits+:LowBits];
+      for (int pixel = 0; pixel < SlotPixels; pixel++) begin
+        beat_low_data[lane][pixel*LowBits+:LowBits] = raw[pixel*LowBits+:LowBits];
+        if (beat_right_edge && 4'(pixel) > beat_geometry.last_pixel) begin
+          beat_low_data[lane][pixel*LowBits+:LowBits] = last;
+        end
       end
     end
   end
@@ -176,19 +240,24 @@ module wme_swm_write (
       row_valid_q <= 1'b0;
     end else begin
       row_beat_q  <= beat_valid_q && !flush_i;
-      row_valid_q <= beat_valid_q && beat_in_window && !flush_i;
+      row_valid_q <= beat_valid_q && lane_in_window != '0 && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (beat_valid_q) begin
       row_slot_q <= beat_slot_q;
-      row_q <= row_t'(beat_row);
-      row_data_q <= beat_data;
-      row_top_q <= beat_geometry.top_repeat &&
-          beat_row == window_row_t'({1'b0, beat_geometry.top_rows});
-      row_bottom_q <= beat_geometry.bottom_repeat &&
-          beat_row == window_row_t'(beat_geometry.last_row);
+      row_low_q <= beat_low_q;
+      row_depth10_q <= beat_geometry.depth10;
+      row_lanes_q <= lane_in_window;
+      for (int lane = 0; lane < LowLanes; lane++) row_lane_rows_q[lane] <= row_t'(lane_row[lane]);
+      row_q <= row_t'(lane_row[0]);
+      row_data_q <= beat_geometry.depth10 ? beat_data : shallow_data;
+      row_low_data_q <= beat_low_data;
+      if (!beat_low_q) row_low_data_q[0] <= shallow_low_data;
+      row_top_q <= lane_top != '0;
+      row_bottom_q <= lane_bottom != '0;
+      row_edge_lane_q <= edge_lane;
       row_top_rows_q <= beat_geometry.top_rows;
       row_last_row_q <= beat_geometry.last_row;
       row_rows_q <= beat_geometry.rows;
@@ -200,7 +269,10 @@ module wme_swm_write (
   assign repeat_push_data.slot = row_slot_q;
   assign repeat_push_data.first = row_top_q ? '0 : row_t'(row_last_row_q + 1'b1);
   assign repeat_push_data.last = row_top_q ? row_top_rows_q - 1'b1 : row_rows_q - 1'b1;
+  assign repeat_push_data.high = !row_low_q;
+  assign repeat_push_data.low = row_low_q || !row_depth10_q;
   assign repeat_push_data.data = row_data_q;
+  assign repeat_push_data.low_data = row_low_data_q[row_edge_lane_q];
 
   wme_fifo #(
       .data_t(repeat_item_t),
@@ -236,7 +308,8 @@ module wme_swm_write (
 
   // Queue entries are reserved when a fill that needs them starts
   assign credits_taken = (start_valid_i && start_i.kind == FillTiles) ?
-      2'(start_i.geometry.top_repeat) + 2'(start_i.geometry.bottom_repeat) : 2'd0;
+      (3'(start_i.geometry.top_repeat) + 3'(start_i.geometry.bottom_repeat)) <<
+      start_i.geometry.depth10 : 3'd0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,11 +329,28 @@ module wme_swm_write (
   assign write_right_edge = desc_q[write_q.slot].right_edge;
   assign write_last_pixel = desc_q[write_q.slot].geometry.last_pixel;
 
+  // Low bits of the edge columns, decoded once for every ring and side
+  always_comb begin
+    low_column_write = '0;
+    low_column_left  = '0;
+    low_column_right = '0;
+    for (int row = 0; row < WindowRows; row++) begin
+      for (int lane = 0; lane < LowLanes; lane++) begin
+        if (write_q.low[lane] && write_q.low_rows[lane] == row_t'(row)) begin
+          low_column_write[row] = 1'b1;
+          low_column_left[row]  = write_q.low_data[lane][LowBits-1:0];
+          low_column_right[row] = write_q.low_data[lane][write_last_pixel*LowBits+:LowBits];
+        end
+      end
+    end
+  end
+
   for (genvar edge_index = 0; edge_index < NumEdges; edge_index++) begin : gen_edge
     localparam int unsigned Ring = edge_index / 2;
     localparam int unsigned Side = edge_index % 2;
 
-    pixel_t column_q[WindowRows];
+    msb_t column_q[WindowRows];
+    logic [LowBits-1:0] low_column_q[WindowRows];
     logic edge_start;
     logic edge_event;
     logic edge_done;
@@ -287,13 +377,21 @@ module wme_swm_write (
     assign edge_ready_o[Ring][Side] = !edge_busy_q[edge_index] &&
         (pad_count_q[edge_index] == '0 || pad_armed_q[edge_index]);
     // The row never passes the window; the guard only keeps the index inside the array
-    assign pad_pixel[edge_index] = column_q[(pad_row_q[edge_index] < row_t'(WindowRows)) ?
-        pad_row_q[edge_index] : '0];
+    always_comb begin
+      row_t row;
+      row = (pad_row_q[edge_index] < row_t'(WindowRows)) ? pad_row_q[edge_index] : '0;
+      pad_pixel[edge_index] = {column_q[row], low_column_q[row]};
+    end
 
     always_ff @(posedge clk_i) begin
-      if (edge_write) begin
-        column_q[write_q.row] <= (Side == SideLeft) ? write_q.data[7:0] :
-            write_q.data[write_last_pixel*8+:8];
+      if (edge_write && write_q.high) begin
+        column_q[write_q.row] <= (Side == SideLeft) ? write_q.data[MsbWidth-1:0] :
+            write_q.data[write_last_pixel*MsbWidth+:MsbWidth];
+      end
+      for (int row = 0; row < WindowRows; row++) begin
+        if (edge_write && low_column_write[row]) begin
+          low_column_q[row] <= (Side == SideLeft) ? low_column_left[row] : low_column_right[row];
+        end
       end
     end
 
@@ -388,18 +486,34 @@ module wme_swm_write (
 
   // One row write a cycle: beats first, then repeated rows, then padding
   always_comb begin
+    pixel_t pixel;
+    pixel = pad_pixel[pad_grant_index];
     write_next.slot = row_slot_q;
-    write_next.row  = row_q;
+    write_next.high = !row_low_q;
+    write_next.row = row_q;
     write_next.data = row_data_q;
+    write_next.low = row_low_q ? row_lanes_q : {3'b000, !row_depth10_q};
+    write_next.low_rows = row_lane_rows_q;
+    write_next.low_data = row_low_data_q;
     if (!row_beat_q) begin
+      write_next.low_rows = '0;
+      write_next.low_data = '0;
       if (repeat_valid) begin
         write_next.slot = repeat_head.slot;
-        write_next.row  = repeat_row;
+        write_next.high = repeat_head.high;
+        write_next.row = repeat_row;
         write_next.data = repeat_head.data;
+        write_next.low = {3'b000, repeat_head.low};
+        write_next.low_rows[0] = repeat_row;
+        write_next.low_data[0] = repeat_head.low_data;
       end else begin
         write_next.slot = {pad_grant_index[2:1], 3'b0} + slot_id_t'(pad_index_q[pad_grant_index]);
-        write_next.row  = pad_row_q[pad_grant_index];
-        write_next.data = {SlotPixels{pad_pixel[pad_grant_index]}};
+        write_next.high = 1'b1;
+        write_next.row = pad_row_q[pad_grant_index];
+        write_next.data = {SlotPixels{pixel[SampleWidth-1:LowBits]}};
+        write_next.low = 4'b0001;
+        write_next.low_rows[0] = pad_row_q[pad_grant_index];
+        write_next.low_data[0] = {SlotPixels{pixel[LowBits-1:0]}};
       end
     end
   end
@@ -442,7 +556,64 @@ module wme_swm_write (
       pad_take |-> pad_count_q[pad_grant_index] != '0);
   write_row_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      write_valid_q |-> write_q.row < row_t'(WindowRows));
+      write_valid_q && write_q.high |-> write_q.row < row_t'(WindowRows));
+
+  // Beats of each slot since its fill started, by plane
+  logic event_beat_q;
+  logic event_low_q;
+  event_count_t [NumSlots-1:0] high_beats_q;
+  event_count_t [NumSlots-1:0] low_beats_q;
+  tile_index_t [NumSlots-1:0] high_tiles_q;
+  tile_index_t [NumSlots-1:0] low_tiles_q;
+  event_count_t high_seen;
+  event_count_t low_seen;
+
+  always_ff @(posedge clk_i) begin
+    event_beat_q <= row_beat_q;
+    event_low_q  <= row_beat_q && row_low_q;
+    if (start_valid_i) begin
+      high_beats_q[start_i.slot] <= '0;
+      low_beats_q[start_i.slot]  <= '0;
+      high_tiles_q[start_i.slot] <= start_i.tiles;
+      low_tiles_q[start_i.slot]  <= start_i.low_tiles;
+    end
+    if (event_valid_q && event_beat_q && event_low_q) low_beats_q[write_q.slot] <= low_seen;
+    if (event_valid_q && event_beat_q && !event_low_q) high_beats_q[write_q.slot] <= high_seen;
+  end
+
+  assign high_seen = high_beats_q[write_q.slot] + event_count_t'(event_beat_q && !event_low_q);
+  assign low_seen  = low_beats_q[write_q.slot] + event_count_t'(event_beat_q && event_low_q);
+
+  // A slot is complete only with every beat of both planes
+  complete_with_all_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      complete_i |-> high_seen == {1'b0, high_tiles_q[write_q.slot], 2'b00} &&
+      low_seen == {1'b0, low_tiles_q[write_q.slot], 2'b00});
+  low_tiles_only_deep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      start_valid_i && !start_i.geometry.depth10 |-> start_i.low_tiles == '0);
+  low_beat_of_deep_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      beat_valid_q && beat_low_q |-> beat_geometry.depth10);
+  // Rows of an 8-bit slot write both planes of one row, with bytes for samples
+  shallow_rows_both_planes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      write_valid_q && !desc_q[write_q.slot].geometry.depth10 |->
+      write_q.high && write_q.low == 4'b0001 && (write_q.data & {SlotPixels{8'hc0}}) == '0);
+  deep_beats_one_plane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      write_valid_q && event_beat_q && desc_q[write_q.slot].geometry.depth10 |->
+      (write_q.high == !event_low_q) && (event_low_q || write_q.low == '0));
+  // Lanes hold consecutive rows inside the window, so they meet distinct row banks
+  for (genvar lane = 0; lane < LowLanes; lane++) begin : gen_lane_check
+    low_lane_in_window :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+        write_valid_q && write_q.low[lane] |-> write_q.low_rows[lane] < row_t'(WindowRows) &&
+        write_q.low_rows[lane] == write_q.low_rows[0] + row_t'(lane));
+  end
+  edge_lane_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      beat_valid_q |-> $onehot0(lane_top | lane_bottom));
 `endif
 
 endmodule

@@ -19,6 +19,7 @@ module tb_wme_swm;
     int row0;
     int num_rows;
     int stripe;
+    bit depth10;
   } command_t;
 
   typedef struct {
@@ -32,6 +33,7 @@ module tb_wme_swm;
     longint unsigned due;
     int beat;
     bit ahead;
+    bit low;
   } burst_t;
 
   typedef struct packed {
@@ -102,6 +104,7 @@ module tb_wme_swm;
   int picture_width[NumPictures];
   int picture_height[NumPictures];
   int unsigned picture_salt;
+  byte unsigned picture_image[NumPictures][];
 
   // Test program and model state
   command_t program_cmds[$];
@@ -137,6 +140,29 @@ module tb_wme_swm;
   int read_rings[$];
   bit read_marked[$];
 
+  // 10-bit runs: depth of new jobs (0 8-bit, 1 10-bit, 2 random per job) and the extra
+  // latency of each plane's bursts
+  int depth_mode;
+  int high_extra;
+  int low_extra;
+  int low_reads;
+  int high_reads;
+  bit beats_in_abort;
+
+  // Tiles each command still needs, keyed by command index and address, and the reads
+  // of each stripe by plane, as seen and as the traffic rule gives them
+  bit pending_reads[longint unsigned];
+  int pending_count[$];
+  int first_open_command;
+  int stripe_seen[2][int];
+  int stripe_rule[2][int];
+
+  // Slot completions seen by the cover points
+  int lsb_last_hits;
+  int msb_last_hits;
+  int depth8_hits;
+  int depth10_hits;
+
   function automatic int clamp(int value, int low, int high);
     if (value < low) return low;
     if (value > high) return high;
@@ -147,7 +173,7 @@ module tb_wme_swm;
     return (value >= 0) ? value / 4 : -((-value + 3) / 4);
   endfunction
 
-  // Picture content, and different bytes in the unused part of edge tiles
+  // Picture content, and different values in the unused part of edge tiles
   function automatic pixel_t picture_pixel(int picture, int x, int y);
     int unsigned hash;
     hash = picture_salt ^ (picture * 32'h9e3779b1) ^ (x * 32'h85ebca6b) ^ (y * 32'hc2b2ae35);
@@ -157,11 +183,67 @@ module tb_wme_swm;
     return pixel_t'(hash);
   endfunction
 
-  function automatic pixel_t memory_byte(int picture, int x, int y);
+  function automatic pixel_t memory_sample(int picture, int x, int y);
     if (x >= picture_width[picture] || y >= picture_height[picture]) begin
-      return picture_pixel(picture + 17, x, y) ^ 8'h5a;
+      return picture_pixel(picture + 17, x, y) ^ 10'h25a;
     end
     return picture_pixel(picture, x, y);
+  endfunction
+
+  function automatic int msb_tile_rows(int picture);
+    return (picture_height[picture] + 3) / 4;
+  endfunction
+
+  function automatic int lsb_tile_rows(int picture);
+    return (picture_height[picture] + 15) / 16;
+  endfunction
+
+  // Memory image of each picture, both planes, filled byte by byte from the byte's
+  // position in its tile
+  task automatic make_images();
+    for (int picture = 0; picture < NumPictures; picture++) begin
+      int stride_bytes;
+      int low_base;
+      stride_bytes = picture_stride[picture] * 64;
+      low_base = msb_tile_rows(picture) * stride_bytes;
+      picture_image[picture] = new[low_base + lsb_tile_rows(picture) * stride_bytes];
+      for (int offset = 0; offset < low_base; offset++) begin
+        int x;
+        int y;
+        y = 4 * (offset / stride_bytes) + (offset % 64) / 16;
+        x = 16 * ((offset % stride_bytes) / 64) + offset % 16;
+        picture_image[picture][offset] = 8'(memory_sample(picture, x, y) >> 2);
+      end
+      for (int offset = low_base; offset < picture_image[picture].size(); offset++) begin
+        int x;
+        int y;
+        int position;
+        byte unsigned value;
+        position = (offset - low_base) % 64;
+        y = 16 * ((offset - low_base) / stride_bytes) + 4 * (position / 16) + (position % 16) / 4;
+        x = 16 * (((offset - low_base) % stride_bytes) / 64) + 4 * (position % 4);
+        value = 0;
+        for (int sample = 0; sample < 4; sample++) begin
+          value[2*sample+:2] = 2'(memory_sample(picture, x + sample, y));
+        end
+        picture_image[picture][offset] = value;
+      end
+    end
+  endtask
+
+  // A sample as the specification places it in the two planes
+  function automatic pixel_t image_sample(int picture, int x, int y, bit depth10);
+    int stride_bytes;
+    int msb_offset;
+    int lsb_offset;
+    int low_bits;
+    stride_bytes = picture_stride[picture] * 64;
+    msb_offset = (y / 4) * stride_bytes + (x / 16) * 64 + (y % 4) * 16 + x % 16;
+    if (!depth10) return pixel_t'(picture_image[picture][msb_offset]);
+    lsb_offset = msb_tile_rows(picture) * stride_bytes + (y / 16) * stride_bytes +
+        (x / 16) * 64 + ((y % 16) / 4) * 16 + (y % 4) * 4 + (x % 16) / 4;
+    low_bits = (picture_image[picture][lsb_offset] >> (2 * (x % 4))) & 3;
+    return pixel_t'(4 * picture_image[picture][msb_offset] + low_bits);
   endfunction
 
   function automatic pixel_t expect_pixel(int ring, int seq, int row, int pixel);
@@ -173,7 +255,7 @@ module tb_wme_swm;
     tile_col = fills[ring][seq].tile_col;
     x = clamp(16 * tile_col + pixel, 0, picture_width[command.picture] - 1);
     y = clamp(command.row0 + row, 0, picture_height[command.picture] - 1);
-    return picture_pixel(command.picture, x, y);
+    return image_sample(command.picture, x, y, command.depth10);
   endfunction
 
   task automatic check(bit ok, string what);
@@ -216,6 +298,7 @@ module tb_wme_swm;
     last_col = (picture_width[picture] - 1) / 16;
     command.tile_col0 = -5 + int'($urandom % (last_col + 6));
     command.num_cols = ((command.tile_col0 < 0) ? 1 - command.tile_col0 : 1) + $urandom % 24;
+    command.depth10 = 0;
     command.num_rows = 16 + $urandom % 65;
     mode = $urandom % 3;
     if (mode == 0) begin
@@ -234,6 +317,7 @@ module tb_wme_swm;
   task automatic make_program(int jobs);
     int stripe_number;
     bit second_set;
+    bit depth10;
     program_cmds.delete();
     program_next = 0;
     stripe_number = 0;
@@ -282,6 +366,7 @@ module tb_wme_swm;
       endcase
       pictures.delete();
       foreach (rings[index]) pictures.push_back($urandom % NumPictures);
+      depth10 = (depth_mode == 2) ? 1'($urandom % 2) : 1'(depth_mode);
       for (int stripe = 0; stripe < stripes; stripe++) begin
         foreach (rings[index]) begin
           command_t command;
@@ -289,6 +374,7 @@ module tb_wme_swm;
           ring = rings[index] + ((layout >= 4 && second_set) ? 2 : 0);
           command = random_command(ring, chained[index], pictures[index]);
           command.stripe = stripe_number;
+          command.depth10 = depth10;
           program_cmds.push_back(command);
         end
         if (layout >= 4) second_set = !second_set;
@@ -313,6 +399,7 @@ module tb_wme_swm;
     command_t command;
     command = random_command(ring, chained, $urandom % NumPictures);
     command.stripe = stripe;
+    command.depth10 = 0;
     program_cmds.push_back(command);
   endtask
 
@@ -330,7 +417,12 @@ module tb_wme_swm;
     result.row0 = pel_coord_t'(command.row0);
     result.num_rows = 7'(command.num_rows);
     result.stripe = stripe_number_t'(command.stripe);
+    result.depth10 = command.depth10;
     return result;
+  endfunction
+
+  function automatic longint unsigned pending_key(int command, longint unsigned addr);
+    return (longint'(command) << 36) | addr;
   endfunction
 
   // Fills of an accepted command and the tile reads the specification allows
@@ -339,6 +431,12 @@ module tb_wme_swm;
     int last_col;
     int first_tile_row;
     int last_tile_row;
+    int first_lsb_row;
+    int last_lsb_row;
+    longint unsigned lsb_base;
+    int cols_inside;
+    int first_window_row;
+    int last_window_row;
     picture = command.picture;
     last_col = (picture_width[picture] - 1) / 16;
     first_tile_row = clamp(floor_div4(command.row0), 0, 1 << 20);
@@ -346,7 +444,30 @@ module tb_wme_swm;
     if (last_tile_row > (picture_height[picture] - 1) / 4) begin
       last_tile_row = (picture_height[picture] - 1) / 4;
     end
+    first_lsb_row = first_tile_row / 4;
+    last_lsb_row = command.depth10 ? last_tile_row / 4 : first_lsb_row - 1;
+    lsb_base = picture_base[picture] +
+        longint'(msb_tile_rows(picture)) * picture_stride[picture] * 64;
+
+    // Reads per stripe by the traffic rule, counted in pixel rows and columns
+    first_window_row = clamp(command.row0, 0, picture_height[picture] - 1);
+    last_window_row = clamp(command.row0 + command.num_rows - 1, 0, picture_height[picture] - 1);
+    cols_inside = clamp(command.tile_col0 + command.num_cols - 1, -1, last_col) -
+        clamp(command.tile_col0, 0, last_col + 1) + 1;
+    if (cols_inside < 0) cols_inside = 0;
+    if (!stripe_rule[0].exists(command.stripe)) begin
+      stripe_rule[0][command.stripe] = 0;
+      stripe_rule[1][command.stripe] = 0;
+    end
+    stripe_rule[0][command.stripe] += cols_inside *
+        (last_window_row / 4 - first_window_row / 4 + 1);
+    if (command.depth10) begin
+      stripe_rule[1][command.stripe] += cols_inside *
+          (last_window_row / 16 - first_window_row / 16 + 1);
+    end
+
     sent_cmds.push_back(command);
+    pending_count.push_back(0);
     for (int col = 0; col < command.num_cols; col++) begin
       fill_t fill;
       int tile_col;
@@ -361,8 +482,71 @@ module tb_wme_swm;
               longint'(tile_col) * 64;
           if (expected_reads.exists(addr)) expected_reads[addr]++;
           else expected_reads[addr] = 1;
+          pending_reads[pending_key(sent_cmds.size() - 1, addr)] = 1;
+          pending_count[sent_cmds.size() - 1]++;
+        end
+        for (int lsb_row = first_lsb_row; lsb_row <= last_lsb_row; lsb_row++) begin
+          longint unsigned addr;
+          addr = lsb_base + longint'(lsb_row) * picture_stride[picture] * 64 +
+              longint'(tile_col) * 64;
+          if (expected_reads.exists(addr)) expected_reads[addr]++;
+          else expected_reads[addr] = 1;
+          pending_reads[pending_key(sent_cmds.size() - 1, addr)] = 1;
+          pending_count[sent_cmds.size() - 1]++;
         end
       end
+    end
+  endtask
+
+  // The oldest command of the read's ring that still needs the tile takes the read
+  task automatic attribute_read(longint unsigned addr, int slot, bit low);
+    int ring;
+    ring = slot / 8;
+    while (first_open_command < sent_cmds.size() && pending_count[first_open_command] == 0) begin
+      first_open_command++;
+    end
+    for (int index = first_open_command; index < sent_cmds.size(); index++) begin
+      command_t command;
+      longint unsigned key;
+      command = sent_cmds[index];
+      key = pending_key(index, addr);
+      if ((command.ring == ring || (command.chained && command.ring + 1 == ring)) &&
+          pending_reads.exists(key)) begin
+        pending_reads.delete(key);
+        pending_count[index]--;
+        if (!stripe_seen[low].exists(command.stripe)) stripe_seen[low][command.stripe] = 0;
+        stripe_seen[low][command.stripe]++;
+        return;
+      end
+    end
+    check(0, $sformatf("read of %h on ring %0d needed by no open fill", addr, ring));
+  endtask
+
+  // Reads of each stripe against the traffic rule, then a clean count for the next program
+  task automatic check_stripe_reads();
+    int rule[int];
+    int seen_low[int];
+    rule = stripe_rule[0];
+    seen_low = stripe_seen[1];
+    foreach (rule[stripe]) begin
+      for (int plane = 0; plane < 2; plane++) begin
+        int seen;
+        seen = stripe_seen[plane].exists(stripe) ? stripe_seen[plane][stripe] : 0;
+        check(seen == stripe_rule[plane][stripe], $sformatf(
+              "stripe %0d: %0d %s reads, the traffic rule gives %0d",
+              stripe,
+              seen,
+              plane ? "LSB" : "MSB",
+              stripe_rule[plane][stripe]
+              ));
+      end
+    end
+    foreach (seen_low[stripe]) begin
+      check(stripe_rule[1].exists(stripe), $sformatf("LSB reads of unknown stripe %0d", stripe));
+    end
+    for (int plane = 0; plane < 2; plane++) begin
+      stripe_seen[plane].delete();
+      stripe_rule[plane].delete();
     end
   endtask
 
@@ -373,6 +557,7 @@ module tb_wme_swm;
     longint unsigned offset;
     int tile_row;
     int tile_col;
+    bit low;
     burst_t burst;
     wme_swm_pkg::tile_tag_t tag;
     addr = longint'(request.addr);
@@ -389,11 +574,16 @@ module tb_wme_swm;
     offset   = addr - picture_base[picture];
     tile_row = int'(offset / (picture_stride[picture] * 64));
     tile_col = int'((offset % (picture_stride[picture] * 64)) / 64);
+    low = tile_row >= msb_tile_rows(picture);
     check(
         tile_col < (picture_width[picture] + 15) / 16 &&
-          tile_row < (picture_height[picture] + 3) / 4,
+          tile_row < msb_tile_rows(picture) + lsb_tile_rows(picture),
         $sformatf("read of tile (%0d, %0d) outside picture %0d", tile_col, tile_row, picture));
+    check(tag.low == low, $sformatf("read of tile row %0d tagged as the wrong plane", tile_row));
     check(int'(request.slot) == picture, "request carries the wrong job slot");
+    if (low) low_reads++;
+    else high_reads++;
+    attribute_read(addr, int'(tag.slot), low);
     check(expected_reads.exists(addr) && expected_reads[addr] > 0, $sformatf(
           "tile %h read more often than its fills need", addr));
     if (expected_reads.exists(addr) && expected_reads[addr] > 0) expected_reads[addr]--;
@@ -411,24 +601,21 @@ module tb_wme_swm;
     end
     burst.addr = addr;
     burst.tag  = int'(request.tag);
-    burst.due  = cycle + 1 + $urandom % MaxLatency;
+    burst.due  = cycle + 1 + $urandom % MaxLatency + (low ? low_extra : high_extra);
     burst.beat = 0;
+    burst.low  = low;
     bursts.push_back(burst);
   endtask
 
+  // Beat q of a burst is bytes 16q to 16q + 15 of its 64 bytes in the image
   function automatic read_beat_t make_beat(burst_t burst);
     read_beat_t beat;
     int picture;
-    longint unsigned offset;
-    int tile_row;
-    int tile_col;
-    picture  = int'(burst.addr >> 30) - 1;
-    offset   = burst.addr - picture_base[picture];
-    tile_row = int'(offset / (picture_stride[picture] * 64));
-    tile_col = int'((offset % (picture_stride[picture] * 64)) / 64);
-    for (int pixel = 0; pixel < 16; pixel++) begin
-      beat.data[pixel*8+:8] =
-          memory_byte(picture, 16 * tile_col + pixel, 4 * tile_row + burst.beat);
+    int offset;
+    picture = int'(burst.addr >> 30) - 1;
+    offset  = int'(burst.addr - picture_base[picture]) + 16 * burst.beat;
+    for (int index = 0; index < 16; index++) begin
+      beat.data[index*8+:8] = picture_image[picture][offset+index];
     end
     beat.beat  = 2'(burst.beat);
     beat.tag   = read_tag_t'(burst.tag);
@@ -631,7 +818,7 @@ module tb_wme_swm;
     if (aborting || int'($urandom % 100) < beat_percent) begin
       int pick;
       pick = eligible[$urandom%eligible.size()];
-      if (!aborting) begin
+      if (!aborting || beats_in_abort) begin
         fill_beat_valid <= 1'b1;
         fill_beat <= make_beat(bursts[pick]);
       end
@@ -692,6 +879,36 @@ module tb_wme_swm;
     end
   end
 
+  // Slot completions: which plane wrote last, and each depth. The hits are counted
+  // beside the cover points, because Verilator runs no action block of a cover.
+  logic complete_deep;
+  logic lsb_last;
+  logic msb_last;
+
+  assign complete_deep = dut.u_write.desc_q[dut.u_write.write_q.slot].geometry.depth10;
+  assign lsb_last = dut.u_write.complete_i && dut.u_write.event_beat_q &&
+      dut.u_write.event_low_q;
+  assign msb_last = dut.u_write.complete_i && dut.u_write.event_beat_q &&
+      !dut.u_write.event_low_q && complete_deep;
+
+  lsb_last_complete :
+  cover property (@(posedge clk) disable iff (!rst_n) lsb_last);
+  msb_last_complete :
+  cover property (@(posedge clk) disable iff (!rst_n) msb_last);
+  shallow_complete :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.u_write.complete_i && !complete_deep);
+  deep_complete :
+  cover property (@(posedge clk) disable iff (!rst_n) dut.u_write.complete_i && complete_deep);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (lsb_last) lsb_last_hits++;
+      if (msb_last) msb_last_hits++;
+      if (dut.u_write.complete_i && !complete_deep) depth8_hits++;
+      if (dut.u_write.complete_i && complete_deep) depth10_hits++;
+    end
+  end
+
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
   endtask
@@ -741,12 +958,22 @@ module tb_wme_swm;
     missing = 0;
     foreach (expected_reads[addr]) missing += expected_reads[addr];
     check(missing == 0, $sformatf("%0d tile reads missing", missing));
+    check(pending_reads.size() == 0, $sformatf("%0d fills miss a tile read",
+                                               pending_reads.size()));
+    check_stripe_reads();
   endtask
 
   task automatic reset_model();
     sent_cmds.delete();
     expected_reads.delete();
     read_cols.delete();
+    pending_reads.delete();
+    pending_count.delete();
+    first_open_command = 0;
+    for (int plane = 0; plane < 2; plane++) begin
+      stripe_seen[plane].delete();
+      stripe_rule[plane].delete();
+    end
     ahead_flight = 0;
     for (int ring = 0; ring < NumRings; ring++) begin
       fills[ring].delete();
@@ -762,7 +989,7 @@ module tb_wme_swm;
     running = 0;
     abort = 1'b1;
     hold = 4 + $urandom % 30;
-    while (hold > 0 || bursts.size() != 0) begin
+    while (hold > 0 || bursts.size() != 0 || fill_beat_valid) begin
       @(negedge clk);
       if (hold > 0) hold--;
     end
@@ -806,7 +1033,18 @@ module tb_wme_swm;
     ahead_flight_max = 0;
     ahead_reads = 0;
     beat_percent = 100;
+    depth_mode = 0;
+    beats_in_abort = 0;
+    high_extra = 0;
+    low_extra = 0;
+    low_reads = 0;
+    high_reads = 0;
+    lsb_last_hits = 0;
+    msb_last_hits = 0;
+    depth8_hits = 0;
+    depth10_hits = 0;
     make_pictures();
+    make_images();
     reset_model();
     repeat (5) @(posedge clk);
     #0.5 rst_n = 1'b1;
@@ -816,7 +1054,7 @@ module tb_wme_swm;
     program_cmds.delete();
     program_next = 0;
     program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 8,
-                           row0: 0, num_rows: 80, stripe: 0});
+                           row0: 0, num_rows: 80, stripe: 0, depth10: 0});
     always_ready = 1;
     running = 1;
     finish_program();
@@ -832,9 +1070,9 @@ module tb_wme_swm;
     program_cmds.delete();
     program_next = 0;
     program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 8,
-                           row0: 0, num_rows: 80, stripe: 1});
+                           row0: 0, num_rows: 80, stripe: 1, depth10: 0});
     program_cmds.push_back('{ring: 2, chained: 0, picture: 1, tile_col0: 8, num_cols: 8,
-                           row0: 0, num_rows: 80, stripe: 2});
+                           row0: 0, num_rows: 80, stripe: 2, depth10: 0});
     always_ready = 1;
     running = 1;
     finish_program();
@@ -862,9 +1100,9 @@ module tb_wme_swm;
     program_cmds.delete();
     program_next = 0;
     program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 12,
-                           row0: 0, num_rows: 80, stripe: 3});
+                           row0: 0, num_rows: 80, stripe: 3, depth10: 0});
     program_cmds.push_back('{ring: 2, chained: 0, picture: 1, tile_col0: 8, num_cols: 8,
-                           row0: 0, num_rows: 80, stripe: 4});
+                           row0: 0, num_rows: 80, stripe: 4, depth10: 0});
     ahead_flight_max = 0;
     ahead_reads = 0;
     running = 1;
@@ -884,9 +1122,9 @@ module tb_wme_swm;
     // after stripe 5's last one are no longer marked (one presented read may be held).
     restart_program();
     program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 12,
-                           row0: 0, num_rows: 80, stripe: 5});
+                           row0: 0, num_rows: 80, stripe: 5, depth10: 0});
     program_cmds.push_back('{ring: 2, chained: 0, picture: 1, tile_col0: 4, num_cols: 8,
-                           row0: 0, num_rows: 80, stripe: 6});
+                           row0: 0, num_rows: 80, stripe: 6, depth10: 0});
     running = 1;
     while (program_next < program_cmds.size() || read_rings.size() < 160 + 40) wait_cycles(1);
     hold_releases = 0;
@@ -921,11 +1159,11 @@ module tb_wme_swm;
     // must come after the last read of stripe 8
     restart_program();
     program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 12,
-                           row0: 0, num_rows: 80, stripe: 7});
+                           row0: 0, num_rows: 80, stripe: 7, depth10: 0});
     program_cmds.push_back('{ring: 1, chained: 0, picture: 1, tile_col0: 2, num_cols: 8,
-                           row0: 0, num_rows: 80, stripe: 8});
+                           row0: 0, num_rows: 80, stripe: 8, depth10: 0});
     program_cmds.push_back('{ring: 2, chained: 0, picture: 1, tile_col0: 4, num_cols: 8,
-                           row0: 0, num_rows: 80, stripe: 9});
+                           row0: 0, num_rows: 80, stripe: 9, depth10: 0});
     running = 1;
     while (program_next < program_cmds.size() || filled[1] < 8 || filled[2] < 8) wait_cycles(1);
     hold_releases = 0;
@@ -1024,6 +1262,125 @@ module tb_wme_swm;
     finish_program();
     $display("phase 3: %0d cycles, %0d tile reads, %0d region reads while filling", cycle,
              tile_reads, busy_reads);
+
+    // 10-bit throughput: the LSB reads of eight fills follow their MSB reads without a gap
+    release_all();
+    wait_cycles(4);
+    program_cmds.delete();
+    program_next = 0;
+    program_cmds.push_back('{ring: 0, chained: 0, picture: 1, tile_col0: 0, num_cols: 8,
+                           row0: 0, num_rows: 80, stripe: 0, depth10: 1});
+    tile_reads = 0;
+    low_reads = 0;
+    high_reads = 0;
+    always_ready = 1;
+    running = 1;
+    finish_program();
+    always_ready = 0;
+    $display("phase 4: %0d tile reads (%0d LSB) in %0d cycles", tile_reads, low_reads,
+             last_read_cycle - first_read_cycle + 1);
+    check(high_reads == 160 && low_reads == 40 && last_read_cycle - first_read_cycle == 199,
+          $sformatf(
+          "%0d tile reads with %0d LSB took %0d cycles, expected 200 with 40 in 200",
+          tile_reads,
+          low_reads,
+          last_read_cycle - first_read_cycle + 1
+          ));
+
+    // 10-bit programs, first with the LSB bursts late, then with the MSB bursts late
+    depth_mode = 1;
+    low_extra  = MaxLatency / 2;
+    make_program(jobs / 2);
+    running = 1;
+    finish_program();
+    low_extra  = 0;
+    high_extra = MaxLatency / 2;
+    make_program(jobs / 2);
+    running = 1;
+    finish_program();
+    high_extra = 0;
+    $display("phase 5: %0d slots completed on an LSB beat, %0d on an MSB beat", lsb_last_hits,
+             msb_last_hits);
+
+    // 8-bit and 10-bit jobs back to back, so that next-job fills change depth in a ring
+    depth_mode = 2;
+    make_program(jobs);
+    running = 1;
+    finish_program();
+    $display("phase 6: %0d 8-bit and %0d 10-bit slot completions so far", depth8_hits,
+             depth10_hits);
+
+    // Windows that start between LSB tile rows, one row offset of each kind
+    program_cmds.delete();
+    program_next = 0;
+    for (int offset = 0; offset < 16; offset++) begin
+      command_t command;
+      int tile_rows;
+      tile_rows = (picture_height[1] - 1) / 16;
+      command = random_command(offset % NumRings, 0, 1);
+      command.row0 = 16 * int'($urandom % tile_rows) + offset;
+      command.num_rows = 16 + $urandom % 65;
+      command.stripe = offset;
+      command.depth10 = 1;
+      program_cmds.push_back(command);
+    end
+    running = 1;
+    finish_program();
+    $display("phase 7: row offsets done at cycle %0d", cycle);
+
+    // Windows over every edge and corner of the small picture and of the wide one
+    program_cmds.delete();
+    program_next = 0;
+    program_cmds.push_back('{ring: 0, chained: 0, picture: 0, tile_col0: -3, num_cols: 8,
+                           row0: -40, num_rows: 80, stripe: 20, depth10: 1});
+    program_cmds.push_back('{ring: 1, chained: 0, picture: 0, tile_col0: -1, num_cols: 4,
+                           row0: -3, num_rows: 30, stripe: 21, depth10: 1});
+    program_cmds.push_back('{ring: 2, chained: 0, picture: 1, tile_col0: -2, num_cols: 5,
+                           row0: -17, num_rows: 50, stripe: 22, depth10: 1});
+    program_cmds.push_back('{ring: 3, chained: 0, picture: 1,
+                           tile_col0: (picture_width[1] - 1) / 16 - 2, num_cols: 6,
+                           row0: picture_height[1] - 30, num_rows: 61, stripe: 23, depth10: 1});
+    program_cmds.push_back('{ring: 0, chained: 1, picture: 0, tile_col0: -7, num_cols: 16,
+                           row0: 5 - picture_height[0], num_rows: 80, stripe: 24, depth10: 1});
+    program_cmds.push_back('{ring: 2, chained: 0, picture: 0, tile_col0: 0, num_cols: 8,
+                           row0: picture_height[0] - 2, num_rows: 64, stripe: 25, depth10: 0});
+    running = 1;
+    finish_program();
+    $display("phase 8: edges and corners done at cycle %0d", cycle);
+
+    // Abort with LSB bursts in flight, whose beats still arrive during the abort and must
+    // be dropped, then mixed depths again
+    depth_mode = 1;
+    make_program(jobs);
+    running = 1;
+    begin
+      int low_flight;
+      int waited;
+      low_flight = 0;
+      waited = 0;
+      while (low_flight < 4 && waited < 20000) begin
+        wait_cycles(1);
+        waited++;
+        low_flight = 0;
+        foreach (bursts[index]) if (bursts[index].low) low_flight++;
+      end
+      check(low_flight >= 4, "no LSB bursts in flight before the abort");
+      check(!idle, "idle in the middle of a 10-bit program");
+      beats_in_abort = 1;
+      run_abort();
+      beats_in_abort = 0;
+      $display("phase 9: abort at cycle %0d with %0d LSB bursts in flight", cycle, low_flight);
+    end
+    depth_mode = 2;
+    make_program(jobs / 2);
+    running = 1;
+    finish_program();
+    $display("phase 10: %0d cycles after the abort", cycle);
+
+    $display("cover: %0d LSB-last, %0d MSB-last, %0d 8-bit, %0d 10-bit slot completions",
+             lsb_last_hits, msb_last_hits, depth8_hits, depth10_hits);
+    check(lsb_last_hits > 0 && msb_last_hits > 0 && depth8_hits > 0 && depth10_hits > 0,
+          "a slot completion cover point was not hit");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
