@@ -496,6 +496,10 @@ module wme_cur #(
   assert property (cur_cmd_valid_i |-> !$isunknown(cur_cmd_i));
   no_lsb_read_for_8bit :
   assert property (read_req_valid_o && issue_lsb |-> issue_depth10_q);
+
+  // The LSB buffer is read only in the row cycles of a 10-bit block, to save its power
+  lsb_buffer_read_only_for_rows :
+  assert property (lsb_read_enable |-> read_enable && assemble_depth10_q);
   tile_index_in_range :
   assert property (issue_valid_q |-> issue_tile_q <=
                    tile_index_t'(issue_depth10_q ? TilesPerBlock : TilesPerBlock - 1));
