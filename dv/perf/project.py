@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Ladder load, occupancy and traffic ratios from the perf test logs, with partition
-aggregation off and on.
+aggregation off and on, and with 10-bit pictures.
 
 Usage: project.py LOG...  (the logs of perf_top, perf_top_c, perf_top_nopair,
-perf_small, perf_occupancy and of their perf_agg_ runs, in any order)
+perf_small, perf_occupancy, of their perf_agg_ runs and of their 10-bit runs
+ending in 10, in any order)
 """
 import math
 import os
@@ -15,6 +16,9 @@ LOAD_LIMIT = 0.85
 BUSY_MIN = 0.90
 CPLUS_SAVING_MIN = 0.30
 PAIRING_SAVING_MIN = 0.20
+
+# Read port rate of 64 bursts at 300 cycles of latency, measured by unit_rdma_s1
+PORT_BYTES_PER_CYCLE = 13.1
 
 PICTURES_PER_SECOND = 60
 GOP = 8
@@ -46,7 +50,18 @@ SETS = [
         "small": "perf_agg_small",
         "occupancy": "perf_agg_occupancy",
     }),
+    ("10-bit", {
+        "top": "perf_top10",
+        "level_c": "perf_top_c10",
+        "nopair": "perf_top_nopair10",
+        "small": "perf_small10",
+        "occupancy": "perf_occupancy10",
+    }),
 ]
+
+# Column heads and the sets whose misses are listed with their read-port bound
+HEADS = {"off": "aggregation off", "on": "aggregation on", "10-bit": "10-bit"}
+BOUND_SETS = ("10-bit",)
 
 
 class Missing(Exception):
@@ -122,6 +137,31 @@ def cell(result, key, scale=1.0, digits=1):
     return f"{scale * result[key]:.{digits}f}"
 
 
+def port_bound(runs, test):
+    """Port cycles per search that the bytes read per search need, beside the
+    measured cycles per search and the occupancy bound the test printed."""
+    try:
+        port_bytes = value(runs, test, "port bytes per search")
+        cycles = value(runs, test, "cycles per search")
+    except Missing as missing:
+        return f"no read-port figures ({missing})"
+    port_cycles = port_bytes / PORT_BYTES_PER_CYCLE
+    text = (f"{test}: {port_bytes:.1f} bytes read per search at {PORT_BYTES_PER_CYCLE} bytes "
+            f"per cycle need {port_cycles:.2f} port cycles per search, "
+            f"{cycles:.2f} cycles per search measured")
+    if "occupancy bound of the read port" in runs.get(test, {}):
+        text += f", occupancy bound {runs[test]['occupancy bound of the read port']}"
+    return text
+
+
+def report(ok, text, name, tests, runs, bound_tests):
+    print(f"{verdict(ok)} {text}")
+    if not ok and name in BOUND_SETS:
+        for test in bound_tests:
+            print(f"     read-port bound: {port_bound(runs, tests[test])}")
+    return not ok
+
+
 def main():
     runs = read_logs(sys.argv[1:])
     failed = False
@@ -130,19 +170,22 @@ def main():
         try:
             results[name] = figures(runs, tests)
         except Missing as missing:
-            print(f"FAIL: aggregation {name}: {missing}")
+            label = name if name in BOUND_SETS else f"aggregation {name}"
+            print(f"FAIL: {label}: {missing}")
             results[name] = None
             failed = True
-    off = results["off"]
-    on = results["on"]
+    names = [name for name, _ in SETS]
 
-    print("rung        searches/s  stripes/s  Mcycles/s off  Mcycles/s on  from")
+    head = "".join(f"  {'Mcycles/s ' + name:>16}" for name in names)
+    print(f"rung        searches/s  stripes/s{head}  from")
     for index, (width, height, shape) in enumerate(LADDER):
         _, _, searches, stripes = rung_demand(width, height)
-        cycles = [("-" if r is None else f"{r['rungs'][index] / 1e6:.1f}") for r in (off, on)]
+        cycles = ""
+        for n in names:
+            text = "-" if results[n] is None else f"{results[n]['rungs'][index] / 1e6:.1f}"
+            cycles += f"  {text:>16}"
         sources = " / ".join(tests[shape] for _, tests in SETS)
-        print(f"{width}x{height:<5} {searches:11.0f} {stripes:10.0f} {cycles[0]:>14} "
-              f"{cycles[1]:>13}  {sources}")
+        print(f"{width}x{height:<5} {searches:11.0f} {stripes:10.0f}{cycles}  {sources}")
     print()
 
     rows = [
@@ -156,37 +199,43 @@ def main():
         ("pairing against independent, % fewer", "pairing saving", 100.0, 1,
          f"at least {100 * PAIRING_SAVING_MIN:.0f}"),
     ]
-    print(f"{'figure':<38} {'aggregation off':>16} {'aggregation on':>15}  target")
+    print(f"{'figure':<38}" + "".join(f" {HEADS[n]:>16}" for n in names) + "  target")
     for label, key, scale, digits, target in rows:
-        print(f"{label:<38} {cell(off, key, scale, digits):>16} "
-              f"{cell(on, key, scale, digits):>15}  {target}".rstrip())
+        cells = "".join(f" {cell(results[n], key, scale, digits):>16}" for n in names)
+        print(f"{label:<38}{cells}  {target}".rstrip())
     print()
 
     for name, tests in SETS:
         r = results[name]
         if r is None:
             continue
-        ok = r["load"] <= LOAD_LIMIT
-        failed |= not ok
-        print(f"{verdict(ok)} throughput, aggregation {name}: {r['total'] / 1e6:.1f} Mcycles/s, "
-              f"{100 * r['load']:.1f}% of 480 MHz (limit {100 * LOAD_LIMIT:.0f}%)")
+        label = name if name in BOUND_SETS else f"aggregation {name}"
 
-        ok = r["busy"] >= BUSY_MIN
-        failed |= not ok
-        print(f"{verdict(ok)} occupancy, aggregation {name}: {100 * r['busy']:.1f}% busy while "
-              f"a stripe is active (at least {100 * BUSY_MIN:.0f}%, {tests['occupancy']})")
+        failed |= report(
+            r["load"] <= LOAD_LIMIT,
+            f"throughput, {label}: {r['total'] / 1e6:.1f} Mcycles/s, "
+            f"{100 * r['load']:.1f}% of 480 MHz (limit {100 * LOAD_LIMIT:.0f}%)",
+            name, tests, runs, ("top", "small"))
 
-        ok = r["cplus saving"] >= CPLUS_SAVING_MIN
-        failed |= not ok
-        print(f"{verdict(ok)} Level C+ traffic, aggregation {name}: {r['top bytes']:.0f} against "
-              f"{r['level c bytes']:.0f} reference bytes, {100 * r['cplus saving']:.1f}% fewer "
-              f"(at least {100 * CPLUS_SAVING_MIN:.0f}%)")
+        failed |= report(
+            r["busy"] >= BUSY_MIN,
+            f"occupancy, {label}: {100 * r['busy']:.1f}% busy while a stripe is active "
+            f"(at least {100 * BUSY_MIN:.0f}%, {tests['occupancy']})",
+            name, tests, runs, ("occupancy",))
 
-        ok = r["pairing saving"] >= PAIRING_SAVING_MIN
-        failed |= not ok
-        print(f"{verdict(ok)} pairing traffic, aggregation {name}: {r['top bytes']:.0f} against "
-              f"{r['nopair bytes']:.0f} reference bytes, {100 * r['pairing saving']:.1f}% fewer "
-              f"(at least {100 * PAIRING_SAVING_MIN:.0f}%)")
+        failed |= report(
+            r["cplus saving"] >= CPLUS_SAVING_MIN,
+            f"Level C+ traffic, {label}: {r['top bytes']:.0f} against "
+            f"{r['level c bytes']:.0f} reference bytes, {100 * r['cplus saving']:.1f}% fewer "
+            f"(at least {100 * CPLUS_SAVING_MIN:.0f}%)",
+            name, tests, runs, ("top", "level_c"))
+
+        failed |= report(
+            r["pairing saving"] >= PAIRING_SAVING_MIN,
+            f"pairing traffic, {label}: {r['top bytes']:.0f} against "
+            f"{r['nopair bytes']:.0f} reference bytes, {100 * r['pairing saving']:.1f}% fewer "
+            f"(at least {100 * PAIRING_SAVING_MIN:.0f}%)",
+            name, tests, runs, ("top", "nopair"))
     return 1 if failed else 0
 
 

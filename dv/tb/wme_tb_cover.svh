@@ -40,6 +40,7 @@ class wme_cover;
   bit marks[string];
   string last_layout;
   int last_aggregate = -1;
+  int last_depth10 = -1;
   string job_points[int][$];
   wme_job_result analysed[int];
   wme_cover_region regions[$];
@@ -56,6 +57,13 @@ class wme_cover;
   int block_pixels[256];
   int window_pixels[];
   int window_width;
+
+  // Clip analysis evaluates the filter sums behind the reported fractional vectors of
+  // 10-bit jobs, within its own budget of sums per test
+  localparam longint unsigned ClipBudget = 300_000;
+  localparam longint unsigned ClipBudgetPerf = 20_000;
+  longint unsigned clip_budget;
+  longint unsigned clip_spent;
 
   // Master port
   wme_cover_read reads[$];
@@ -88,6 +96,9 @@ class wme_cover;
       if ($value$plusargs("test=%s", test_name) && test_name.substr(0, 4) == "perf_")
         tie_budget = TieBudgetPerf;
     end
+    clip_budget = ClipBudget;
+    if ($value$plusargs("test=%s", test_name) && test_name.substr(0, 4) == "perf_")
+      clip_budget = ClipBudgetPerf;
     declare_points();
     clear_port();
   endfunction
@@ -188,6 +199,19 @@ class wme_cover;
         "aggregate_four_searches",
         "aggregate_then_plain",
         "plain_then_aggregate",
+        // Sample depth
+        "depth_8",
+        "depth_10",
+        "depth10_pair",
+        "depth10_pairing_shared",
+        "depth10_merged",
+        "depth10_aggregate",
+        "depth10_level_cplus",
+        "depth10_frac",
+        "depth_8_then_10",
+        "depth_10_then_8",
+        "clip_low_10",
+        "clip_high_10",
         // Validation and producers
         "reason_size",
         "reason_stride",
@@ -217,6 +241,7 @@ class wme_cover;
         "read_error_current",
         "read_error_source",
         "read_error_descriptor",
+        "read_error_lsb",
         "write_error_record",
         "write_error_completion",
         "resp_slverr",
@@ -303,15 +328,27 @@ class wme_cover;
   function void on_expect(wme_job_result r);
     wme_desc d;
     longint unsigned picture_bytes;
+    longint unsigned lsb_bytes;
     d = r.desc;
     analyse(r);
     if (r.reason != 0) return;
     picture_bytes = longint'((d.height + 3) / 4) * d.stride * 64;
+    lsb_bytes = longint'((d.height + 15) / 16) * d.stride * 64;
+    if (d.depth10) picture_bytes += lsb_bytes;
     add_region(maddr_t'(d.cur_a) << 6, picture_bytes, "current", r.index);
     if (d.pair) add_region(maddr_t'(d.cur_b) << 6, picture_bytes, "current", r.index);
+    if (d.depth10) begin
+      add_region(maddr_t'(lsb_plane(d.cur_a, d.stride, d.height)) << 6, lsb_bytes, "lsb", r.index);
+      if (d.pair)
+        add_region(maddr_t'(lsb_plane(d.cur_b, d.stride, d.height)) << 6, lsb_bytes, "lsb",
+                   r.index);
+    end
     for (int s = 0; s < 4; s++) begin
       if (!d.present(s)) continue;
       add_region(maddr_t'(d.ref_pic[s]) << 6, picture_bytes, "reference", r.index);
+      if (d.depth10)
+        add_region(maddr_t'(lsb_plane(d.ref_pic[s], d.stride, d.height)) << 6, lsb_bytes, "lsb",
+                   r.index);
       add_region(maddr_t'(d.record[s]) << 6, 64 * d.blocks_x() * d.blocks_y(), "record", r.index);
       if (d.spatial_on())
         add_region(maddr_t'(d.spatial[s]) << 6, 64 * d.src_blocks_x * d.src_blocks_y, "source",
@@ -339,6 +376,9 @@ class wme_cover;
       if (last_aggregate == 1 && !r.desc.aggregate) hit("aggregate_then_plain");
       if (last_aggregate == 0 && r.desc.aggregate) hit("plain_then_aggregate");
       last_aggregate = int'(r.desc.aggregate);
+      if (last_depth10 == 0 && r.desc.depth10) hit("depth_8_then_10");
+      if (last_depth10 == 1 && !r.desc.depth10) hit("depth_10_then_8");
+      last_depth10 = int'(r.desc.depth10);
     end
   endfunction
 
@@ -397,6 +437,7 @@ class wme_cover;
       predictors(r);
       ties(r);
       areas(r);
+      clips(r);
     end
     analysed[r.index] = r;
     job_points[r.index].delete();
@@ -431,6 +472,14 @@ class wme_cover;
     mark(d.frac_enable ? "frac_on" : "frac_off");
     mark(d.level_cplus ? "level_cplus" : "level_c");
     if (d.level_cplus && d.blocks_y() % 2 == 1) mark("level_cplus_short_stripe");
+    mark(d.depth10 ? "depth_10" : "depth_8");
+    if (d.depth10) begin
+      if (d.pair) mark("depth10_pair");
+      if (d.merged) mark("depth10_merged");
+      if (d.aggregate) mark("depth10_aggregate");
+      if (d.level_cplus) mark("depth10_level_cplus");
+      if (d.frac_enable) mark("depth10_frac");
+    end
 
     // Window sharing
     shares = shared_windows(d, partner);
@@ -438,6 +487,7 @@ class wme_cover;
       if ((d.present(2) && partner[2] < 0) || (d.present(3) && partner[3] < 0))
         mark("pairing_unshared");
       if (shares >= 1) mark("pairing_shared");
+      if (shares >= 1 && d.depth10) mark("depth10_pairing_shared");
       if (shares == 2) mark("pairing_two_shared");
       if (partner[2] == 1 || partner[3] == 0) mark("pairing_crossed");
     end
@@ -654,6 +704,83 @@ class wme_cover;
     end
   endfunction
 
+  // Filter sum of an even quarter position before its clip, from the model's plane
+  function longint unclipped(wme_plane plane, longint a, longint b);
+    longint x;
+    longint y;
+    longint sum;
+    x = a >>> 2;
+    y = b >>> 2;
+    clip_spent++;
+    if (a[1] == 1'b1 && b[1] == 1'b0) return plane.round_shift(plane.hraw(x, y), plane.shift);
+    sum = 0;
+    if (a[1] == 1'b0) begin
+      for (int k = -3; k <= 4; k++)
+      if (plane.tap_used(k)) sum += longint'(plane.taps[k+3]) * plane.at(x, y + k);
+      return plane.round_shift(sum, plane.shift);
+    end
+    for (int m = -3; m <= 4; m++)
+    if (plane.tap_used(m)) sum += longint'(plane.taps[m+3]) * plane.hraw(x, y + m);
+    return plane.round_shift(sum, 2 * plane.shift);
+  endfunction
+
+  // Clips at 0 and at 1023 among the half samples behind the reported fractional
+  // vectors of a 10-bit job's block records
+  function void clips(wme_job_result r);
+    wme_desc d;
+    wme_plane ref_plane;
+    bit [15:0] qx;
+    bit [15:0] qy;
+    longint a[2];
+    longint b[2];
+    longint raw;
+    int uses;
+    int x0;
+    int y0;
+    bit seen[longint];
+    d = r.desc;
+    if (!d.depth10 || !d.frac_enable) return;
+    for (int s = 0; s < 4; s++) begin
+      if (!d.present(s) || clip_spent >= clip_budget) continue;
+      ref_plane = new();
+      ref_plane.taps = model.taps;
+      ref_plane.shift = model.filter_shift;
+      ref_plane.length = model.filter_length;
+      ref_plane.load(model.mem, d.ref_pic[s], d.stride, d.width, d.height, 1);
+      seen.delete();
+      foreach (r.search[s].rec[block])
+      for (int p = 0; p < 9; p++) begin
+        if (clip_spent >= clip_budget) break;
+        qx = r.search[s].rec[block][32*p+:16];
+        qy = r.search[s].rec[block][32*p+16+:16];
+        if (qx[1:0] == 2'b00 && qy[1:0] == 2'b00) continue;
+        x0 = 16 * (block % r.bw) + PartU[p];
+        y0 = 16 * (block / r.bw) + PartW[p];
+        for (int w = 0; w < PartHeight[p]; w++)
+        for (int u = 0; u < PartWidth[p]; u++) begin
+          a[0] = 4 * (x0 + u) + sext16(qx);
+          b[0] = 4 * (y0 + w) + sext16(qy);
+          uses = 1;
+          if (a[0][0] == 1'b1 || b[0][0] == 1'b1) begin
+            uses = 2;
+            a[1] = a[0] + (a[0][0] ? 1 : 0);
+            b[1] = b[0] + (b[0][0] ? 1 : 0);
+            a[0] = a[0] - (a[0][0] ? 1 : 0);
+            b[0] = b[0] - (b[0][0] ? 1 : 0);
+          end
+          for (int k = 0; k < uses; k++) begin
+            if (a[k][1] == 1'b0 && b[k][1] == 1'b0) continue;
+            if (seen.exists((a[k] << 24) + b[k])) continue;
+            seen[(a[k]<<24)+b[k]] = 1;
+            raw = unclipped(ref_plane, a[k], b[k]);
+            if (raw < 0) mark("clip_low_10");
+            if (raw > 1023) mark("clip_high_10");
+          end
+        end
+      end
+    end
+  endfunction
+
   // Ties: the key of the best candidate against every other candidate of equal cost,
   // for the integer search and both fractional passes of each partition
   function void ties(wme_job_result r);
@@ -677,11 +804,12 @@ class wme_cover;
           refs[s].taps = model.taps;
           refs[s].shift = model.filter_shift;
           refs[s].length = model.filter_length;
-          refs[s].load(model.mem, d.ref_pic[s], d.stride, d.width, d.height);
+          refs[s].load(model.mem, d.ref_pic[s], d.stride, d.width, d.height, d.depth10);
         end
         if (cur[s/2] == null) begin
           cur[s/2] = new();
-          cur[s/2].load(model.mem, s < 2 ? d.cur_a : d.cur_b, d.stride, d.width, d.height);
+          cur[s/2].load(model.mem, s < 2 ? d.cur_a : d.cur_b, d.stride, d.width, d.height,
+                        d.depth10);
         end
         block_ties(r, s, block % bw, block / bw, cur[s/2], refs[s]);
         tie_blocks++;
@@ -1074,6 +1202,12 @@ class wme_cover;
           hit(rsp.r.resp == RespSlvErr ? "resp_slverr" : "resp_decerr");
           if (in_desc_ring(burst.addr)) hit("read_error_descriptor");
           else if (region_kind(burst.addr) != "") hit({"read_error_", region_kind(burst.addr)});
+          foreach (regions[i])
+          if (regions[i].kind == "lsb" && burst.addr >= regions[i].lo && burst.addr <= regions[i].hi)
+          begin
+            hit("read_error_lsb");
+            break;
+          end
         end
         burst.beats++;
         if (burst.beats == 4) reads.delete(k);

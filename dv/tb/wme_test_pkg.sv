@@ -131,7 +131,7 @@ package wme_test_pkg;
       bit [31:0] value;
       int same_cycle;
       env.reset();
-      read_expect(RegId, 32'h574D0101, "ID");
+      read_expect(RegId, 32'h574D0102, "ID");
       read_expect(RegCtrl, 0, "CTRL");
       read_expect(RegStatus, 0, "STATUS");
       read_expect(RegIrqStatus, 0, "IRQ_STATUS");
@@ -192,7 +192,7 @@ package wme_test_pkg;
 
       // Read-only registers ignore writes, W1 bits read as zero, CTRL reserved bits
       env.write_reg(RegId, 0);
-      read_expect(RegId, 32'h574D0101, "ID read only");
+      read_expect(RegId, 32'h574D0102, "ID read only");
       env.write_reg(RegStatus, 32'hF);
       read_expect(RegStatus, 0, "STATUS read only");
       env.write_reg(RegDescCons, 7);
@@ -824,7 +824,7 @@ package wme_test_pkg;
         env.lite.read(RegId, value);
         env.lite.write(RegDescProd, 1);
       join
-      env.check(value == 32'h574D0101, $sformatf("ID read in the first cycle: %h", value));
+      env.check(value == 32'h574D0102, $sformatf("ID read in the first cycle: %h", value));
       read_expect(RegDescProd, 1, "DESC_PROD written in the first cycle");
       read_expect(RegCmplProd, 0, "CMPL_PROD after reset");
       env.write_reg(RegDescBaseLo, env.desc_base[31:0]);
@@ -1200,6 +1200,7 @@ package wme_test_pkg;
       d.width = gop[0].width;
       d.height = gop[0].height;
       d.stride = gop[0].stride;
+      d.depth10 = gop[0].depth10;
       d.pair = 1;
       d.refs_a = refs[0];
       d.refs_b = refs[1];
@@ -1253,7 +1254,7 @@ package wme_test_pkg;
     // Runs the GOP's pair jobs and reports cycles, occupancy and traffic from the
     // record writes and the counters.
     task t_perf(string name, int width, int height, bit low_rung, bit cplus, bit pairing,
-                int jobs_count, int write_ready_pct);
+                int jobs_count, int write_ready_pct, bit depth10 = 0);
       wme_picture gop[9];
       wme_desc jobs[$];
       wme_desc tail;
@@ -1290,7 +1291,7 @@ package wme_test_pkg;
       env.slave.aw_ready_pct = write_ready_pct;
       env.slave.w_ready_pct  = write_ready_pct;
       for (int k = 0; k < 9; k++) begin
-        gop[k] = env.new_picture(width, height);
+        gop[k] = depth10 ? env.new_picture10(width, height) : env.new_picture(width, height);
         env.fill_scene(gop[k], scene, step_x * k, step_y * k);
       end
       for (int j = 0; j < jobs_count; j++)
@@ -1397,6 +1398,7 @@ package wme_test_pkg;
 
       $display("perf: test: %s", name);
       $display("perf: shape: %s", low_rung ? "low" : "top");
+      $display("perf: depth: %0d", depth10 ? 10 : 8);
       $display("perf: level c+: %0d", cplus);
       $display("perf: pairing: %0d", pairing);
       $display("perf: width: %0d", width);
@@ -1424,6 +1426,8 @@ package wme_test_pkg;
     `include "wme_tests_hang.svh"
     `include "wme_tests_filter.svh"
     `include "wme_tests_agg.svh"
+    `include "wme_tests_depth.svh"
+    `include "wme_tests_review.svh"
 
     task run(string name);
       int count;
@@ -1477,6 +1481,8 @@ package wme_test_pkg;
           if (!found) run_hang(name, found);
           if (!found) run_filter(name, found);
           if (!found) run_agg(name, found);
+          if (!found) run_depth(name, found);
+          if (!found) run_review(name, found);
           env.check(found, {"unknown test ", name});
         end
       endcase
