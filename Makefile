@@ -44,8 +44,14 @@ elab:
 	$(ELAB_RUN) $(TOP) $(FILES) $(BUILD)/elab
 
 # Full-size synthesis and timing at the slow corner
+ASAP7_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 synth:
 	$(SYNTH_RUN) $(TOP) $(FILES) syn/wme_top.sdc $(BUILD)/synth
+	python3 syn/area_report.py $(BUILD)/synth/$(TOP).v \
+	  $(foreach name,SIMPLE AO OA INVBUF,$(wildcard $(ASAP7_LIBS)/asap7sc7p5t_$(name)_RVT_SS_nldm_*.lib.gz)) \
+	  $(ASAP7_LIBS)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	  $(foreach macro,fakeregfile_128x64 fakeregfile_32x46 fakeram7_256x32,$(ASAP7_LIBS)/$(macro).lib) \
+	  --prefix u_swm.u_ime_copy u_swm.u_fme_copy | tee $(BUILD)/synth/area.txt
 
 # Layout of each unit at full size (UNIT=wme_cur for one), then the table of all
 UNITS := wme_ctl wme_sched wme_rdma wme_wdma wme_swm wme_cur wme_mvp wme_ime wme_fme wme_bip wme_agg
