@@ -335,6 +335,95 @@ boundary.
      - 79.4% busy
      - 90.5%
 
+Ten-bit samples
+---------------
+
+A job with ``depth10`` set reads every picture as two planes: the MSB plane in the
+tile format of 8-bit pictures and an LSB plane of 16-row tiles behind it, whose
+beat q covers exactly MSB tile row 4 ty + q. From the fills onwards every sample is
+10 bits wide (``wme_pkg::pixel_t``) at both depths. An 8-bit job's samples are the
+bytes zero-extended, so its SADs, filters, averages and records are those of release
+1.1 bit for bit, and no unit on the search path needs to know the depth except fme,
+whose clip depends on it. The depth adds no cycle to a search.
+
+ctl decodes ``depth10`` from word 0 bit 23 into the job table, and no validation rule
+depends on it. sched copies the bit into the job context when the job starts, and
+each stage takes it from the context it already reads: the window stage for fills,
+the block walk for cur commands and the walker for searches. Next-stripe and
+next-job fills are issued from the context of the stripe they fill, so a fill for
+job B sent during job A's last columns carries B's depth. mvp passes the search
+through unchanged.
+
+Window fills
+~~~~~~~~~~~~
+
+A 10-bit fill reads the slot's MSB tiles and then the LSB tiles that cover its rows,
+from the same request generator and without a gap, so an aligned 80-row fill takes
+25 reads in 25 cycles. The command decode computes the first LSB address,
+``L + (first row / 16) * S``, in the same setup steps as the MSB address, with a
+second multiplier. The read tag marks the plane in its former spare bit, so 8-bit
+tags are unchanged. Each LSB beat holds the low bits of four rows of 16 samples. The
+write side puts those four rows at once into four row banks, so LSB beats are taken
+at one a cycle like MSB beats, and rows outside the window are dropped lane by lane.
+
+A slot still completes by counting events. A 10-bit fill expects its MSB beats, its
+LSB beats and every repeated row twice, once per plane, so the slot turns valid only
+with the last of them, whichever plane that is. Edge rows are repeated per plane
+from the beat that carries picture row 0 or H - 1. The edge columns that paint pad
+slots keep both planes, so replication always copies whole samples. An 8-bit fill
+reads no LSB tile, and its MSB beats write the zero-extended byte into both planes,
+which also clears low bits that an earlier 10-bit fill left in the slot.
+
+Both window copies keep their high banks. The low bits sit in two banks per row
+bank, holding words of 32 samples from the even and odd 32-column groups, because a
+19- or 24-column region spans at most two such groups. A slot owns half a word and
+the RAMs have no write mask, so each low bank is two 32-bit arrays. The IME copy's
+64 low arrays (40 x 32) stay flops by the wrapper's rule, while the FME copy's 16
+(160 x 32) take two register files each. Reads keep their two-cycle latency.
+
+Current blocks
+~~~~~~~~~~~~~~
+
+For a 10-bit block cur reads a fifth burst, LSB tile (bx, by) at ``L + by * S + bx``.
+Stage A forms the tile row ``ceil(H/4) + by`` in one add, stage B multiplies it by
+the stride beside the MSB row product, and the issue stage sends the LSB burst after
+the four MSB tiles. Its beats go to a buffer of their own, four 128-bit words per
+slot (4,096 bits, so flops). A 10-bit slot is complete at 20 beats instead of 16,
+whatever the return order. The readout keeps its timing: each row cycle reads the
+MSB row and its LSB word together and joins the samples before the right-edge
+replication, so the replicated value is the whole sample. Rows past the bottom edge
+take their low bits from the clamped source row, which always lies inside LSB tile
+(bx, by).
+
+Search engines
+~~~~~~~~~~~~~~
+
+The SAD array keeps its shape and stages. Each of the 1,024 lanes forms a 10-bit
+absolute difference and the carry-save tree grows by two bits: the 4x4 sums reach
+16 * 1023 in 14 bits, the 8x8 sums 64 * 1023 in 16 bits and the 16x16 SAD 261,888 in
+18 bits, so the widest carry-propagate adds are the 18-bit 16x16 sum and the 20-bit
+cost add, one per stage. A block cost stays below 2^19, which ime asserts at its
+result.
+
+fme's filter sums stay exact. The horizontal and vertical sums take 21 bits with
+sign and the diagonal sums 32 bits with their rounding term. Both kinds of tree are
+built from one partial product per tap bit, so the wider sample widens the 64
+operands but keeps their number and the five compressor levels. The clip belongs to
+the search: fme holds ``search_t.depth10`` with the rest of the search from accept,
+and every window read's tag carries it through the filter. Each row is clipped to
+0..255 or 0..1023 by its own search, even when the next job's first rows follow the
+last rows of a job of the other depth through the pipeline. bip forms
+``(P0 + P1 + 1) >> 1`` with an 11-bit sum, its SAD stays below 2^18 and the bi cost
+below 2^19.
+
+agg's map entries hold the sum of four 18-bit SADs in 20 bits, so a map word of four
+searches is 80 bits and still takes two register files side by side. The 64x32
+sums take 21 bits and the area costs 23. The record keeps every release 1.1 field in
+place and puts bits 22:21 of partition p's cost at 486 + 2p. For example, a 10-bit
+area of white against black has a 64x64 SAD of 4,190,208, and with lambda 4095 and a
+full cost table its cost is 4,320,736, so its bits 22:21 read 2.
+
+
 Units
 -----
 
@@ -424,7 +513,7 @@ SADs, and nine running minima keyed by the ordering key of ``wme_pkg``. A search
 its predictor pass and then its refinement region. The next search's predictor pass
 is issued before the current refinement only when its region is already filled, so
 ime holds two current blocks and two sets of minima. The current blocks are flops,
-not RAM, because the SAD stage reads all 2,048 bits of a block every cycle.
+not RAM, because the SAD stage reads all 2,560 bits of a block every cycle.
 
 The vector cost looks up a per-job table of lambda times the 64 vector-cost entries
 (``wme_lambda_table``), which takes 66 cycles to load. ime keeps two banks of it. When
@@ -575,7 +664,7 @@ whole unit. So every such signal now comes from a register placed near its loads
   entry, and the output stays empty for a cycle after each pop, which costs nothing
   at one result in 64 cycles.
 - The filter rounds and clips its half- and quarter-pel samples a stage earlier and
-  registers the 8-bit values, so the plane rows leave the filter from flops. The
+  registers the samples, so the plane rows leave the filter from flops. The
   pair sums of the pixel filters carry one more bit to hold the rounding term.
 - ``idle_o`` and ``ime_result_ready_o`` are registers. The idle register counts an
   offered ime result as busy, so it is never high while the unit holds or is being
@@ -685,8 +774,8 @@ reads always see the finished left quadrant.
 RAM packing and forwarding
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The four searches of a map bank share one RAM word, 4 x 18 bits, so there are eight
-RAMs of 343 x 72 bits. ``wme_ram_1r1w`` maps each to six 128 x 64 register files, 48 in
+The four searches of a map bank share one RAM word, 4 x 20 bits, so there are eight
+RAMs of 343 x 80 bits. ``wme_ram_1r1w`` maps each to six 128 x 64 register files, 48 in
 all, against 96 with one RAM per search, map and bank. We do not use a write mask.
 Every access reads the whole word, changes its own search's entry and writes the
 whole word back three cycles after the read. A masked write would leave the other
@@ -736,7 +825,7 @@ Closes
 ~~~~~~
 
 The lanes of a quadrant's block 3 give the 32x32 key of each vector, cost and then
-magnitude, y and x as in ``wme_pkg::make_key`` with a 21-bit cost. Two compare stages
+magnitude, y and x as in ``wme_pkg::make_key`` with a 23-bit cost. Two compare stages
 reduce the four lanes and a third keeps the running minimum. The vector cost
 ``(lambda * (COST_TABLE[dx] + COST_TABLE[dy]) + 8) >> 4`` is formed in five stages per
 lane, against the quadrant's own predictor and against the left quadrant's, from the
@@ -750,8 +839,10 @@ four in key order. In the top stripe that is the carried list L, and its head is
 64x32 top result. In the bottom stripe the head is the 64x32 bottom result.
 
 The top stripe of area (a, r) leaves a carried entry for its bottom stripe in a RAM
-of 4 searches x 64 area columns (``Cfg.MaxWidth`` / 64) of 491 bits, 16 register
-files:
+of 4 searches x 64 area columns (``Cfg.MaxWidth`` / 64) of 499 bits, 16 register
+files. A carried cost keeps only the bits it can reach, 22 for a 64x32 cost and 21
+for a 32x32 one, so the entry still fits eight macro columns, where the full 23-bit
+costs would take nine:
 
 .. list-table::
    :header-rows: 1
@@ -830,47 +921,68 @@ Queue and ready
 
 Records leave in close order through a queue of ``Cfg.AreaQueueDepth`` entries, a FIFO
 of one entry fewer and an output register, which keeps ``area_o`` and its valid
-straight from flops. The default depth is 6. Six records of 555 bits are 3,330 bits
-of flops, and eight would be 4,440 bits, past the 4,096 bits that we allow in flops.
+straight from flops. The queue holds compact entries of 503 bits. They leave out what
+is always zero in an area record: the byte offset and top bits of the address, the
+two fraction bits of every integer vector and record bits 511:504. The output
+register's data is expanded back to the full record by wiring alone, and an assertion
+checks that every record survives the round trip. The default depth is 8, so the
+queue is 4,024 bits of flops, just inside the 4,096 bits that we allow in flops.
 
 The stream has no ready, so a record must find a place whenever it reaches the
 queue. A block that will write a record reserves a place with its first beat, and a
 reservation becomes an entry when the record is queued. ime may hold three started
-searches whose passes have not begun, and one more first beat can arrive before
-``ready_o`` falls, so ``ready_o`` is high only while the queued records, the
-reservations and any first beat arriving leave four places free:
+searches whose passes have not begun, and one more closing first beat can arrive
+before ``ready_o`` falls, so ``ready_o`` is high only while the queued records, the
+reservations and any closing first beat arriving leave four places free:
 
 .. code-block:: text
 
    ready = queued + reserved + arriving + 3 + 1 <= AreaQueueDepth
 
-``ready_o`` is a register. It is low in the cycle after one in which the queued
-records, the reservations (with one made in that cycle) and an arriving first beat
-come to more than two. Every first beat counts as arriving, whether its block writes
-a record or not. With the default depth, at most two record closes are in flight
-while ``ready_o`` is high, and the searches that ime started before it fell can bring
-that to six.
+``ready_o`` is a register. Only the first beat of a block that closes an area counts
+as arriving, so passes that close nothing never lower it. The decode that tells a
+closing block from the others already fed the first stage's tag and now also feeds
+the ready register.
 
 A record close holds its place from its first beat until wdma takes the record. The
 record reaches the queue 23 cycles after the block's last beat and, with
-``area_ready_i`` high, is taken from the output register 25 cycles after it. For
-``ready_o`` a close with a pass of L beats therefore counts in the L + 24 cycles from
-the one after its first beat, and ``ready_o`` falls when the first beat of a third
-close arrives within L + 23 cycles of the first beat of the oldest one.
+``area_ready_i`` high, is taken from the output register 25 cycles after it. The four
+searches of an area's last walked block follow each other in the stream, and each
+writes a record. Release 1.1 had six entries, which let only two closes be in flight
+while ``ready_o`` stayed high, so ``ready_o`` fell for passes of 23 beats or fewer.
+The unit testbench measures this in a four-search job of 128 by 64 pixels with
+pairing, in which a pass of L beats starts every L + P cycles for P predictor reads:
 
-The four searches of an area's last walked block follow each other in the stream,
-and each writes a record. With their passes of L beats back to back, the third first
-beat comes 2L cycles after the first, so ``ready_o`` falls for passes of 23 beats or
-fewer. It is then low for 24 - L cycles at the third close and again at the fourth,
-24 cycles in all for passes of 12 beats or fewer. For example a region of ±4 by ±2
-(5 rows of 3 groups, 15 beats) holds ``ready_o`` low for twice 9 cycles, and one of
-±8 by ±2 (5 rows of 5 groups, 25 beats) never lowers it. ime starts no search while
-``ready_o`` is low, and whether the SAD array loses cycles then depends on how many
-started searches ime still holds. The top-level performance tests with aggregation on
-every job (``top_perf_agg_*``) measure any effect on throughput. A depth of 8 would
-keep ``ready_o`` high through all four closes, at the cost in flops given above.
-Assertions check that no record ever finds the queue full and that every record
-close had its place reserved.
+.. list-table::
+   :header-rows: 1
+
+   * - Depth, ready rule
+     - L = 1, P = 1
+     - L = 3, P = 1
+     - L >= 12, P = 1
+     - any L, P = 8
+   * - 6, every first beat
+     - ready low 25 cycles, array held 20
+     - low 30, held 14
+     - low up to 41, held 0
+     - low up to 22, held 0
+   * - 6, closing first beats
+     - low 25, held 20
+     - low 29, held 14
+     - low up to 40, held 0
+     - low up to 21, held 0
+   * - 8, closing first beats
+     - 0, 0
+     - 0, 0
+     - 0, 0
+     - 0, 0
+
+The counts are cycles over the job's 128 passes. With eight entries ``ready_o`` stays
+high through all four closes of an area, even in passes of one beat, and the test
+``unit_agg_q6_s3`` keeps the six-entry configuration running. One case still lowers
+it at depth 8: when the block width leaves a last area of one column (bw % 4 == 1),
+eight closes come within twelve passes. Assertions check that no record ever finds
+the queue full and that every record close had its place reserved.
 
 Abort and idle
 ~~~~~~~~~~~~~~

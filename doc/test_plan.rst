@@ -38,6 +38,15 @@ Two references, flat pictures       bi valid only on list 1, bi cost zero
 Validation                          reasons 1 to 12 in table order, producer layers
 Producer after its consumer         consumer reaches the vector only through the field
 Level C+ with pairing               shared centres per stripe, with and without pairing
+LSB plane example                   the byte and bits of sample (21, 37) of the
+                                    specification's example
+Pictures apart in low bits only     SAD 512 per block at 10 bits and 0 at 8 bits from
+                                    the same memory; 9,728 reference and 5,120 current
+                                    bytes
+10-bit filter example               Hraw 1,039,368, H 1015, diagonal 1007, both clip
+                                    limits, the largest diagonal sum giving 1023
+10-bit bi-prediction                (400 + 403 + 1) >> 1 = 402 against 404
+Area costs 4,320,736 and 2,225,632  cost bits 22 and 21 of the area record
 ==================================  ====================================================
 
 Testbench
@@ -377,6 +386,60 @@ ones expected to hit the row's points; other tests may hit them as well.
        figures with it off
      - none
      - perf_agg_top, perf_agg_small, perf_agg_occupancy, perf_agg_top_nopair
+   * - 10-bit ladder from 10-bit clips at Level C and Level C+, pair jobs with and
+       without shared windows, merged ±96 windows, fractional search on
+     - ``depth_8``, ``depth_10``, ``depth10_pair``, ``depth10_pairing_shared``,
+       ``depth10_merged``, ``depth10_level_cplus``, ``depth10_frac``
+     - depth_ladder, depth_pair, depth_merged
+   * - 8-tap filters driven to both clip limits at 10 bits: taps of 127 on samples of
+       1023, negative and sharpening taps at black and white edges; the test counts
+       the clipped samples from its own filter sums
+     - ``clip_low_10``, ``clip_high_10``
+     - depth_filter_clip, depth_mixed
+   * - 10-bit bi-prediction with odd sums, and flat 10-bit pictures with non-zero low
+       bits, where every candidate ties
+     - none
+     - depth_bipred, depth_flat
+   * - 10-bit widths and heights not a multiple of 16, windows that start inside an LSB
+       tile row and partial LSB tiles at the right and bottom
+     - none
+     - depth_sizes
+   * - Reads per MSB and per LSB tile at the AXI port against the traffic rules, for
+       Level C+ and for pairing, computed by the test; an 8-bit job on 10-bit pictures
+       reads no LSB tile
+     - none
+     - depth_tile_reads, depth_sizes
+   * - 10-bit aggregation with 64x64 costs above 2^21, area cost bits 22:21 checked
+       against the test's own sums
+     - ``depth10_aggregate``
+     - depth_agg_area
+   * - 8-bit and 10-bit jobs back to back in both orders behind one doorbell, with
+       fractional search on and the next job's fills overlapping the previous job's last
+       records
+     - ``depth_8_then_10``, ``depth_10_then_8``
+     - depth_mixed
+   * - Abort with LSB bursts in flight, and SLVERR or DECERR on LSB bursts of references
+       and current pictures only, each followed by a clean 10-bit job
+     - ``read_error_lsb``
+     - depth_abort, depth_lsb_error
+   * - Throughput, occupancy and traffic of the 10-bit ladder, beside the 8-bit figures
+     - none
+     - perf_top10, perf_top_c10, perf_top_nopair10, perf_small10, perf_occupancy10
+   * - Tie-breaks decided by y before x: an inverted checkerboard, where (0, -1) and
+       (-1, 0) tie on cost and magnitude, for block and area records at 8 and 10 bits;
+       the test computes the winning vector itself and checks both the block and the
+       model
+     - none
+     - review_tiebreak, review_tiebreak10
+   * - Cycles per search of a four-search job at the smallest regions with aggregation
+       off, on and off again, at a bound of 1% with the repeat noise below 0.5%
+     - none
+     - review_agg_rate
+   * - Abort after an area row's top stripe is written and before its bottom stripe
+       closes, then a new aggregating job on the same fields, every area record
+       checked
+     - none
+     - review_agg_abort
 
 The measurement tests check their records against the model like every other test
 and print their figures; ``dv/perf/project.py`` projects them to the full ladder and
@@ -417,7 +480,8 @@ reading, and the tests depend on it:
   not passed on. The scoreboard still leaves the records of such a consumer unchecked,
   because its predictors come from records that the model cannot know.
 * Every current block reads four tiles, with tile addresses clamped to the
-  picture, so blocks of the last row reread the last tile row.
+  picture, so blocks of the last row reread the last tile row. A 10-bit block
+  reads its LSB tile as a fifth burst.
 * The predictor bytes lie between the distinct source records a search needs over
   the job and the sum over stripes of the records each stripe needs.
 * The merged flag changes the range limit and the window count of validation;
