@@ -390,7 +390,7 @@ ones expected to hit the row's points; other tests may hit them as well.
        without shared windows, merged ±96 windows, fractional search on
      - ``depth_8``, ``depth_10``, ``depth10_pair``, ``depth10_pairing_shared``,
        ``depth10_merged``, ``depth10_level_cplus``, ``depth10_frac``
-     - depth_ladder, depth_pair, depth_merged
+     - depth_ladder, depth_pair, depth_merged, depth_one_block
    * - 8-tap filters driven to both clip limits at 10 bits: taps of 127 on samples of
        1023, negative and sharpening taps at black and white edges; the test counts
        the clipped samples from its own filter sums

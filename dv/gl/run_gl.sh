@@ -17,6 +17,7 @@ runs=(
   "gl_reset_x|$gl_sim $netlist $out/gl_reset_x dv/gl/reset_x.f tb_wme_reset_x 1"
   "gl_one_block_4|$gl_sim $netlist $out/gl_one_block_4 dv/gl/tb.f tb_wme_top 4 +test=one_block"
   "gl_agg_one_area_220|$gl_sim $netlist $out/gl_agg_one_area_220 dv/gl/tb.f tb_wme_top 220 +test=agg_one_area"
+  "gl_depth_one_block_300|$gl_sim $netlist $out/gl_depth_one_block_300 dv/gl/tb.f tb_wme_top 300 +test=depth_one_block"
   "rtl_macros_one_block_4|$sim dv/gl/macros_rtl.f tb_wme_top 4 - +test=one_block"
 )
 

@@ -1359,9 +1359,24 @@ task t_depth_lsb_error();
   end
 endtask
 
+// The 10-bit twin of one_block, small enough for the gate-level runs
+task t_depth_one_block();
+  wme_desc d;
+  env.bring_up();
+  for (int kind = 0; kind < 3; kind++) begin
+    use_taps(kind);
+    d = depth_job(16, 16, 2 - kind, kind, 1);
+    d.frac_enable = 1;
+    run_one(d);
+  end
+  d = depth_job(16, 16, 1, 1, 2);
+  run_one(d);
+endtask
+
 task run_depth(string name, output bit found);
   found = 1;
   case (name)
+    "depth_one_block": t_depth_one_block();
     "depth_ladder": t_depth_ladder();
     "depth_pair": t_depth_pair();
     "depth_merged": t_depth_merged();
