@@ -11,6 +11,8 @@ row 25 from a measurement after it. Rows 26 to 29 come from a review of the rota
 of row 25 that read the plan only. Each was then worked through the RTL, and the fix
 column says where the RTL already behaved as proposed. Rows A1 to A5 come from the
 review of partition aggregation, which also read the requirements and the plan only.
+Rows B1 to B4 come from the review of 10-bit input, which read the requirements, the
+plan and the specification and design description of release 1.1.
 
 .. list-table::
    :header-rows: 1
@@ -330,3 +332,51 @@ review of partition aggregation, which also read the requirements and the plan o
      - ``top_agg_full_205`` (full search at ±24 by ±12 and ±12 by ±24), ``unit_agg_*``
        (1,225-candidate regions), synthesis of ``wme_agg`` with its RAM bits reported in
        ``syn/layout/README.rst``
+   * - B1
+     - Widening the area cost fields from 21 to 23 bits moved partition 1's cost from
+       bits 309 to 329 to bits 311 to 333 and the valid bits from 477 to 485 to 495 to
+       503, so an 8-bit aggregating job's area record changed and release 1.1 software
+       and tests broke.
+     - medium
+     - Every release 1.1 field stays where it is. Bits 22:21 of area partition p's cost
+       go to bits 486 + 2p + 1 : 486 + 2p, which are zero for every 8-bit job because an
+       8-bit 64x64 cost stays below 2^21.
+     - every ``top_agg_*`` test unchanged, ``top_depth_agg_area_309`` (10-bit white
+       against black, cost bits 22:21 of 1 and 2 checked against the test's own sums),
+       ``model_self_test`` (costs of 4,320,736 and 2,225,632), ``unit_agg_*`` (bits
+       511:486 of every 8-bit record zero)
+   * - B2
+     - A 10-bit job directly followed by an 8-bit job: fme accepts the 8-bit job's first
+       search while the 10-bit job's last pass runs, and a clip taken from a job-level or
+       trailing setting clips 287 to nothing (8-bit edge 0, 0, 255, 255, 255, 255 with
+       the reset filter) or 800 to 255 the other way.
+     - medium
+     - The depth travels with every search from sched. fme takes it with the search's
+       geometry at accept and carries it in every window read's tag through the filter,
+       and the specification makes the clip a property of the search.
+     - ``top_depth_mixed_310`` (six jobs of depths 8, 10, 10, 8, 10, 8 behind one doorbell,
+       each next job's first read ahead of the previous job's last record, clips at both
+       limits at both depths), ``unit_fme_depth_s4`` and ``unit_fme_*`` (searches of both
+       depths back to back at 64 cycles, with the depth taken from the other buffer's
+       search as a planted fault caught), sched's assertions that every search carries
+       its job's depth
+   * - B3
+     - The specification's 19-bit horizontal filter sum wraps at 10 bits: eight taps of
+       127 on samples of 1023 give 1,039,368 (21 bits), which wraps to -9,208 and clips
+       to 0 instead of 1015, and the diagonal sum reaches 1,072,693,248 (31 bits, 32
+       with its rounding term).
+     - low
+     - The specification states the 10-bit widths (21 bits with sign, 31 and 32). fme's
+       trees take one partial product per tap bit, so the operands widen and their
+       number and the five compressor levels stay.
+     - ``unit_fme_*`` (taps of 127 and -128 on flat pictures of 1023 at shifts 9 to 15),
+       ``top_depth_filter_clip_304``, ``model_self_test`` (the example of the
+       specification); layout of fme at 2080 ps not yet run
+   * - B4
+     - Ten-bit 8-pixel words are 80 bits, so the IME copy's 64 one-macro banks become 96
+       to 128 macros, not a quarter more, and the FME copy grows likewise.
+     - low
+     - The low bits sit in banks of their own, 32 samples per 64-bit word, two banks per
+       row bank, and the synthesis report gives both copies' macro count and area.
+     - ``make synth`` (``syn/area_report.py``): IME copy 64 macros and 81,920 bits of
+       low banks in flops, FME copy 80 macros; ``unit_swm_*``; layout of swm not yet run

@@ -50,6 +50,13 @@ Targets and checks not met
   aggregation tests, and 12 mutants. No test was dropped to save time. The coverage
   run still leaves out the performance tests and the 32-burst top-level runs (see the
   test plan).
+- Layout, routed timing and equivalence of release 1.2 have not been run. 10-bit
+  input changed every unit but wdma and rdma. The figures of ``syn/layout`` are those
+  of release 1.1 and no longer describe ctl, sched, mvp, swm, cur, ime, fme, bip and
+  agg, and ``make equiv`` and the gate-level runs of ``make gl`` were not repeated on
+  the new netlists. Full-size synthesis was run (``make synth``): 1,964,080 cells,
+  326,619 registers, 356,694 um2, the clock met with 37 ps to spare by the synthesis
+  tool's estimate.
 - The whole design is timed with routed wires unit by unit only. Each of the ten
   units meets 2080 ps at both corners (``syn/layout``) against port budgets that leave
   100 ps between units for the chip's own wires, which no run has checked. The whole
@@ -69,9 +76,9 @@ Deviations
 ----------
 
 - Three arrays above 4,096 bits are flops, not RAM macros, because every bit is read
-  in parallel each cycle: the IME current-block registers (three blocks, 6,144 bits),
-  the FME half-pel planes (63,072 bits in arrays of at most 2,592 bits) and the
-  window memory's edge columns (5,120 bits in arrays of 640 bits).
+  in parallel each cycle: the IME current-block registers (three blocks, 7,680 bits),
+  the FME half-pel planes (78,840 bits in arrays of at most 3,240 bits) and the
+  window memory's edge columns (6,400 bits in arrays of 800 bits).
 
 Weaknesses
 ----------
@@ -96,25 +103,38 @@ Weaknesses
   nothing large may run beside it: the router and a clock-tree run were each killed
   once for memory with a synthesis or coverage run beside them. ``make equiv
   UNIT=wme_fme`` takes about 24 minutes and 14.4 GB.
-- agg's ready drops when four searches close one area in short passes one after the
-  other. At most two closes may be in flight with the six-entry area queue, and each
-  holds its place from its block's first beat until its record has left, about 24
-  cycles after the last beat. ime then waits before its next search start. The unit
-  testbench measures 85 to 128 such cycles in its dense phase of passes of 6 to 21
-  beats with no predictor reads. The top-level figures with aggregation on match those
-  with it off (``top_perf_agg_*``), but no test measures a job of four searches with
-  regions that small.
+- agg's ready can still drop with the eight-entry area queue in one case: where the
+  block width leaves a last area of one block column (bw % 4 == 1), eight closes come
+  within twelve passes. The unit testbench shows it, and no top-level test measures
+  it. At the smallest regions in other widths the queue keeps ready high, and
+  ``top_review_agg_rate_253`` measures 64.0 cycles per search with aggregation off and
+  on alike.
+- The window memory's low banks of the IME copy are 81,920 bits of flops (64 arrays of
+  40 by 32 bits, below the wrapper's 4,096-bit limit each), 87,078 registers and 43,004
+  um2 of the copy's registers and macros in ``make synth``. Register files would take
+  about 18,000 um2 for them but add 64 macros to the 144 of swm, whose layout was
+  already the hardest to route. The FME copy's low banks use only half the width of
+  their 32 register files, because the wrapper has no write mask.
+- fme grew with 10-bit samples: it has 133,644 registers in ``make synth``, and its
+  planes, lanes and filter trees are about a quarter wider. Its release 1.1 layout
+  (957,000 cells after synthesis) needed 18.6 GB in detailed routing on a machine of
+  23 GB, so a whole-unit layout of the 10-bit fme may not fit, and a layout by its
+  submodules may be needed.
 - agg reports idle while areas wait for the beats of a later stripe, because nothing
   more happens without new beats and an abort clears them. The unit testbench cannot
   see when the last map write or the top stripe's carried-entry write ends, so an idle
   raised a few cycles early there would not be caught.
 - ime's SAD beat is registered, so a beat can be valid in the first cycle of an abort,
   as its result can. agg drops every beat while the abort is high.
-- Neither the model's self-test nor its Python cross-check tells the last two
-  tie-breaks apart (y before x), for block and area records alike.
-- The scoreboard checks that an area record is written once only for writes answered
-  before its job's completion. A duplicate answered later is caught only by the check
-  for pending records at the end of the test. Block records have no such check.
-- The abort and read-error tests with aggregation check area records only through the
-  scoreboard. Nothing checks on its own that area work held in the middle of an area
-  was dropped by the abort.
+- The scoreboard's check for a second write of a record counts writes against the jobs
+  registered for the address. Where two jobs share a record field, a duplicate can be
+  charged to the later job, and a duplicate of one job together with a lost write of
+  the other would cancel out. Tests that queue expected records by hand get no such
+  check.
+- The testbench writes zeros into the tile samples past the right edge of a 10-bit
+  picture's planes, so a design that wrongly read them would often go unnoticed; the
+  8-bit tests of release 1.0 fill them with 0x00 and 0xFF (``cover_stride``), the
+  10-bit tests do not.
+- The 10-bit clip cover points are counted from the testbench's own filter sums behind
+  the reported fractional vectors, because the model does not report clipping.
+
