@@ -63,8 +63,11 @@ module wme_fifo #(
   end
 
 `ifndef SYNTHESIS
+  // With Depth one below a power of two the count's width already holds the bound
+  /* verilator lint_off CMPCONST */
   count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth));
+  /* verilator lint_on CMPCONST */
   push_data_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !$isunknown(push_data_i));
 `endif
