@@ -67,6 +67,11 @@ Targets and checks not met
   ranges above, and not on top-rung Level C jobs (``top_perf_top_c_42``: 83.7% busy,
   72.1 cycles per search, read-port bound 92.8%). Level C pairs three windows in most
   jobs, so the ring rotation leaves only one ring to the next stripe.
+- At 10 bits the top-rung Level C and unpaired jobs are port bound: Level C takes 87.6
+  cycles per search with the array 68.8% busy against a read-port bound of 76.5%
+  (``top_perf_top_c10_314``, 1,027 bytes per search), and unpaired jobs 77.0 cycles at
+  77.0% busy against 85.7% (``top_perf_top_nopair10_315``). Both are below the 90%
+  occupancy target, which the 10-bit ladder workload meets (92.4%).
 - The window memory's slot-reuse check is bounded (20 cycles). PDR proves two of its
   properties (``slot_by_number``, ``pointers_match_shadow``) without a bound, but
   k-induction at depth 2 with yices and with bitwuzla, and PDR on the two reuse

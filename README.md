@@ -5,14 +5,17 @@ Watzmann-ME is a motion estimation block for a data-center transcoding ASIC
 for motion and writes one 64-byte record per 16x16 block and reference, holding the
 best quarter-pel vector and cost of each of nine partitions and the bi-prediction
 cost. On request it also writes one area record per 64x64 area and reference, with
-the 64x64, 64x32, 32x64 and 32x32 results summed from the same 16x16 SADs. Software
+the 64x64, 64x32, 32x64 and 32x32 results summed from the same 16x16 SADs. Each job
+searches 8-bit luma or 10-bit luma stored in two planes, with exact 10-bit costs. Software
 drives it through an AXI4-Lite register port and a descriptor ring in
 memory; all picture, record and ring traffic goes through one AXI4 128-bit master.
 
-This is version 1.1 of the RTL, which adds partition aggregation (unit `wme_agg`) to
-the features of version 1.0. Every test of the suite passes apart from the occupancy
-shapes listed in the known issues. Each of the eleven units passes layout at full size
-(see [Layout and netlists](#layout-and-netlists)).
+This is version 1.2 of the RTL, which adds 10-bit input to the features of version
+1.1. Every test of the suite passes apart from the occupancy shapes listed in the
+known issues. The full design is synthesized at full size, but the layout and
+equivalence of the units that 10-bit input changed have not been run for this
+version, so the layout figures below are those of release 1.1 (see
+[Layout and netlists](#layout-and-netlists) and the known issues).
 
 ```
             +---------------------------------------------------------------+
@@ -57,10 +60,16 @@ RTL, wired into `wme_top` and tested at the top level against the reference mode
   filter of up to eight taps, 112 interpolated samples a cycle and a search every 64
   cycles, from planes sized by partition.
 - Bi-prediction cost, 64-byte records and per-picture cost sums.
+- 10-bit luma, chosen per job: an MSB plane in the 8-bit tile format and an LSB
+  plane of 16-row tiles behind it, read once per stripe like the MSB tiles, 10-bit
+  samples from the window fill to the record, filter sums exact at 10 bits with the
+  clip taken per search, and area costs of 23 bits. An 8-bit job gives the records
+  of version 1.1 bit for bit, and the depth adds no cycle to a search.
 - Partition aggregation, chosen per job: the nine partitions of each 64x64 area
   (64x64, 64x32, 32x64 and 32x32) at integer pel, from the 16x16 SADs of the
   refinement regions, with a carried list of four candidates across the two stripes of
-  an area, written as area records after the block records. It adds no array cycle.
+  an area, written as area records after the block records, with no cycle added per
+  search in the runs below.
 - One AXI4 128-bit master with 64 read bursts in flight (32 by configuration) and an
   AXI4-Lite register port; register header in `sw/wme_regs.h`.
 
@@ -117,10 +126,18 @@ share that the bytes read per search allow at the 13.1 bytes per cycle of
 | Cycles per search with aggregation, top rungs / 960x540 | | 64.0 / 326.0 | `top_perf_agg_top_47`, `top_perf_agg_small_48` |
 | SAD array busy with aggregation | at least 90% | 93.6% | `top_perf_agg_occupancy_49` |
 | Reference bytes with aggregation, Level C+ / pairing | at least 30% / 20% fewer | 32.4% / 26.6% fewer | `top_perf_agg_top_47`, `top_perf_top_c_42`, `top_perf_agg_top_nopair_50` |
+| Ladder load, 10-bit ladder | at most 85% of 480 MHz | 82.2% (394.6 Mcycles/s) | `top_perf_top10_313`, `top_perf_small10_316` |
+| Cycles per search, 10-bit top rungs / 960x540 | | 64.3 / 326.0 | `top_perf_top10_313`, `top_perf_small10_316` |
+| SAD array busy, 10-bit ladder | at least 90% | 92.4% | `top_perf_occupancy10_317` |
+| Reference bytes at 10 bits, Level C+ against Level C | at least 30% fewer | 32.6% fewer | `top_perf_top10_313`, `top_perf_top_c10_314` |
+| Reference bytes at 10 bits, pairing against independent | at least 20% fewer | 26.7% fewer | `top_perf_top10_313`, `top_perf_top_nopair10_315` |
+| Bytes read per search at 10 bits, top rungs (8 bits) | | 747.5 (617.1), 57.1 port cycles | `top_perf_top10_313`, `top_perf_top_41` |
 | Read bandwidth at 300-cycle latency, 64 / 32 bursts | | 13.1 / 6.6 bytes per cycle | `unit_rdma_s1`, `unit_rdma_32_s3` |
 | Job overhead, top rungs at 20 blocks wide | | 2.0 cycles a job (271 before the double-buffered cost table and fills across jobs) | `top_perf_top_41` |
 | Top rungs, Level C: cycles per search, busy, bound | | 72.1, 83.7%, 92.8% | `top_perf_top_c_42` |
 | Top rungs, pairing off: cycles per search, busy | | 64.0, 92.4% | `top_perf_top_nopair_43` |
+| 10-bit top rungs, Level C: cycles per search, busy, bound | | 87.6, 68.8%, 76.5% | `top_perf_top_c10_314` |
+| 10-bit top rungs, pairing off: cycles per search, busy, bound | | 77.0, 77.0%, 85.7% | `top_perf_top_nopair10_315` |
 | Top rungs at 32 bursts: cycles per search, busy | | 103.5, 58.8% | `top_perf_top_32_46` |
 | SAD array busy, one reference at ±48 / ±40 / ±33 by ±24 (bound 79.0%) | at least 90% | 70.8% / 70.8% / 70.9% (missed) | `top_range_p48_61`, `_p40_63`, `_p33_64` |
 | SAD array busy, two references at ±48 / ±40 / ±33 by ±24 (bound 90.5%) | at least 90% | 79.4% / 79.9% / 79.5% (missed) | `top_range_b48_62`, `top_fill_b40_139`, `top_fill_b33_140` |
@@ -128,8 +145,12 @@ share that the bytes read per search allow at the 13.1 bytes per cycle of
 
 The top-rung tests run 720 rows by 320 pixels and the 960x540 test 540 rows by 128
 pixels. Aggregation needs Level C+, so its Level C+ figure is set against the same
-Level C run as without it. Aggregation adds no array cycle, and every figure with it
-on equals the figure with it off.
+Level C run as without it. Every figure with aggregation on equals the figure with it
+off, and at the smallest regions of a four-search job `top_review_agg_rate_253`
+measures 64.0 cycles per search with it off and on. The 10-bit runs use 10-bit
+clips of the same ladder, and the 8-bit figures are those of version 1.1. At 10 bits
+the top rungs read about a quarter more, which still fits the read port on the
+paired Level C+ workload but leaves Level C and unpaired top-rung jobs port bound.
 
 `make coverage` measures 99.4% of the RTL's lines and 98.6% of its branches, and
 every one of the test plan's 146 functional cover points is hit. `make formal` proves
