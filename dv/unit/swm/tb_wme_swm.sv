@@ -6,6 +6,8 @@ module tb_wme_swm;
   localparam int NumPictures = 4;
   localparam int NumRings = 4;
   localparam int MaxCycles = 2000000;
+  localparam int StallCycles = 50000;
+  localparam int MaxFailures = 1000;
   localparam int MaxLatency = 300;
   localparam int ReadDelay = SwmImeLatency + 1;
   localparam int AheadBursts = WmeDefaultCfg.ReadBursts / 2;
@@ -119,6 +121,8 @@ module tb_wme_swm;
   fme_expect_t fme_expects[$];
 
   longint unsigned cycle;
+  longint unsigned progress_cycle;
+  int filled_total;
   int passed;
   int failed;
   int reported;
@@ -265,6 +269,9 @@ module tb_wme_swm;
       failed++;
       if (reported < 20) $error("cycle %0d: %s", cycle, what);
       reported++;
+      // A broken fill fails every later check, and the design's own assertions then
+      // fire each cycle, so we stop instead of running on to the cycle watchdog
+      if (failed >= MaxFailures) $fatal(1, "stopped after %0d failed checks", failed);
     end
   endtask
 
@@ -855,6 +862,20 @@ module tb_wme_swm;
         end
         $fatal(1, "watchdog: no end after %0d cycles", MaxCycles);
       end
+
+      // A fill that never completes stops the run here rather than at MaxCycles
+      begin
+        int total;
+        total = 0;
+        foreach (filled[ring]) total += filled[ring];
+        if ((fill_req_valid && fill_req_ready) || fill_beat_valid || total != filled_total) begin
+          progress_cycle = cycle;
+        end
+        filled_total = total;
+      end
+      if (cycle - progress_cycle > StallCycles) begin
+        $fatal(1, "watchdog: no tile read, beat or filled slot for %0d cycles", StallCycles);
+      end
       check_reads();
       if (fill_req_valid && fill_req_ready) begin
         if (aborting) check(0, "tile read issued during abort");
@@ -1017,6 +1038,8 @@ module tb_wme_swm;
     ime_read_valid = 1'b0;
     fme_read_valid = 1'b0;
     cycle = 0;
+    progress_cycle = 0;
+    filled_total = 0;
     passed = 0;
     failed = 0;
     reported = 0;
