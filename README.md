@@ -166,26 +166,31 @@ only documents.
 
 ## Layout and netlists
 
-`make synth` maps the full-size design to ASAP7 at the slow corner with the
-register-file macros: 1.39 million cells (203,670 registers), 262,750 um2, and the
-2080 ps clock met with 23 ps to spare by the synthesis tool's layout estimate. Of
-that, wme_agg is about 76,000 cells and 64 register files (48 for the quadrant maps,
-16 for the carried entries, 524 kbit of macro capacity for 323 kbit of data).
+`make synth` maps the full-size design of version 1.2 to ASAP7 at the slow corner
+with the register-file macros: 1.96 million cells (326,619 registers), 356,694 um2,
+and the 2080 ps clock met with 37 ps to spare by the synthesis tool's layout
+estimate. It also writes `area.txt`, the registers, macros and area of each unit.
+The window memory has 144 register files: the IME copy 64 for its high banks and
+81,920 bits of low banks in flops (87,078 registers and 43,004 um2 of registers and
+macros), and the FME copy 80 (48 for its high banks, 32 for its low banks; 22,216
+um2). wme_agg keeps its 64 register files (48 for the quadrant maps, 16 for the
+carried entries) and wme_cur its two.
 
-`make pnr` lays out each of the eleven units on its own at full size from one
-configuration and one set of port budgets (`syn/layout`). Every unit routes with
-every net connected, no router DRC fault and positive setup and hold slack at the
-slow and fast corners with extracted wires. The least setup slack is 22.1 ps (cur,
-slow corner) and the least hold slack 1.5 ps (fme, fast corner). The largest unit,
-wme_fme (957,000 cells after synthesis, 1.30 million after layout), passed at the
-third attempt, after its selects and sample averages were reworked for wiring, and
-wme_agg passed at the second, with the macro spacing of wme_swm. For release 1.1,
-agg, ime, wdma and ctl were laid out again, and the other units keep their release
-1.0 layouts. `make equiv` proves each routed netlist equal to its RTL (wme_fme in two
-steps, through its synthesized netlist). The port budgets leave 100 ps between units
-for the wires of the full chip, which no run has checked, so the whole design has
-routed timing unit by unit only. The synthesized full-size netlist passes the
-one-block test and a one-area aggregation test in the simulator (`make gl`), and
-started from unknown state it leaves reset with every control output known. Figures
-per unit are in [syn/layout/README.rst](syn/layout/README.rst) and
+The layout, routed timing and equivalence below are those of release 1.1 and have
+not been run on the RTL of version 1.2, which changed every unit except rdma and wdma
+(see the known issues). For release 1.1, `make pnr` laid out each of the eleven units
+on its own at full size from one configuration and one set of port budgets
+(`syn/layout`). Every unit routed with every net connected, no router DRC fault and
+positive setup and hold slack at the slow and fast corners with extracted wires. The
+least setup slack was 22.1 ps (cur, slow corner) and the least hold slack 1.5 ps
+(fme, fast corner). The largest unit, wme_fme (957,000 cells after synthesis, 1.30
+million after layout), passed at the third attempt, and wme_agg at the second, with
+the macro spacing of wme_swm. `make equiv` proved each routed netlist equal to its
+RTL (wme_fme in two steps, through its synthesized netlist). The port budgets leave
+100 ps between units for the wires of the full chip, which no run has checked. The
+synthesized full-size netlist of release 1.1 passed the one-block test and a
+one-area aggregation test in the simulator (`make gl`), and started from unknown
+state it left reset with every control output known. `make gl` now also runs a
+10-bit one-block test, which has not yet been run on a netlist. Figures per unit are
+in [syn/layout/README.rst](syn/layout/README.rst) and
 [doc/test_plan.rst](doc/test_plan.rst).
