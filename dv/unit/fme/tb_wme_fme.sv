@@ -516,26 +516,42 @@ module tb_wme_fme;
   int row_clips[2][2];
   int dia_clips[2][2];
 
+  // The coverage build runs no action block of a cover property, so the counts come
+  // from a process of their own and the covers stay for the simulator's report
   for (genvar depth = 0; depth < 2; depth++) begin : gen_depth_covers
     searches_of_depth :
     cover property (@(posedge clk) armed && !abort && in_valid && in_ready &&
-        in_data.search.depth10 == 1'(depth)) depth_seen[depth]++;
+        in_data.search.depth10 == 1'(depth));
     row_clip_low :
     cover property (@(posedge clk) armed && u_dut.u_filter.row_write_o &&
-        u_dut.u_filter.stage3_tag_q.depth10 == 1'(depth) && u_dut.u_filter.row_clip_low)
-      row_clips[depth][0]++;
+        u_dut.u_filter.stage3_tag_q.depth10 == 1'(depth) && u_dut.u_filter.row_clip_low);
     row_clip_high :
     cover property (@(posedge clk) armed && u_dut.u_filter.row_write_o &&
-        u_dut.u_filter.stage3_tag_q.depth10 == 1'(depth) && u_dut.u_filter.row_clip_high)
-      row_clips[depth][1]++;
+        u_dut.u_filter.stage3_tag_q.depth10 == 1'(depth) && u_dut.u_filter.row_clip_high);
     diagonal_clip_low :
     cover property (@(posedge clk) armed && u_dut.u_filter.dia_write_o &&
-        u_dut.u_filter.stage5_tag_q.depth10 == 1'(depth) && u_dut.u_filter.dia_clip_low)
-      dia_clips[depth][0]++;
+        u_dut.u_filter.stage5_tag_q.depth10 == 1'(depth) && u_dut.u_filter.dia_clip_low);
     diagonal_clip_high :
     cover property (@(posedge clk) armed && u_dut.u_filter.dia_write_o &&
-        u_dut.u_filter.stage5_tag_q.depth10 == 1'(depth) && u_dut.u_filter.dia_clip_high)
-      dia_clips[depth][1]++;
+        u_dut.u_filter.stage5_tag_q.depth10 == 1'(depth) && u_dut.u_filter.dia_clip_high);
+  end
+
+  always @(posedge clk) begin
+    for (int depth = 0; depth < 2; depth++) begin
+      if (armed && !abort && in_valid && in_ready && in_data.search.depth10 == 1'(depth)) begin
+        depth_seen[depth]++;
+      end
+      if (armed && u_dut.u_filter.row_write_o &&
+          u_dut.u_filter.stage3_tag_q.depth10 == 1'(depth)) begin
+        if (u_dut.u_filter.row_clip_low) row_clips[depth][0]++;
+        if (u_dut.u_filter.row_clip_high) row_clips[depth][1]++;
+      end
+      if (armed && u_dut.u_filter.dia_write_o &&
+          u_dut.u_filter.stage5_tag_q.depth10 == 1'(depth)) begin
+        if (u_dut.u_filter.dia_clip_low) dia_clips[depth][0]++;
+        if (u_dut.u_filter.dia_clip_high) dia_clips[depth][1]++;
+      end
+    end
   end
 
   function automatic void check_covers();
