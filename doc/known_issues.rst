@@ -43,13 +43,21 @@ second attempts at these shapes, and the figures below are the best of them.
 Targets and checks not met
 --------------------------
 
-- ``.ci/run`` took 33 minutes 12 seconds on 8 cores (commit bc49025), over the half
-  hour it aims at (30 minutes 23 seconds at release 1.0). The coverage run is the
-  longest target: its last Verilator build finished after 27 minutes beside the other
-  targets, and its tests after 33. Release 1.1 added 28 tests, among them 20 top-level
-  aggregation tests, and 12 mutants. No test was dropped to save time. The coverage
-  run still leaves out the performance tests and the 32-burst top-level runs (see the
-  test plan).
+- ``.ci/run`` took 60 minutes 9 seconds on 8 cores (commit 470c12e), twice the half
+  hour it aims at (33 minutes 12 seconds at release 1.1). The coverage run is the
+  longest target: its last Verilator build finished after 42 minutes beside the other
+  targets, and its tests after 60. Version 1.2 added 25 tests, among them 13 top-level
+  10-bit tests and five 10-bit performance runs of 390 to 520 CPU seconds each, and the
+  10-bit RTL simulates more slowly (``top_perf_top_41`` took 539 CPU seconds against
+  259 before). No test was dropped to save time. The coverage run still leaves out the
+  performance tests and the 32-burst top-level runs (see the test plan).
+- That ``.ci/run`` failed its coverage target. Five unit tests of fme (``unit_fme_s1``,
+  ``_s2``, ``_s3``, ``_r7`` and ``unit_fme_depth_s4``) passed in the simulator but
+  failed in Verilator, because the counts behind their new depth and clip checks came
+  from the action blocks of cover properties, which Verilator does not run. The
+  commit after it counts them in an always block. ``.ci/run`` has not been run again
+  since; the fme tests were run again on their own in the simulator and in the
+  coverage build.
 - Layout, routed timing and equivalence of release 1.2 have not been run. 10-bit
   input changed every unit but wdma and rdma. The figures of ``syn/layout`` are those
   of release 1.1 and no longer describe ctl, sched, mvp, swm, cur, ime, fme, bip and

@@ -530,30 +530,31 @@ Verilator 5.052 does not count the arm of an ``if`` or ``case`` whose body ends 
 that the tests may well reach. These points are left in the figures, so line and branch
 coverage are reported low rather than high.
 
-Measured by ``make coverage`` in the ``.ci/run`` of commit bc49025, over every test of
-the list that passed, less those left out above:
+Measured by ``make coverage`` in the ``.ci/run`` of commit 470c12e, over every test of
+the list that passed, less those left out above. Five fme unit tests failed in that
+run's Verilator build (see the known issues), so fme's figures leave them out:
 
 =======  =================  =================
 Unit     Line               Branch
 =======  =================  =================
-agg      100.0% (160/160)   98.6% (138/140)
+agg      100.0% (161/161)   98.6% (138/140)
 bip      100.0% (24/24)     100.0% (20/20)
 common   100.0% (21/21)     100.0% (36/36)
 ctl      100.0% (166/166)   99.5% (201/202)
-cur      100.0% (41/41)     100.0% (48/48)
-fme      97.0% (227/234)    97.9% (143/146)
-ime      100.0% (170/170)   94.7% (108/114)
+cur      100.0% (49/49)     100.0% (58/58)
+fme      97.2% (241/248)    97.5% (154/158)
+ime      100.0% (173/173)   94.8% (110/116)
 mvp      100.0% (81/81)     98.9% (174/176)
 rdma     100.0% (14/14)     100.0% (40/40)
 sched    100.0% (121/121)   99.3% (133/134)
-swm      100.0% (116/116)   98.2% (110/112)
+swm      100.0% (135/135)   98.6% (146/148)
 top      100.0% (1/1)       none
 wdma     100.0% (31/31)     100.0% (68/68)
-Total    99.4% (1173/1180)  98.6% (1219/1236)
+Total    99.4% (1218/1225)  98.6% (1278/1296)
 =======  =================  =================
 
-The coverage run of that ``.ci/run`` took 33 minutes on 8 cores alongside the other
-targets under ``make -j``, its last build done after 27 minutes.
+The coverage run of that ``.ci/run`` took 60 minutes on 8 cores alongside the other
+targets under ``make -j``, its last build done after 42 minutes.
 
 Cover points
 ~~~~~~~~~~~~
