@@ -1469,39 +1469,21 @@ package wme_model_pkg;
         for (int s = 0; s < 4; s++) begin
           if (!d.present(s)) continue;
           if (s >= 2 && partner[s] >= 0) continue;
-          r.ref_bytes += tile_bytes(
-              d.width,
-              d.height,
-              cx[s] / 16 - ceil_div(
-                  d.range_x, 16
-              ),
-              bw - 1 + cx[s] / 16 + ceil_div(
-                  d.range_x, 16
-              ),
-              floor_div(
-                  y0 + cy[s] - d.range_y, 4
-              ),
-              floor_div(
-                  y0 + h + cy[s] + d.range_y - 1, 4)
-          );
-          if (d.depth10)
-            r.ref_bytes += tile_bytes(
-                d.width,
-                d.height,
-                cx[s] / 16 - ceil_div(
-                    d.range_x, 16
-                ),
-                bw - 1 + cx[s] / 16 + ceil_div(
-                    d.range_x, 16
-                ),
-                floor_div(
-                    y0 + cy[s] - d.range_y, 16
-                ),
-                floor_div(
-                    y0 + h + cy[s] + d.range_y - 1, 16
-                ),
-                16
-            );
+          begin
+            longint col_lo;
+            longint col_hi;
+            longint row_first;
+            longint row_last;
+            col_lo = cx[s] / 16 - ceil_div(d.range_x, 16);
+            col_hi = bw - 1 + cx[s] / 16 + ceil_div(d.range_x, 16);
+            row_first = y0 + cy[s] - d.range_y;
+            row_last = y0 + h + cy[s] + d.range_y - 1;
+            r.ref_bytes += tile_bytes(d.width, d.height, col_lo, col_hi, floor_div(row_first, 4),
+                                      floor_div(row_last, 4));
+            if (d.depth10)
+              r.ref_bytes += tile_bytes(d.width, d.height, col_lo, col_hi,
+                                        floor_div(row_first, 16), floor_div(row_last, 16), 16);
+          end
         end
 
         // Source records of each search
