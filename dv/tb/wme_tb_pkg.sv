@@ -429,18 +429,23 @@ package wme_tb_pkg;
       return int'(h[7:0]);
     endfunction
 
-    function int value(int x, int y);
+    // Corners of the 8-pixel grid around (x, y), weighted by distance, times 64
+    function int corners(int x, int y);
       int gx;
       int gy;
       int fx;
       int fy;
-      int v;
       gx = x >>> 3;
       gy = y >>> 3;
       fx = x & 7;
       fy = y & 7;
-      v = (hash(gx, gy) * (8 - fx) * (8 - fy) + hash(gx + 1, gy) * fx * (8 - fy) +
-           hash(gx, gy + 1) * (8 - fx) * fy + hash(gx + 1, gy + 1) * fx * fy + 32) >>> 6;
+      return hash(gx, gy) * (8 - fx) * (8 - fy) + hash(gx + 1, gy) * fx * (8 - fy) +
+             hash(gx, gy + 1) * (8 - fx) * fy + hash(gx + 1, gy + 1) * fx * fy;
+    endfunction
+
+    function int value(int x, int y);
+      int v;
+      v = (corners(x, y) + 32) >>> 6;
       if (grain > 0) v = v + (hash(x + 7919, y + 104729) % (2 * grain + 1)) - grain;
       if (v < 0) v = 0;
       if (v > 255) v = 255;
@@ -450,17 +455,8 @@ package wme_tb_pkg;
     // The same scene at 10 bits. The corners are interpolated without rounding away the
     // low bits and the grain is four times as large, so bits 1:0 vary from pixel to pixel.
     function int value10(int x, int y);
-      int gx;
-      int gy;
-      int fx;
-      int fy;
       int v;
-      gx = x >>> 3;
-      gy = y >>> 3;
-      fx = x & 7;
-      fy = y & 7;
-      v = (hash(gx, gy) * (8 - fx) * (8 - fy) + hash(gx + 1, gy) * fx * (8 - fy) +
-           hash(gx, gy + 1) * (8 - fx) * fy + hash(gx + 1, gy + 1) * fx * fy + 8) >>> 4;
+      v = (corners(x, y) + 8) >>> 4;
       v = v + (hash(x + 3571, y + 7907) & 3);
       if (grain > 0) v = v + (hash(x + 7919, y + 104729) % (8 * grain + 1)) - 4 * grain;
       if (v < 0) v = 0;
