@@ -165,8 +165,9 @@ minutes on 8 cores with all targets running at once (`make -j`). Every target
 passed except coverage, where five unit tests of fme failed in Verilator because the
 counts of their new cover points came from cover action blocks, which Verilator does
 not run. The commit after it counts them in a process of its own, and those tests
-were run again in the simulator and in Verilator (see the known issues). The other
-commits after it change only documents.
+were run again in the simulator and in Verilator (see the known issues). Two later
+commits fold repeated code of the model and the testbench scenes without changing
+what they compute, checked on seven tests; the other commits change only documents.
 
 ## Layout and netlists
 
