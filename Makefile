@@ -45,12 +45,12 @@ elab:
 
 # Full-size synthesis and timing at the slow corner
 ASAP7_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+AREA_LIBS = $(foreach name,SIMPLE AO OA INVBUF,$(wildcard $(ASAP7_LIBS)/asap7sc7p5t_$(name)_RVT_SS_nldm_*.lib.gz)) \
+  $(ASAP7_LIBS)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(foreach macro,fakeregfile_128x64 fakeregfile_32x46 fakeram7_256x32,$(ASAP7_LIBS)/$(macro).lib)
 synth:
 	$(SYNTH_RUN) $(TOP) $(FILES) syn/wme_top.sdc $(BUILD)/synth
-	python3 syn/area_report.py $(BUILD)/synth/$(TOP).v \
-	  $(foreach name,SIMPLE AO OA INVBUF,$(wildcard $(ASAP7_LIBS)/asap7sc7p5t_$(name)_RVT_SS_nldm_*.lib.gz)) \
-	  $(ASAP7_LIBS)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-	  $(foreach macro,fakeregfile_128x64 fakeregfile_32x46 fakeram7_256x32,$(ASAP7_LIBS)/$(macro).lib) \
+	python3 syn/area_report.py $(BUILD)/synth/$(TOP).v $(AREA_LIBS) \
 	  --prefix u_swm.u_ime_copy u_swm.u_fme_copy | tee $(BUILD)/synth/area.txt
 
 # Layout of each unit at full size (UNIT=wme_cur for one), then the table of all
@@ -58,6 +58,16 @@ UNITS := wme_ctl wme_sched wme_rdma wme_wdma wme_swm wme_cur wme_mvp wme_ime wme
 pnr:
 	status=0; for unit in $(or $(UNIT),$(UNITS)); do $(PNR_RUN) $$unit $(BUILD)/$$unit || status=1; done; \
 	python3 syn/layout/report.py $(addprefix $(BUILD)/,$(or $(UNIT),$(UNITS))) && exit $$status
+
+# Cells, registers, macros and area of the units that make pnr synthesized on their
+# own (UNIT=wme_swm for one), from their netlists in PNR_BUILD
+.PHONY: unit-area
+unit-area:
+	for unit in $(or $(UNIT),$(UNITS)); do \
+	  python3 syn/area_report.py $(PNR_BUILD)/$$unit/synth/$$unit.v $(AREA_LIBS) \
+	    --prefix u_ime_copy u_fme_copy > $(PNR_BUILD)/$$unit/synth/area.txt || exit 1; \
+	  echo "$$unit:"; cat $(PNR_BUILD)/$$unit/synth/area.txt; \
+	done
 
 # Equivalence of each routed unit with its RTL (UNIT=wme_cur for one, RTL_COMMIT
 # for the RTL of a commit instead of the working tree)

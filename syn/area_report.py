@@ -2,7 +2,8 @@
 """Cells, registers, macros and area of a flat synthesized netlist by unit.
 Usage: area_report.py NETLIST LIBERTY... [--prefix u_swm.u_ime_copy ...]
 Registers and macros keep their hierarchical names and are counted by unit and by
-each prefix; gates without a name are counted as one group of their own."""
+each prefix; gates without a name are counted as one group of their own, and so are
+the registers of the netlist's own module (make unit-area on a unit's netlist)."""
 import argparse
 import collections
 import gzip
@@ -43,8 +44,13 @@ def main():
             cell, name = match.groups()
             if cell not in areas:
                 continue
-            unit = "unnamed gates" if name.startswith("_") else name.split(".")[0]
-            keys = [unit] + [p for p in args.prefix if name.startswith(p + ".")]
+            if name.startswith("_"):
+                unit = "unnamed gates"
+            elif "." in name:
+                unit = name.split(".")[0]
+            else:
+                unit = "registers of the top"
+            keys = [unit] + [p for p in args.prefix if name.startswith(p + ".") and p != unit]
             for key in keys + ["total"]:
                 group = groups[key]
                 group[0] += 1
