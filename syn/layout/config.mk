@@ -72,9 +72,13 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
 # Timing repair aims past zero, because routed wires and the fast corner take
-# back a little of what the estimates gave
+# back a little of what the estimates gave. On the 10-bit fme, whose die is 639 um
+# a side, routed wires from result registers to their ports left it 20.8 ps short
+# of the clock at the slow corner (42.9 ps in all) with a 20 ps margin, so its
+# repair aims 60 ps past zero.
 export HOLD_SLACK_MARGIN = 20
-export SETUP_SLACK_MARGIN = 20
+SETUP_SLACK_MARGIN_wme_fme = 60
+export SETUP_SLACK_MARGIN = $(or $(SETUP_SLACK_MARGIN_$(WME_UNIT)),20)
 
 # The job table alone is 4,212 input bits, so pins go on two layers each way.
 # Pins on every track of M4 broke the spacing rules, so they keep the default
