@@ -379,7 +379,11 @@ bank, holding words of 32 samples from the even and odd 32-column groups, becaus
 19- or 24-column region spans at most two such groups. A slot owns half a word and
 the RAMs have no write mask, so each low bank is two 32-bit arrays. The IME copy's
 64 low arrays (40 x 32) stay flops by the wrapper's rule, while the FME copy's 16
-(160 x 32) take two register files each. Reads keep their two-cycle latency.
+(160 x 32) take two register files each. Reads keep their two-cycle latency. The
+read address reaches the copy late in its cycle, and flop arrays that selected their
+word in that cycle left swm's layout 54.9 ps short of the clock at the slow corner,
+so the flop arrays register the address and select the word in the rotation cycle,
+as a register file does inside.
 
 Current blocks
 ~~~~~~~~~~~~~~

@@ -3,11 +3,16 @@
 // WME_ASAP7_MACROS is defined; everything else is a behavioural array.
 // ShallowMacro puts an array of at most 32 words in 32 x 46 register files
 // rather than 128 x 64 ones.
+// RegisterAddress makes a behavioural array register its read address and select
+// the word after the edge, as the macros do, so that a late address ends at a
+// register and the word select has the next cycle to itself. Its read data then
+// follow a write to the held address until the next read.
 // A read of the address written in the same cycle returns undefined data.
 module wme_ram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 64,
     parameter bit ShallowMacro = 1'b0,
+    parameter bit RegisterAddress = 1'b0,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
@@ -113,8 +118,18 @@ module wme_ram_1r1w #(
       if (write_enable_i) storage_q[write_addr_i] <= write_data_i;
     end
 
-    always_ff @(posedge clk_i) begin
-      if (read_enable_i) read_data_o <= storage_q[read_addr_i];
+    if (RegisterAddress) begin : gen_address_first
+      logic [AddrWidth-1:0] read_addr_q;
+
+      always_ff @(posedge clk_i) begin
+        if (read_enable_i) read_addr_q <= read_addr_i;
+      end
+
+      assign read_data_o = storage_q[read_addr_q];
+    end else begin : gen_data_first
+      always_ff @(posedge clk_i) begin
+        if (read_enable_i) read_data_o <= storage_q[read_addr_i];
+      end
     end
   end
 

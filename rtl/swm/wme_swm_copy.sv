@@ -150,12 +150,15 @@ module wme_swm_copy #(
       );
     end
 
-    // The RAMs have no write mask, so each half word is an array of its own
+    // The RAMs have no write mask, so each half word is an array of its own. The
+    // IME copy's low arrays are flops; their read address is registered and the word
+    // selected in the rotation cycle, as in a macro, since the address arrives late.
     for (genvar low_bank = 0; low_bank < LowBanks; low_bank++) begin : gen_low_bank
       for (genvar half = 0; half < LowHalves; half++) begin : gen_half
         wme_ram_1r1w #(
             .Depth(LowDepth),
-            .Width(LowRowBits)
+            .Width(LowRowBits),
+            .RegisterAddress(1'b1)
         ) u_low (
             .clk_i(clk_i),
             .read_enable_i(read_valid_i),
