@@ -109,7 +109,7 @@ plan and the specification and design description of release 1.1.
      - One carry-propagate add above about 16 bits per stage, carry-save SAD tree, lambda
        times table precomputed per job, pipelined reduction, multiplies in their own
        stage.
-     - ``make synth``: the full design meets 2080 ps at the slow corner with 23 ps to spare by the synthesis tool's layout estimate (release 1.1); ``make pnr``: each of the eleven units meets 2080 ps at both corners with extracted wires (least setup slack 22.1 ps, cur, slow corner)
+     - ``make synth``: the full design meets 2080 ps at the slow corner with 36 ps to spare by the synthesis tool's layout estimate (release 1.2); ``make pnr``: at release 1.2 ten of the eleven units meet 2080 ps at both corners with extracted wires (least setup slack 20.6 ps, fme, slow corner), and swm misses it by 114.8 ps at the slow corner (known issues)
    * - 12
      - Ranges of ±33 to ±48 on one window: the region and the fme lag fill the ring, the
        new slot's fill is exposed and the array is about 29% busy.
@@ -371,7 +371,8 @@ plan and the specification and design description of release 1.1.
        number and the five compressor levels stay.
      - ``unit_fme_*`` (taps of 127 and -128 on flat pictures of 1023 at shifts 9 to 15),
        ``top_depth_filter_clip_304``, ``model_self_test`` (the example of the
-       specification); layout of fme at 2080 ps not yet run
+       specification); ``make pnr UNIT=wme_fme``: the 10-bit fme, laid out whole,
+       meets 2080 ps at both corners (20.6 ps to spare at the slow corner)
    * - B4
      - Ten-bit 8-pixel words are 80 bits, so the IME copy's 64 one-macro banks become 96
        to 128 macros, not a quarter more, and the FME copy grows likewise.
@@ -379,4 +380,6 @@ plan and the specification and design description of release 1.1.
      - The low bits sit in banks of their own, 32 samples per 64-bit word, two banks per
        row bank, and the synthesis report gives both copies' macro count and area.
      - ``make synth`` (``syn/area_report.py``): IME copy 64 macros and 81,920 bits of
-       low banks in flops, FME copy 80 macros; ``unit_swm_*``; layout of swm not yet run
+       low banks in flops, FME copy 80 macros; ``unit_swm_*``; ``make pnr UNIT=wme_swm``: routed with
+       no DRC fault, but 114.8 ps short of 2080 ps at the slow corner on the
+       register files' read address (known issues)

@@ -58,18 +58,31 @@ Targets and checks not met
   commit after it counts them in an always block. ``.ci/run`` has not been run again
   since; the fme tests were run again on their own in the simulator and in the
   coverage build.
-- Layout, routed timing and equivalence of release 1.2 have not been run. 10-bit
-  input changed every unit but wdma and rdma. The figures of ``syn/layout`` are those
-  of release 1.1 and no longer describe ctl, sched, mvp, swm, cur, ime, fme, bip and
-  agg, and ``make equiv`` and the gate-level runs of ``make gl`` were not repeated on
-  the new netlists. Full-size synthesis was run (``make synth``): 1,964,080 cells,
-  326,619 registers, 356,694 um2, the clock met with 37 ps to spare by the synthesis
-  tool's estimate.
-- The whole design is timed with routed wires unit by unit only. Each of the ten
-  units meets 2080 ps at both corners (``syn/layout``) against port budgets that leave
+- ``wme_swm`` misses 2080 ps at the slow corner in layout after two attempts
+  (``make pnr UNIT=wme_swm``, see ``syn/layout``). The best worst slack, -54.9 ps
+  (total -19,981.1 ps), came from the first attempt, on RTL whose IME-copy flop low
+  arrays selected their word in the address cycle. The RTL of this release registers
+  their address instead, which removed those paths and left -114.8 ps (total
+  -2,925.8 ps) on the read address of the high-bank register files: the address
+  arrives 900 ps after the edge by its port budget, takes about 920 ps of address
+  arithmetic and buffers across a die of 144 register files, and the macros' clock
+  arrives 284 ps before that of the reference register. The fast corner and hold
+  are met and the route is clean. Sending ime's read request straight from a
+  register (the 400 ps budget), or taking the address terms a cycle earlier, would
+  remove most of that path; neither is done.
+- ``make equiv UNIT=wme_fme`` gives no answer for the 10-bit fme after two runs. Its
+  first step, the routed netlist against the synthesized one, proves register by
+  register (32 s and 42 s). The second, the synthesized netlist against the RTL,
+  stopped on the checker's memory budget after 239 s (four threads, 18 GB) and 340 s
+  (three threads, 21 GB), with a resident size below 8 GB, which points at the size
+  limit of 2^28 that release 1.1's reference (195,680,854) already came near; a run
+  with a larger limit and the whole machine was not made. So fme's layout is proved
+  against its synthesized netlist only, which is not proved against the RTL (the
+  gate-level runs use the full-size netlist of ``make synth``, not this one).
+- The whole design is timed with routed wires unit by unit only. Ten of the eleven
+  units meet 2080 ps at both corners (``syn/layout``) against port budgets that leave
   100 ps between units for the chip's own wires, which no run has checked. The whole
-  design is timed only by the synthesis tool's estimate (``make synth``), with 91 ps to
-  spare.
+  design is timed only by the synthesis tool's estimate (``make synth``).
 - The 90% occupancy target is met on the ladder workload (``top_perf_occupancy_45``,
   93.6%) and on top-rung Level C+ and unpaired jobs, but not on the wide single-window
   ranges above, and not on top-rung Level C jobs (``top_perf_top_c_42``: 83.7% busy,
@@ -111,11 +124,12 @@ Weaknesses
   two lists name the same reference uses two windows.
 - wdma keeps at most 16 write bursts waiting for their responses, one record every
   19 cycles at 300 cycles of response latency.
-- A plain ``make pnr`` also lays out ``wme_fme``, which took 18.6 GB of memory in
-  detailed routing and about 45 minutes on seven cores. The machine has 23 GB, so
-  nothing large may run beside it: the router and a clock-tree run were each killed
-  once for memory with a synthesis or coverage run beside them. ``make equiv
-  UNIT=wme_fme`` takes about 24 minutes and 14.4 GB.
+- A plain ``make pnr`` also lays out ``wme_fme``, which took 22.6 GB of memory in
+  detailed routing and 79 minutes of flow steps on four cores. The machine has 23.5
+  GB, so nothing large may run beside it: in release 1.1 the router and a clock-tree
+  run were each killed once for memory with a synthesis or coverage run beside them.
+  ``make equiv UNIT=wme_fme`` took about 24 minutes and 14.4 GB in release 1.1. The
+  flow's results of fme fill about 35 GB of disk.
 - agg's ready can still drop with the eight-entry area queue in one case: where the
   block width leaves a last area of one block column (bw % 4 == 1), eight closes come
   within twelve passes. The unit testbench shows it, and no top-level test measures
@@ -123,16 +137,15 @@ Weaknesses
   ``top_review_agg_rate_253`` measures 64.0 cycles per search with aggregation off and
   on alike.
 - The window memory's low banks of the IME copy are 81,920 bits of flops (64 arrays of
-  40 by 32 bits, below the wrapper's 4,096-bit limit each), 87,078 registers and 43,004
+  40 by 32 bits, below the wrapper's 4,096-bit limit each), 85,192 registers and 42,454
   um2 of the copy's registers and macros in ``make synth``. Register files would take
-  about 18,000 um2 for them but add 64 macros to the 144 of swm, whose layout was
-  already the hardest to route. The FME copy's low banks use only half the width of
+  about 18,000 um2 for them but add 64 macros to the 144 of swm, whose layout is
+  already the hardest to route and misses the clock. The FME copy's low banks use only half the width of
   their 32 register files, because the wrapper has no write mask.
-- fme grew with 10-bit samples: it has 133,644 registers in ``make synth``, and its
-  planes, lanes and filter trees are about a quarter wider. Its release 1.1 layout
-  (957,000 cells after synthesis) needed 18.6 GB in detailed routing on a machine of
-  23 GB, so a whole-unit layout of the 10-bit fme may not fit, and a layout by its
-  submodules may be needed.
+- fme grew with 10-bit samples to 1.16 million cells after synthesis (134,583
+  registers). Its whole-unit layout peaks at 22.6 GB in detailed routing on four
+  cores and 22.8 GB on six, on a machine of 23.5 GB, so any growth of fme would need a
+  layout by submodules, and nothing may run beside its routing.
 - agg reports idle while areas wait for the beats of a later stripe, because nothing
   more happens without new beats and an abort clears them. The unit testbench cannot
   see when the last map write or the top stripe's carried-entry write ends, so an idle

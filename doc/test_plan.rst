@@ -640,6 +640,9 @@ gl_reset_x                  reset from unknown state over the netlist: every con
 rtl_reset_x                 the same over the RTL (also ``top_reset_from_x_1`` in the list)
 rtl_macros_one_block_4      one_block test over the RTL with the macros in place of the
                             behavioural arrays, as synthesis builds it
+gl_agg_one_area_220         agg_one_area test at seed 220 over the netlist, against the model
+gl_depth_one_block_300      depth_one_block test (a 10-bit job) at seed 300 over the netlist,
+                            against the model
 ==========================  ==============================================================
 
 The control outputs are the master port's AWVALID, WVALID, ARVALID, BREADY and RREADY,
@@ -651,10 +654,12 @@ and x on an enable or an enabled address spoils the read data or the whole memor
 a netlist that relies on either shows it.
 
 Measured by ``make gl`` on the netlist of ``make synth`` from the RTL of this release
-(1,298,492 cells, 180,158 of them registers): all four runs pass. gl_one_block_4
-passed all 262 checks in 47 s of wall time with a peak of 2.7 GB, gl_reset_x passed in
-7 s with 1.6 GB, and rtl_reset_x and rtl_macros_one_block_4 passed. The netlists of
-earlier RTL passed them as well.
+(1,955,748 cells, 324,733 of them registers): all six runs pass. gl_one_block_4 passed
+all 262 checks in 53 s of wall time with a peak of 3.9 GB, gl_agg_one_area_220 all 663
+in 30 s, gl_depth_one_block_300 all 290 in 51 s with 3.9 GB, gl_reset_x passed in 8 s
+with 2.6 GB, and rtl_reset_x and rtl_macros_one_block_4 passed. The netlist of the
+commit before the window memory's flop arrays registered their read address passed
+all six as well, and the netlists of earlier releases passed the runs they had.
 rtl_macros_one_block_4 failed at first. The record queue of wdma has eight entries
 but enough bits for the register-file macros, and the RAM wrappers took the macro's
 7-bit address from bits 6 to 0 of a 3-bit address, so the simulation wrote and read x
@@ -664,34 +669,40 @@ rtl_macros_one_block_4 passes all 262 checks. A copy of the netlist with
 ``irq_o`` driven from a register without reset failed gl_reset_x, which shows that the
 check sees an unknown output.
 
-Measured by ``make equiv`` on the routed netlists of ``make pnr``. In every unit the
-synthesized netlist was rebuilt byte for byte from the RTL named in the check.
+Measured by ``make equiv`` on the routed netlists of ``make pnr`` of release 1.2. In
+every unit the synthesized netlist was rebuilt byte for byte from the RTL named in the
+check: the RTL of 6e63809 for the units laid out from it, and that of 4a344de for
+wme_swm, wme_fme, and again for wme_cur, wme_agg and wme_wdma, whose netlists the
+wrapper parameter of 4a344de leaves as they were.
 
 =========  ===========  ================
 Unit       Result       Checker time
 =========  ===========  ================
-wme_rdma   proved       8 s
-wme_wdma   proved       9 s
-wme_cur    proved       13 s
-wme_swm    proved       47 s
-wme_sched  proved       53 s
-wme_ime    proved       75 s
-wme_ctl    proved       94 s
-wme_bip    proved       110 s
-wme_mvp    proved       113 s
-wme_fme    proved       23 s and 1116 s
+wme_rdma   proved       6 s
+wme_wdma   proved       6 s (4 s on 4a344de)
+wme_cur    proved       16 s (14 s on 4a344de)
+wme_ctl    proved       21 s
+wme_sched  proved       22 s
+wme_bip    proved       23 s
+wme_mvp    proved       36 s
+wme_agg    proved       59 s (46 s on 4a344de)
+wme_ime    proved       103 s
+wme_swm    proved       722 s
+wme_fme    inconclusive 32 s and 239 s; 42 s and 340 s
 =========  ===========  ================
 
-These are the routed netlists of the RTL of this release. The nine smaller units were
-checked on a machine busy with a layout run, with one thread and a 3 GB budget
-(wme_swm and wme_ime: two threads, 5 GB). wme_fme is checked in two steps: its routed
-netlist against the synthesized one, register by register (23 s), and the synthesized
-netlist against the RTL (1116 s), with four threads, an 18 GB budget and a size
-limit of 2^28. Its reference is 195,680,854 in the checker's measure of size, above
-the default limit of 2^27, and the whole check took 23.5 minutes with a peak of
-14.4 GB. The references of earlier fme RTL were larger (346,782,968 at 64c9807,
-where a limit of 2^30 ran out of 16 GB), because their plane reads could pass the end
-of a plane.
+These are the routed netlists of the RTL of this release, wme_swm's from its second
+layout, which misses the clock. The ten smaller units were checked with the script's
+defaults of two threads and a 10 GB budget, most of them beside a layout run. wme_swm
+took 722 s against 47 s in release 1.1, most of it in the search over the 81,920 flops
+of its low arrays. wme_fme is checked in two steps: its routed netlist against the
+synthesized one, register by register, and the synthesized netlist against the RTL,
+with a size limit of 2^28. The first step proved in both runs. The second gave no
+answer in both: the checker stopped on its memory budget after 239 s (four threads,
+18 GB) and after 340 s (three threads, 21 GB), while its resident size stayed below
+8 GB, so the limit that ran out is probably the size limit, which the 10-bit
+reference would exceed; that was not confirmed. In release 1.1 the same check proved
+in 23.5 minutes with a peak of 14.4 GB. The known issues list the miss.
 
 Each run also synthesizes the unit again, which takes from a few seconds to about
 six minutes for wme_fme.

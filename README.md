@@ -10,11 +10,13 @@ searches 8-bit luma or 10-bit luma stored in two planes, with exact 10-bit costs
 drives it through an AXI4-Lite register port and a descriptor ring in
 memory; all picture, record and ring traffic goes through one AXI4 128-bit master.
 
-This is version 1.2 of the RTL, which adds 10-bit input to the features of version
-1.1. Every test of the suite passes apart from the occupancy shapes listed in the
-known issues. The full design is synthesized at full size, but the layout and
-equivalence of the units that 10-bit input changed have not been run for this
-version, so the layout figures below are those of release 1.1 (see
+This is release 1.2, which adds 10-bit input to the features of release 1.1. Every
+test of the suite passes apart from the occupancy shapes listed in the known issues.
+Every unit was laid out again; ten of the eleven meet the 480 MHz clock at both
+corners, and the window memory (wme_swm) misses it at the slow corner by 114.8 ps
+after two attempts. Ten routed units were proved equal to their RTL; for wme_fme the
+routed netlist was proved equal to its synthesized netlist, but the check of that
+against the RTL gave no answer in two runs (see
 [Layout and netlists](#layout-and-netlists) and the known issues).
 
 ```
@@ -103,8 +105,10 @@ one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its tes
 Under `make -j` the targets share the cores. `FILTER='regex'` picks tests by name.
 
 Sign-off runs outside CI: `make synth` (full-size synthesis), `make pnr` (layout of
-every unit, `UNIT=wme_cur` for one), `make equiv UNIT=...` (routed netlist against
-the RTL) and `make gl NETLIST=...` (gate-level runs of the synthesized netlist). The
+every unit, `UNIT=wme_cur` for one), `make unit-area` (cells, registers, macros and
+area of the units that `make pnr` synthesized), `make equiv UNIT=...` (routed netlist
+against the RTL) and `make gl NETLIST=...` (gate-level runs of the synthesized
+netlist). The
 tools used for each step are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -171,31 +175,38 @@ what they compute, checked on seven tests; the other commits change only documen
 
 ## Layout and netlists
 
-`make synth` maps the full-size design of version 1.2 to ASAP7 at the slow corner
-with the register-file macros: 1.96 million cells (326,619 registers), 356,694 um2,
-and the 2080 ps clock met with 37 ps to spare by the synthesis tool's layout
+`make synth` maps the full-size design of release 1.2 to ASAP7 at the slow corner
+with the register-file macros: 1.96 million cells (324,733 registers), 355,153 um2,
+and the 2080 ps clock met with 36 ps to spare by the synthesis tool's layout
 estimate. It also writes `area.txt`, the registers, macros and area of each unit.
 The window memory has 144 register files: the IME copy 64 for its high banks and
-81,920 bits of low banks in flops (87,078 registers and 43,004 um2 of registers and
+81,920 bits of low banks in flops (85,192 registers and 42,454 um2 of registers and
 macros), and the FME copy 80 (48 for its high banks, 32 for its low banks; 22,216
 um2). wme_agg keeps its 64 register files (48 for the quadrant maps, 16 for the
-carried entries) and wme_cur its two.
+carried entries) and wme_cur its two. `make unit-area` gives the same split for the
+netlists that `make pnr` synthesizes unit by unit: wme_fme 1,160,363 cells (134,583
+registers, 161,058 um2, no macro), wme_swm 439,628 cells (144 macros, 101,810 um2),
+wme_agg 82,779 cells (64 macros, 30,470 um2) and wme_cur 33,748 cells (2 macros,
+5,520 um2).
 
-The layout, routed timing and equivalence below are those of release 1.1 and have
-not been run on the RTL of version 1.2, which changed every unit except rdma and wdma
-(see the known issues). For release 1.1, `make pnr` laid out each of the eleven units
-on its own at full size from one configuration and one set of port budgets
-(`syn/layout`). Every unit routed with every net connected, no router DRC fault and
-positive setup and hold slack at the slow and fast corners with extracted wires. The
-least setup slack was 22.1 ps (cur, slow corner) and the least hold slack 1.5 ps
-(fme, fast corner). The largest unit, wme_fme (957,000 cells after synthesis, 1.30
-million after layout), passed at the third attempt, and wme_agg at the second, with
-the macro spacing of wme_swm. `make equiv` proved each routed netlist equal to its
-RTL (wme_fme in two steps, through its synthesized netlist). The port budgets leave
-100 ps between units for the wires of the full chip, which no run has checked. The
-synthesized full-size netlist of release 1.1 passed the one-block test and a
-one-area aggregation test in the simulator (`make gl`), and started from unknown
-state it left reset with every control output known. `make gl` now also runs a
-10-bit one-block test, which has not yet been run on a netlist. Figures per unit are
-in [syn/layout/README.rst](syn/layout/README.rst) and
+`make pnr` laid out each of the eleven units of release 1.2 on its own at full size
+from one configuration and one set of port budgets (`syn/layout`). Every unit routed
+with every net connected and no router DRC fault. Ten units have positive setup and
+hold slack at the slow and fast corners with extracted wires; the least setup slack
+is 20.6 ps (fme, slow corner) and the least hold slack 0.3 ps (cur, fast corner).
+wme_fme (1.16 million cells after synthesis, 1.58 million after layout) was laid out
+whole, at the second attempt, with a peak of 22.6 GB in detailed routing; no layout
+by submodules was needed. wme_swm (643,000 cells, 144 register files) misses setup at
+the slow corner by 114.8 ps at its second attempt, on the read address of its
+register files (the first, on RTL before its flop arrays registered their address,
+missed by 54.9 ps). `make equiv` proved the routed netlists of ten units equal to the RTL
+of this release. wme_fme is checked in two steps: its routed netlist was proved equal
+to its synthesized netlist, but the check of the synthesized netlist against the RTL
+ran out of the checker's budget in two runs, so fme's layout is not yet proved
+against its RTL. The port budgets
+leave 100 ps between units for the wires of the full chip, which no run has checked.
+`make gl` runs the full-size netlist of `make synth` in the simulator: the one-block
+test, a one-area aggregation test and a 10-bit one-block test pass on it against the
+model, and started from unknown state it leaves reset with every control output
+known. Figures per unit are in [syn/layout/README.rst](syn/layout/README.rst) and
 [doc/test_plan.rst](doc/test_plan.rst).
