@@ -43,21 +43,17 @@ second attempts at these shapes, and the figures below are the best of them.
 Targets and checks not met
 --------------------------
 
-- ``.ci/run`` took 60 minutes 9 seconds on 8 cores (commit 470c12e), twice the half
-  hour it aims at (33 minutes 12 seconds at release 1.1). The coverage run is the
-  longest target: its last Verilator build finished after 42 minutes beside the other
-  targets, and its tests after 60. Version 1.2 added 25 tests, among them 13 top-level
-  10-bit tests and five 10-bit performance runs of 390 to 520 CPU seconds each, and the
-  10-bit RTL simulates more slowly (``top_perf_top_41`` took 539 CPU seconds against
-  259 before). No test was dropped to save time. The coverage run still leaves out the
-  performance tests and the 32-burst top-level runs (see the test plan).
-- That ``.ci/run`` failed its coverage target. Five unit tests of fme (``unit_fme_s1``,
-  ``_s2``, ``_s3``, ``_r7`` and ``unit_fme_depth_s4``) passed in the simulator but
-  failed in Verilator, because the counts behind their new depth and clip checks came
-  from the action blocks of cover properties, which Verilator does not run. The
-  commit after it counts them in an always block. ``.ci/run`` has not been run again
-  since; the fme tests were run again on their own in the simulator and in the
-  coverage build.
+- ``.ci/run`` took 81 minutes 33 seconds on 8 cores (commit 816a056), more than twice the half
+  hour it aims at (33 minutes 12 seconds at release 1.1, 60 minutes 9 seconds at the
+  first run of version 1.2). The test and coverage targets are the longest: each runs
+  its 232 tests (the coverage run less the performance and 32-burst tests) beside the
+  other targets. Version 1.2 added 25 tests, among them 13 top-level 10-bit tests and
+  five 10-bit performance runs of 390 to 520 CPU seconds each. No test was dropped to
+  save time. The coverage run still leaves out the performance tests and the 32-burst
+  top-level runs (see the test plan).
+- No mutant row covers the read-address register that the window memory's flop arrays
+  gained last (``RegisterAddress`` of the 1R1W wrapper); the swm unit tests and the
+  top-level tests run through it.
 - ``wme_swm`` misses 2080 ps at the slow corner in layout after two attempts
   (``make pnr UNIT=wme_swm``, see ``syn/layout``). The best worst slack, -54.9 ps
   (total -19,981.1 ps), came from the first attempt, on RTL whose IME-copy flop low

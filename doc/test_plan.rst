@@ -530,16 +530,15 @@ Verilator 5.052 does not count the arm of an ``if`` or ``case`` whose body ends 
 that the tests may well reach. These points are left in the figures, so line and branch
 coverage are reported low rather than high.
 
-Measured by ``make coverage`` in the ``.ci/run`` of commit 470c12e, over every test of
-the list that passed, less those left out above. Five fme unit tests failed in that
-run's Verilator build (see the known issues), so fme's figures leave them out:
+Measured by ``make coverage`` in the ``.ci/run`` of commit 816a056, over every test of
+the list that passed, less those left out above:
 
 =======  =================  =================
 Unit     Line               Branch
 =======  =================  =================
 agg      100.0% (161/161)   98.6% (138/140)
 bip      100.0% (24/24)     100.0% (20/20)
-common   100.0% (21/21)     100.0% (36/36)
+common   100.0% (22/22)     100.0% (38/38)
 ctl      100.0% (166/166)   99.5% (201/202)
 cur      100.0% (49/49)     100.0% (58/58)
 fme      97.2% (241/248)    97.5% (154/158)
@@ -550,11 +549,11 @@ sched    100.0% (121/121)   99.3% (133/134)
 swm      100.0% (135/135)   98.6% (146/148)
 top      100.0% (1/1)       none
 wdma     100.0% (31/31)     100.0% (68/68)
-Total    99.4% (1218/1225)  98.6% (1278/1296)
+Total    99.4% (1219/1226)  98.6% (1280/1298)
 =======  =================  =================
 
-The coverage run of that ``.ci/run`` took 60 minutes on 8 cores alongside the other
-targets under ``make -j``, its last build done after 42 minutes.
+The coverage run of that ``.ci/run`` took 81 minutes on 8 cores alongside the other
+targets under ``make -j``, its last build done after 61 minutes.
 
 Cover points
 ~~~~~~~~~~~~

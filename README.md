@@ -156,22 +156,18 @@ clips of the same ladder, and the 8-bit figures are those of version 1.1. At 10 
 the top rungs read about a quarter more, which still fits the read port on the
 paired Level C+ workload but leaves Level C and unpaired top-rung jobs port bound.
 
-`make coverage` measures 99.4% of the RTL's lines (1,218 of 1,225) and 98.6% of its
-branches (1,278 of 1,296), and every one of the test plan's 159 functional cover
-points is hit. `make formal` proves the read engine's burst tracking and the bounded
+`make coverage` measures 99.4% of the RTL's lines (1,219 of 1,226) and 98.6% of its
+branches (1,280 of 1,298), and every one of the test plan's 159 functional cover points is hit.
+`make formal` proves the read engine's burst tracking and the bounded
 wait of each read client by k-induction at depth 4, proves that agg writes exactly
 one record per closed area and search by k-induction at depth 2 (pictures of up to 5
 by 5 blocks), and checks the window memory's slot reuse for 20 cycles (cover at
 depth 14). Of the 54 mutants of `dv/mutants`, 49 are killed by their tests, three are
 proved equivalent by eqy on every run and two are waived. These figures are from
-`.ci/run` on a fresh clone of commit 470c12e with an empty HOME, which took 60
-minutes on 8 cores with all targets running at once (`make -j`). Every target
-passed except coverage, where five unit tests of fme failed in Verilator because the
-counts of their new cover points came from cover action blocks, which Verilator does
-not run. The commit after it counts them in a process of its own, and those tests
-were run again in the simulator and in Verilator (see the known issues). Two later
-commits fold repeated code of the model and the testbench scenes without changing
-what they compute, checked on seven tests; the other commits change only documents.
+`.ci/run` on a fresh clone of commit 816a056 with an empty HOME, which passed every
+target (225 tests passed and none failed, with the 7 known occupancy shapes reported)
+and took 81 minutes 33 seconds on 8 cores with all targets running at once
+(`make -j`); the commits after it change only documents.
 
 ## Layout and netlists
 
