@@ -136,12 +136,12 @@ Weaknesses
   40 by 32 bits, below the wrapper's 4,096-bit limit each), 85,192 registers and 42,454
   um2 of the copy's registers and macros in ``make synth``. Register files would take
   about 18,000 um2 for them but add 64 macros to the 144 of swm, whose layout is
-  already the hardest to route and misses the clock. The FME copy's low banks use only half the width of
-  their 32 register files, because the wrapper has no write mask.
+  already the hardest to route and misses the clock. The FME copy's low banks use
+  only half the width of their 32 register files, because the wrapper has no write mask.
 - fme grew with 10-bit samples to 1.16 million cells after synthesis (134,583
-  registers). Its whole-unit layout peaks at 22.6 GB in detailed routing on four
-  cores and 22.8 GB on six, on a machine of 23.5 GB, so any growth of fme would need a
-  layout by submodules, and nothing may run beside its routing.
+  registers). With the router's peak of 22.6 GB on four cores (22.8 GB on six, see
+  the entry on ``make pnr`` above), any further growth of fme would need a layout by
+  its submodules.
 - agg reports idle while areas wait for the beats of a later stripe, because nothing
   more happens without new beats and an abort clears them. The unit testbench cannot
   see when the last map write or the top stripe's carried-entry write ends, so an idle
