@@ -42,7 +42,7 @@ explained in [doc/architecture.rst](doc/architecture.rst). Everything below is i
 RTL, wired into `wme_top` and tested at the top level against the reference model;
 [doc/known_issues.rst](doc/known_issues.rst) lists what is not done.
 
-- Descriptor ring of picture jobs with validation (twelve reason codes), producer
+- Descriptor ring of picture jobs with validation (fourteen reason codes), producer
   offsets between jobs, written-row watermarks, completions in ring order with a
   software read index, faults, abort and a level interrupt.
 - Four-rung ladders: layers started lowest first, spatial predictors scaled from the
