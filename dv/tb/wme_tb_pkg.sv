@@ -116,6 +116,8 @@ package wme_tb_pkg;
     int w_ready_pct;
     int b_delay_max;
     bit w_stall;
+    // Whole bursts, oldest first, for runs that must repeat cycle for cycle
+    bit read_in_order;
     int read_bursts;
     wme_range read_errors[$];
     wme_range write_errors[$];
@@ -274,7 +276,7 @@ package wme_tb_pkg;
         nxt.r_valid = 0;
         foreach (reads[i]) if (reads[i].due <= now) ready.push_back(i);
         if (ready.size() > 0) begin
-          r_sel = ready[$urandom_range(0, ready.size()-1)];
+          r_sel = read_in_order ? ready[0] : ready[$urandom_range(0, ready.size()-1)];
           rb = reads[r_sel];
           nxt.r_valid = 1;
           nxt.r.id = rb.id[wme_pkg::MaxIdWidth-1:0];
