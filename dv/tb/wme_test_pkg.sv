@@ -1428,6 +1428,7 @@ package wme_test_pkg;
     `include "wme_tests_agg.svh"
     `include "wme_tests_depth.svh"
     `include "wme_tests_review.svh"
+    `include "wme_tests_signoff.svh"
 
     task run(string name);
       int count;
@@ -1483,6 +1484,7 @@ package wme_test_pkg;
           if (!found) run_agg(name, found);
           if (!found) run_depth(name, found);
           if (!found) run_review(name, found);
+          if (!found) run_signoff(name, found);
           env.check(found, {"unknown test ", name});
         end
       endcase
