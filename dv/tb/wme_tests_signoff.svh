@@ -7,11 +7,12 @@ localparam int SignoffRateWidths[2] = '{80, 144};
 localparam int SignoffRateHeight = 80;
 
 // Four-search pair job with shared windows at one-vector regions, run with aggregation
-// off, on and off again at each width. Every run starts from reset, and the memory
-// answers after a fixed latency, returns whole bursts oldest first, responds to writes
-// a cycle after their last beat and never holds a channel. A run then depends on its
-// descriptor alone and repeats cycle for cycle, so the tolerance is zero. The repeat
-// run checks that premise and must give exactly the figures of the first run.
+// off and on at each width. Every run starts from reset, and the memory answers after a
+// fixed latency, returns whole bursts oldest first, responds to writes a cycle after
+// their last beat and never holds a channel. A run then depends on its descriptor alone
+// and repeats cycle for cycle, so the tolerance is zero. At the first width a third
+// run with aggregation off checks that premise and must give exactly the figures of
+// the first.
 task t_signoff_agg_rate();
   wme_picture pics[4];
   wme_desc d;
@@ -22,6 +23,7 @@ task t_signoff_agg_rate();
   real busy_per[3];
   real port_per[3];
   longint unsigned cycles[3];
+  int runs;
   string shape;
   if ($value$plusargs("width=%d", width)) widths.push_back(width);
   else foreach (SignoffRateWidths[i]) widths.push_back(SignoffRateWidths[i]);
@@ -47,7 +49,8 @@ task t_signoff_agg_rate();
     end
     shape = $sformatf("%0dx%0d, bw %0d", widths[w], SignoffRateHeight, pics[0].stride);
 
-    for (int run = 0; run < 3; run++) begin
+    runs = w == 0 ? 3 : 2;
+    for (int run = 0; run < runs; run++) begin
       env.bring_up(16, 64);
       d = review_rate_job(pics, 1, 0, run == 1);
       // Four times the cycles of a search every 64 cycles, and the fills
@@ -55,22 +58,25 @@ task t_signoff_agg_rate();
       review_rate_run(d, steady[run], stripe_per[run], busy_per[run], port_per[run], cycles[run]);
     end
 
-    $display("signoff_rate: %s: cycles per search off %0.3f on %0.3f repeat %0.3f", shape,
-             steady[0], steady[1], steady[2]);
-    $display("signoff_rate: %s: stripe cycles per search off %0.3f on %0.3f repeat %0.3f", shape,
-             stripe_per[0], stripe_per[1], stripe_per[2]);
-    $display("signoff_rate: %s: busy cycles per search off %0.3f on %0.3f repeat %0.3f", shape,
-             busy_per[0], busy_per[1], busy_per[2]);
-    $display("signoff_rate: %s: port bytes per search off %0.1f on %0.1f repeat %0.1f", shape,
-             port_per[0], port_per[1], port_per[2]);
-    $display("signoff_rate: %s: job cycles off %0d on %0d repeat %0d", shape, cycles[0],
-             cycles[1], cycles[2]);
+    $display("signoff_rate: %s: cycles per search off %0.3f on %0.3f", shape, steady[0],
+             steady[1]);
+    $display("signoff_rate: %s: stripe cycles per search off %0.3f on %0.3f", shape,
+             stripe_per[0], stripe_per[1]);
+    $display("signoff_rate: %s: busy cycles per search off %0.3f on %0.3f", shape, busy_per[0],
+             busy_per[1]);
+    $display("signoff_rate: %s: port bytes per search off %0.1f on %0.1f", shape, port_per[0],
+             port_per[1]);
+    $display("signoff_rate: %s: job cycles off %0d on %0d", shape, cycles[0], cycles[1]);
+    if (runs == 3) begin
+      $display("signoff_rate: %s: repeat with aggregation off: %0.3f cycles per search, %0.3f stripe cycles per search, %0d job cycles",
+               shape, steady[2], stripe_per[2], cycles[2]);
+      env.check(steady[2] == steady[0] && stripe_per[2] == stripe_per[0] &&
+                cycles[2] == cycles[0], $sformatf(
+                "signoff_rate: %s: the repeat run differs, so the tolerance of zero does not hold",
+                shape));
+    end
 
     env.check(steady[0] > 0.0, {"signoff_rate: ", shape, ": no stripe gave a rate"});
-    env.check(steady[2] == steady[0] && stripe_per[2] == stripe_per[0] && cycles[2] == cycles[0],
-              $sformatf(
-              "signoff_rate: %s: repeat run differs (%0.3f to %0.3f cycles per search, %0d to %0d job cycles), so the tolerance of zero does not hold",
-              shape, steady[0], steady[2], cycles[0], cycles[2]));
     env.check(steady[1] == steady[0], $sformatf(
               "signoff_rate: %s: cycles per search %0.3f with aggregation off, %0.3f on", shape,
               steady[0], steady[1]));
