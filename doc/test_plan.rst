@@ -58,7 +58,8 @@ The testbench (``tb_wme_top``) is built from plain classes:
 Component           Role
 ==================  ===============================================================
 AXI slave memory    Sparse bytes; read latency 300 cycles plus a random spread by
-                    default; random return order across IDs with beats interleaved;
+                    default; random return order across IDs with beats interleaved,
+                    or whole bursts oldest first on request;
                     random AWREADY, WREADY and B delays; SLVERR or DECERR on chosen
                     address ranges for reads and writes; stalls W on request
 Lite driver         One read and one write at a time, both may start together
@@ -440,6 +441,17 @@ ones expected to hit the row's points; other tests may hit them as well.
        checked
      - none
      - review_agg_abort
+   * - Cycles per search of a four-search pair job at one-vector regions, 5 and 9 blocks
+       wide and five block rows, with aggregation off and on. The last area of each row
+       is one block column, so eight records close within twelve passes in the bottom
+       stripe and within eight in the one-row last stripe. Every run starts from reset
+       with fixed memory timing and repeats to the cycle, so the cycles per search and
+       the stripe cycles per search must be equal with aggregation off and on. A third
+       run at 5 blocks with aggregation off must match the first to the cycle, which
+       checks that premise.
+     - ``aggregate_four_searches``, ``area_right_edge``, ``area_bottom_edge``,
+       ``level_cplus_short_stripe``, ``refine_zero``
+     - signoff_agg_rate
 
 The measurement tests check their records against the model like every other test
 and print their figures; ``dv/perf/project.py`` projects them to the full ladder and
