@@ -7,12 +7,11 @@ localparam int SignoffRateWidths[2] = '{80, 144};
 localparam int SignoffRateHeight = 80;
 
 // Four-search pair job with shared windows at one-vector regions, run with aggregation
-// off and on at each width. Every run starts from reset, and the memory answers after a
-// fixed latency, returns whole bursts oldest first, responds to writes a cycle after
-// their last beat and never holds a channel. A run then depends on its descriptor alone
-// and repeats cycle for cycle, so the tolerance is zero. At the first width a third
-// run with aggregation off checks that premise and must give exactly the figures of
-// the first.
+// off and on at each width. Every run starts from reset, and the memory answers reads
+// and writes after fixed delays, returns whole bursts oldest first and never holds a
+// channel. A run then depends on its descriptor alone and repeats cycle for cycle, so
+// the tolerance is zero. At the first width a third run with aggregation off checks
+// that premise and must give exactly the figures of the first.
 task t_signoff_agg_rate();
   wme_picture pics[4];
   wme_desc d;
