@@ -1359,6 +1359,48 @@ module tb_wme_agg;
     end
   endtask
 
+  // Smallest regions at the highest pass rate: one beat a pass after one predictor read,
+  // four searches with pairing, every residue of bw and bh modulo four. Two jobs of each
+  // shape run back to back, so the closes at the end of the first meet the start of the
+  // second. The last area column of bw % 4 == 1 and the last stripe of an odd bh close
+  // eight records within twelve passes. ready_o must never fall and no pass may wait.
+  task automatic phase_smallest_regions();
+    agg_job jobs[$];
+    ready_mode = ReadyAlways;
+    set_cost_table(0);
+    for (int width_residue = 0; width_residue < 4; width_residue++) begin
+      for (int height_residue = 0; height_residue < 4; height_residue++) begin
+        int spacing;
+        jobs.delete();
+        for (int n = 0; n < 2; n++) begin
+          agg_job job;
+          job = new_job("smallest regions");
+          job.set_size(16 * (8 + width_residue) - urand(0, 15),
+                       16 * (4 + height_residue) - urand(0, 15));
+          job.set_searches(2, 2);
+          job.pairing = 1'b1;
+          job.rx = 0;
+          job.ry = 0;
+          job.place = PlaceMixed;
+          job.latency_max = 0;
+          job.ahead = OutstandingSearches - 1;
+          job.pass_spacing = job.beats() + 1;
+          jobs.push_back(job);
+        end
+        spacing = jobs[0].pass_spacing;
+        phase = $sformatf("smallest regions, bw %0d, bh %0d", jobs[0].bw, jobs[0].bh);
+        run_jobs(jobs, 1'b0);
+        $display("%s: ready_o low for %0d cycles, array held for %0d cycles", phase, ready_low,
+                 held_low);
+        if (Cfg.AreaQueueDepth >= FullRateDepth) begin
+          check(ready_low == 0 && held_low == 0, $sformatf(
+                "ready_o low for %0d cycles with passes %0d cycles apart, queue of %0d", ready_low,
+                spacing, Cfg.AreaQueueDepth));
+        end
+      end
+    end
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1443,6 +1485,7 @@ module tb_wme_agg;
     phase_stalls();
     phase_ten_bit();
     phase_short_passes();
+    phase_smallest_regions();
 
     phase = "end";
     $display("%0d jobs in %0d cycles", next_uid - 1, cycle);
