@@ -33,14 +33,23 @@ module wme_agg #(
   import wme_pkg::*;
   import wme_agg_pkg::*;
 
-  localparam int unsigned QueueDepth = Cfg.AreaQueueDepth;
-  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+  // A record whose area has no 64x32 top and no 32x64 left holds the 32x32 top left at
+  // most and takes an order entry alone. Where the last area has one block column or
+  // the last stripe one block row, such records close right behind the four of the area
+  // before, eight within twelve passes, so the order queue has four entries more.
+  localparam int unsigned DataDepth = Cfg.AreaQueueDepth;
+  localparam int unsigned OrderDepth = DataDepth + StartedSearches + 1;
+  localparam int unsigned OrderCountWidth = $clog2(OrderDepth + 1);
+  localparam int unsigned DataCountWidth = $clog2(DataDepth + 1);
 
-  typedef logic [QueueCountWidth-1:0] queue_count_t;
+  typedef logic [OrderCountWidth-1:0] order_count_t;
+  typedef logic [DataCountWidth-1:0] data_count_t;
 
   // Decode, quadrant state and map addresses
   logic arrive;
+  logic arrive_wide;
   logic reserve;
+  logic reserve_wide;
   geometry_t [JobSlots-1:0] geometry;
   slot_t cost_slot;
   mv_comp_t [Lanes-1:0] cost_x;
@@ -65,7 +74,9 @@ module wme_agg #(
       .sad_valid_i(sad_valid_i),
       .sad_i(sad_i),
       .arrive_o(arrive),
+      .arrive_wide_o(arrive_wide),
       .reserve_o(reserve),
+      .reserve_wide_o(reserve_wide),
       .geometry_o(geometry),
       .cost_slot_o(cost_slot),
       .cost_x_o(cost_x),
@@ -148,6 +159,7 @@ module wme_agg #(
   // Area closes and records
   logic record_valid;
   area_record_t record;
+  logic record_wide;
   logic area_busy;
 
   wme_agg_area #(
@@ -165,42 +177,74 @@ module wme_agg #(
       .list_i(half_list),
       .record_valid_o(record_valid),
       .record_o(record),
+      .record_wide_o(record_wide),
       .busy_o(area_busy)
   );
 
-  // Record queue, a FIFO and the output register behind it, in compact entries
-  localparam int unsigned FifoDepth = QueueDepth - 1;
+  // Record queue: order and data FIFOs in close order, and the output register behind
+  // them. A wide record takes the head of both.
+  localparam int unsigned OrderFifoDepth = OrderDepth - 1;
+  localparam int unsigned DataFifoDepth = DataDepth - 1;
 
+  queue_entry_t push_entry;
   logic push_ready;
-  logic fifo_valid;
+  logic order_push_ready;
+  logic data_push_ready;
+  logic order_valid;
+  logic data_valid;
   logic fifo_pop;
-  logic [$clog2(FifoDepth+1)-1:0] fifo_count;
-  queue_entry_t fifo_head;
+  logic data_pop;
+  logic [$clog2(OrderFifoDepth+1)-1:0] order_fifo_count;
+  logic [$clog2(DataFifoDepth+1)-1:0] data_fifo_count;
+  order_entry_t order_head;
+  data_entry_t data_head;
   logic out_valid_q;
   queue_entry_t out_q;
+  logic out_wide;
   logic pop;
-  queue_count_t queue_count;
+  order_count_t queue_count;
+  data_count_t wide_count;
+
+  assign push_entry = compact_record(record, record_wide);
+  assign push_ready = order_push_ready && (data_push_ready || !record_wide);
 
   wme_fifo #(
-      .data_t(queue_entry_t),
-      .Depth (FifoDepth)
-  ) u_queue (
+      .data_t(order_entry_t),
+      .Depth (OrderFifoDepth)
+  ) u_order (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(abort_i),
       .push_valid_i(record_valid && !abort_i),
-      .push_ready_o(push_ready),
-      .push_data_i(compact_record(record)),
-      .pop_valid_o(fifo_valid),
+      .push_ready_o(order_push_ready),
+      .push_data_i(push_entry.order),
+      .pop_valid_o(order_valid),
       .pop_ready_i(fifo_pop),
-      .pop_data_o(fifo_head),
-      .count_o(fifo_count)
+      .pop_data_o(order_head),
+      .count_o(order_fifo_count)
+  );
+
+  wme_fifo #(
+      .data_t(data_entry_t),
+      .Depth (DataFifoDepth)
+  ) u_data (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(abort_i),
+      .push_valid_i(record_valid && record_wide && !abort_i),
+      .push_ready_o(data_push_ready),
+      .push_data_i(push_entry.data),
+      .pop_valid_o(data_valid),
+      .pop_ready_i(data_pop),
+      .pop_data_o(data_head),
+      .count_o(data_fifo_count)
   );
 
   // The output register drops its record in the first cycle of an abort, where wdma
   // takes no record
   assign pop = out_valid_q && area_ready_i && !abort_i;
-  assign fifo_pop = fifo_valid && (!out_valid_q || pop) && !abort_i;
+  assign fifo_pop = order_valid && (!out_valid_q || pop) && !abort_i;
+  assign data_pop = fifo_pop && order_head.wide;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,39 +259,60 @@ module wme_agg #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (fifo_pop) out_q <= fifo_head;
+    if (fifo_pop) begin
+      out_q.order <= order_head;
+      out_q.data  <= order_head.wide ? data_head : '0;
+    end
   end
 
   assign area_valid_o = out_valid_q;
   assign area_o = expand_record(out_q);
-  assign queue_count = queue_count_t'(fifo_count) + queue_count_t'(out_valid_q);
+  assign out_wide = out_valid_q && out_q.order.wide;
+  assign queue_count = order_count_t'(order_fifo_count) + order_count_t'(out_valid_q);
+  assign wide_count = data_count_t'(data_fifo_count) + data_count_t'(out_wide);
 
   // Reservations. A block that will write a record reserves its place with its first
-  // beat, one cycle after the beat arrives. Ready keeps a place free for such a first
-  // beat arriving, for the next one and for every search ime may have started before
-  // its first beat, so no record ever waits. First beats of blocks that close no area
-  // do not count, so that other passes never lower ready.
-  queue_count_t reserved_q;
-  queue_count_t reserved_next;
-  queue_count_t queue_next;
+  // beat, one cycle after the beat arrives, in the order queue and, for a wide record,
+  // in the data queue. Ready keeps a place in both free for such a first beat arriving,
+  // for the next one and for every search ime may have started before its first beat,
+  // so no record ever waits. First beats of blocks that close no area do not count, so
+  // that other passes never lower ready.
+  order_count_t reserved_q;
+  order_count_t reserved_next;
+  order_count_t queue_next;
+  data_count_t reserved_wide_q;
+  data_count_t reserved_wide_next;
+  data_count_t wide_next;
+  logic order_room;
+  logic data_room;
   logic ready_q;
 
   always_comb begin
-    reserved_next = reserved_q + queue_count_t'(reserve) - queue_count_t'(record_valid);
-    queue_next = queue_count + queue_count_t'(record_valid) - queue_count_t'(pop);
+    reserved_next = reserved_q + order_count_t'(reserve) - order_count_t'(record_valid);
+    queue_next = queue_count + order_count_t'(record_valid) - order_count_t'(pop);
+    reserved_wide_next = reserved_wide_q + data_count_t'(reserve_wide) -
+        data_count_t'(record_valid && record_wide);
+    wide_next = wide_count + data_count_t'(record_valid && record_wide) -
+        data_count_t'(pop && out_q.order.wide);
+    order_room = 32'(reserved_next) + 32'(queue_next) + 32'(arrive) + StartedSearches + 1 <=
+        OrderDepth;
+    data_room = 32'(reserved_wide_next) + 32'(wide_next) + 32'(arrive_wide) +
+        StartedSearches + 1 <= DataDepth;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q <= '0;
+      reserved_wide_q <= '0;
       ready_q <= 1'b0;
     end else if (abort_i) begin
       reserved_q <= '0;
+      reserved_wide_q <= '0;
       ready_q <= 1'b0;
     end else begin
       reserved_q <= reserved_next;
-      ready_q <= 32'(reserved_next) + 32'(queue_next) + 32'(arrive) + StartedSearches + 1 <=
-          QueueDepth;
+      reserved_wide_q <= reserved_wide_next;
+      ready_q <= order_room && data_room;
     end
   end
 
@@ -260,7 +325,7 @@ module wme_agg #(
 
 `ifndef SYNTHESIS
   initial begin
-    if (QueueDepth < StartedSearches + 2) begin
+    if (DataDepth < StartedSearches + 2) begin
       $error("AreaQueueDepth must leave room for the searches ime can start");
     end
     if (VectorCostWidth > EntryWidth) begin
@@ -281,15 +346,22 @@ module wme_agg #(
   // had reserved one when its block started
   queue_never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !abort_i && record_valid |-> push_ready && reserved_q != '0);
+    !abort_i && record_valid |-> push_ready && reserved_q != '0 &&
+      (!record_wide || reserved_wide_q != '0));
 
   reservations_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(reserved_q) + 32'(queue_count) <= QueueDepth);
+    32'(reserved_q) + 32'(queue_count) <= OrderDepth &&
+      32'(reserved_wide_q) + 32'(wide_count) <= DataDepth);
 
   reserve_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    reserve |-> 32'(reserved_q) + 32'(queue_count) < QueueDepth);
+    reserve |-> 32'(reserved_q) + 32'(queue_count) < OrderDepth &&
+      (!reserve_wide || 32'(reserved_wide_q) + 32'(wide_count) < DataDepth));
+
+  // A wide record takes its data entry from the head of the data FIFO
+  data_with_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_pop |-> data_valid);
 
   idle_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> !area_valid_o);
@@ -298,10 +370,11 @@ module wme_agg #(
   abort_leaves_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |=> idle_o);
 
-  // The compact queue entry keeps every bit of a record
+  // The queue entries keep every bit of a record, so a record that is not wide has
+  // nothing outside the 32x32 top left
   record_survives_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    record_valid |-> expand_record(compact_record(record)) == record);
+    record_valid |-> expand_record(compact_record(record, record_wide)) == record);
 `endif
 
 endmodule

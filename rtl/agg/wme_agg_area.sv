@@ -22,9 +22,10 @@ module wme_agg_area #(
     input wme_agg_pkg::area_result_t                          quad_result_i,
     input wme_agg_pkg::list_t                                 list_i,
 
-    // Area record at stage 22
+    // Area record at stage 22, and whether it is wide
     output logic                  record_valid_o,
     output wme_pkg::area_record_t record_o,
+    output logic                  record_wide_o,
 
     output logic busy_o
 );
@@ -39,11 +40,6 @@ module wme_agg_area #(
   localparam int unsigned ColumnWidth = (AreaColumns > 1) ? $clog2(AreaColumns) : 1;
   localparam int unsigned CarryDepth = NumSearches << ColumnWidth;
   localparam int unsigned CarryAddrWidth = $clog2(CarryDepth);
-  localparam int unsigned CostBase = NumAreaPartitions * VectorBits;
-  localparam int unsigned LowCostWidth = 21;
-  localparam int unsigned HighCostWidth = AreaCostWidth - LowCostWidth;
-  localparam int unsigned ValidBase = CostBase + NumAreaPartitions * LowCostWidth;
-  localparam int unsigned HighCostBase = ValidBase + NumAreaPartitions;
   localparam int unsigned AreaRowWidth = 2 * AreaCoordWidth + 1;
   localparam int unsigned OffsetWidth = 17;
 
@@ -383,6 +379,7 @@ module wme_agg_area #(
   assign record_o.addr = addr_t'({line_q, 6'b0});
   assign record_o.data = pack_record(results);
   assign record_o.last = tag_q[LastStage].job_last;
+  assign record_wide_o = tag_q[LastStage].wide;
 
   always_comb begin
     busy_o = 1'b0;

@@ -15,9 +15,11 @@ module wme_agg_front (
     input wme_pkg::sad_beat_t sad_i,
 
     // First beats of a block that will write an area record: arriving, and again a
-    // cycle later to reserve its place
+    // cycle later to reserve its place, each with the record's width
     output logic arrive_o,
+    output logic arrive_wide_o,
     output logic reserve_o,
+    output logic reserve_wide_o,
 
     output wme_agg_pkg::geometry_t [wme_pkg::JobSlots-1:0] geometry_o,
 
@@ -63,19 +65,27 @@ module wme_agg_front (
   endfunction
 
   // Place of a block in its area. A quadrant is complete when all four of its blocks
-  // exist, and the area's stripe closes at its last walked block.
+  // exist, and the area's stripe closes at its last walked block. The record is wide
+  // when the area has a 64x32 top or a 32x64 left, the partitions that need the fewest
+  // blocks after the 32x32 top left.
   /* verilator lint_off UNUSEDSIGNAL */  // the place needs the block and the edges only
   function automatic tag_t decode(sad_beat_t beat, block_coord_t last_x, block_coord_t last_y);
     tag_t tag;
     block_coord_t odd_x;
     block_coord_t odd_y;
     block_coord_t left_odd_x;
+    block_coord_t right_odd_x;
+    block_coord_t top_odd_y;
+    block_coord_t bottom_odd_y;
     block_coord_t bottom_row;
     logic last_column;
     logic last_row;
     odd_x = {beat.bx[BlockCoordWidth-1:1], 1'b1};
     odd_y = {beat.by[BlockCoordWidth-1:1], 1'b1};
     left_odd_x = {beat.bx[BlockCoordWidth-1:2], 2'b01};
+    right_odd_x = {beat.bx[BlockCoordWidth-1:2], 2'b11};
+    top_odd_y = {beat.by[BlockCoordWidth-1:2], 2'b01};
+    bottom_odd_y = {beat.by[BlockCoordWidth-1:2], 2'b11};
     bottom_row = {beat.by[BlockCoordWidth-1:2], 2'b10};
     last_column = (beat.bx[1:0] == 2'b11) || (beat.bx == last_x);
     last_row = beat.by[0] || (beat.by == last_y);
@@ -96,6 +106,8 @@ module wme_agg_front (
     tag.left_complete = (left_odd_x <= last_x) && (odd_y <= last_y);
     tag.close = last_column && last_row;
     tag.record_close = tag.close && (beat.by[1] || bottom_row > last_y);
+    tag.wide = (right_odd_x <= last_x && top_odd_y <= last_y) ||
+        (left_odd_x <= last_x && bottom_odd_y <= last_y);
     return tag;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -134,6 +146,7 @@ module wme_agg_front (
       sad_i, BlockCoordWidth'(width_last >> 4), BlockCoordWidth'(height_last >> 4)
   );
   assign arrive_o = accept && sad_i.first && in_tag.record_close;
+  assign arrive_wide_o = arrive_o && in_tag.wide;
 
   typedef struct packed {
     mv_t cost_pred;
@@ -158,6 +171,7 @@ module wme_agg_front (
   end
 
   assign reserve_o = s0_tag_q.valid && s0_tag_q.first && s0_tag_q.record_close;
+  assign reserve_wide_o = reserve_o && s0_tag_q.wide;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin

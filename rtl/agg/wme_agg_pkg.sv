@@ -106,6 +106,7 @@ package wme_agg_pkg;
     logic left_complete;
     logic close;
     logic record_close;
+    logic wide;
   } tag_t;
 
   // Vectors and region rectangle in integer pel
@@ -159,49 +160,88 @@ package wme_agg_pkg;
     area_result_t top_right;
   } carry_t;
 
-  // Area record as queued. Bits that are always zero are left out: the byte offset
-  // and top bits of the address, the fraction bits of the integer vectors and the
-  // reserved top byte of the data. So eight entries stay within 4,096 flops.
+  // Area record as queued, in two entries. Bits that are always zero are left out: the
+  // byte offset and top bits of the address, the fraction bits of the integer vectors
+  // and the reserved top byte of the data. Every record has an order entry with its
+  // address and the 32x32 top-left partition. Only a wide record, whose area holds a
+  // partition besides that one, also takes a data entry with the other eight.
   localparam int unsigned VectorBits = 2 * MvWidth;
-  localparam int unsigned VectorFieldsBits = NumAreaPartitions * VectorBits;
   localparam int unsigned PackedVectorBits = 2 * (MvWidth - 2);
-  localparam int unsigned CostFieldsBits = RecordBits - 8 - VectorFieldsBits;
+  localparam int unsigned LowCostWidth = 21;
+  localparam int unsigned HighCostWidth = AreaCostWidth - LowCostWidth;
+  localparam int unsigned CostBase = NumAreaPartitions * VectorBits;
+  localparam int unsigned ValidBase = CostBase + NumAreaPartitions * LowCostWidth;
+  localparam int unsigned HighCostBase = ValidBase + NumAreaPartitions;
+  localparam int unsigned TopLeft = int'(Area32x32TopLeft);
+
+  typedef struct packed {
+    logic [PackedVectorBits-1:0] vector;
+    logic [HighCostWidth-1:0] high_cost;
+    logic [LowCostWidth-1:0] low_cost;
+    logic valid;
+  } part_entry_t;
 
   typedef struct packed {
     slot_t slot;
     line_addr_t line;
-    logic [NumAreaPartitions-1:0][PackedVectorBits-1:0] vectors;
-    logic [CostFieldsBits-1:0] costs;
     logic last;
+    logic wide;
+    part_entry_t top_left;
+  } order_entry_t;
+
+  typedef part_entry_t [NumAreaPartitions-2:0] data_entry_t;
+
+  typedef struct packed {
+    order_entry_t order;
+    data_entry_t  data;
   } queue_entry_t;
 
-  function automatic queue_entry_t compact_record(area_record_t record);
+  // Data entry index of a partition other than the top left
+  function automatic int unsigned data_index(int unsigned part);
+    return (part < TopLeft) ? part : part - 1;
+  endfunction
+
+  function automatic part_entry_t compact_part(logic [RecordBits-1:0] data, int unsigned part);
+    part_entry_t entry;
+    entry.vector = {
+      data[part*VectorBits+MvWidth+2+:MvWidth-2], data[part*VectorBits+2+:MvWidth-2]
+    };
+    entry.high_cost = data[HighCostBase+part*HighCostWidth+:HighCostWidth];
+    entry.low_cost = data[CostBase+part*LowCostWidth+:LowCostWidth];
+    entry.valid = data[ValidBase+part];
+    return entry;
+  endfunction
+
+  // A record that is not wide leaves its data entry zero
+  function automatic queue_entry_t compact_record(area_record_t record, logic wide);
     queue_entry_t entry;
-    entry.slot = record.slot;
-    entry.line = record.addr[6+:$bits(line_addr_t)];
-    for (int part = 0; part < NumAreaPartitions; part++) begin
-      entry.vectors[part] = {
-        record.data[part*VectorBits+MvWidth+2+:MvWidth-2], record.data[part*VectorBits+2+:MvWidth-2]
-      };
+    entry.order.slot = record.slot;
+    entry.order.line = record.addr[6+:$bits(line_addr_t)];
+    entry.order.last = record.last;
+    entry.order.wide = wide;
+    entry.order.top_left = compact_part(record.data, TopLeft);
+    entry.data = '0;
+    for (int unsigned part = 0; part < NumAreaPartitions; part++) begin
+      if (part != TopLeft && wide) entry.data[data_index(part)] = compact_part(record.data, part);
     end
-    entry.costs = record.data[VectorFieldsBits+:CostFieldsBits];
-    entry.last = record.last;
     return entry;
   endfunction
 
   function automatic area_record_t expand_record(queue_entry_t entry);
     area_record_t record;
-    record.slot = entry.slot;
-    record.addr = addr_t'({entry.line, 6'b0});
+    record.slot = entry.order.slot;
+    record.addr = addr_t'({entry.order.line, 6'b0});
     record.data = '0;
-    for (int part = 0; part < NumAreaPartitions; part++) begin
-      record.data[part*VectorBits+:MvWidth] = {entry.vectors[part][0+:MvWidth-2], 2'b00};
-      record.data[part*VectorBits+MvWidth+:MvWidth] = {
-        entry.vectors[part][MvWidth-2+:MvWidth-2], 2'b00
-      };
+    for (int unsigned part = 0; part < NumAreaPartitions; part++) begin
+      part_entry_t field;
+      field = (part == TopLeft) ? entry.order.top_left : entry.data[data_index(part)];
+      record.data[part*VectorBits+:MvWidth] = {field.vector[0+:MvWidth-2], 2'b00};
+      record.data[part*VectorBits+MvWidth+:MvWidth] = {field.vector[MvWidth-2+:MvWidth-2], 2'b00};
+      record.data[HighCostBase+part*HighCostWidth+:HighCostWidth] = field.high_cost;
+      record.data[CostBase+part*LowCostWidth+:LowCostWidth] = field.low_cost;
+      record.data[ValidBase+part] = field.valid;
     end
-    record.data[VectorFieldsBits+:CostFieldsBits] = entry.costs;
-    record.last = entry.last;
+    record.last = entry.order.last;
     return record;
   endfunction
 

@@ -31,7 +31,8 @@ module wme_agg_sva #(
     input wme_agg_pkg::tag_t [5:0] front_tags,
     input wme_agg_pkg::tag_t [17:6] close_tags,
     input wme_agg_pkg::tag_t [22:18] area_tags,
-    input logic [$clog2(Cfg.AreaQueueDepth+1)-1:0] reserved_q
+    input logic [$clog2(Cfg.AreaQueueDepth+wme_agg_pkg::StartedSearches+2)-1:0] reserved_q,
+    input logic [$clog2(Cfg.AreaQueueDepth+1)-1:0] reserved_wide_q
 );
 
   import wme_pkg::*;
@@ -39,7 +40,7 @@ module wme_agg_sva #(
   // Tag registers from the first beat stage to the record close, and the cycles a
   // record needs from there to wdma
   localparam int unsigned Stages = 23;
-  localparam int unsigned Drain = Stages + Cfg.AreaQueueDepth + 2;
+  localparam int unsigned Drain = Stages + Cfg.AreaQueueDepth + wme_agg_pkg::StartedSearches + 3;
 
   typedef struct {
     bit found;
@@ -193,6 +194,7 @@ module wme_agg_sva #(
     logic [BlockCoordWidth-3:0] area_x;
     logic [BlockCoordWidth-3:0] area_y;
     logic record_close;
+    logic wide;
   } beat_tag_t;
 
   beat_tag_t shadow_in;
@@ -200,6 +202,7 @@ module wme_agg_sva #(
   wme_agg_pkg::tag_t [Stages-1:0] tags;
   logic in_pass_q;
   logic pass_closes_q;
+  logic pass_wide_q;
 
   always_comb begin
     int area_x;
@@ -217,6 +220,8 @@ module wme_agg_sva #(
     shadow_in.record_close =
         int'(sad_i.bx) == ((4 * area_x + 3 < beat_bw - 1) ? 4 * area_x + 3 : beat_bw - 1) &&
         int'(sad_i.by) == ((4 * area_y + 3 < beat_bh - 1) ? 4 * area_y + 3 : beat_bh - 1);
+    shadow_in.wide = (4 * area_x + 3 < beat_bw && 4 * area_y + 1 < beat_bh) ||
+        (4 * area_x + 1 < beat_bw && 4 * area_y + 3 < beat_bh);
     tags = {area_tags, close_tags, front_tags};
   end
 
@@ -225,6 +230,7 @@ module wme_agg_sva #(
       shadow_q <= '0;
       in_pass_q <= 1'b0;
       pass_closes_q <= 1'b0;
+      pass_wide_q <= 1'b0;
     end else begin
       shadow_q[0] <= shadow_in;
       for (int stage = 1; stage < Stages; stage++) begin
@@ -236,20 +242,25 @@ module wme_agg_sva #(
       end else if (shadow_in.valid) begin
         in_pass_q <= !shadow_in.last;
         pass_closes_q <= shadow_in.record_close;
+        pass_wide_q <= shadow_in.wide;
       end
     end
   end
 
   // A block that closes a record reserves its place with its first beat one stage on,
-  // and gives it back when its last beat leaves the pipeline
+  // and gives it back when its last beat leaves the pipeline. A wide record also
+  // reserves a data entry.
   int closes_in_flight;
+  int wide_in_flight;
   logic current_reserved;
 
   always_comb begin
     closes_in_flight = 0;
+    wide_in_flight = 0;
     for (int stage = 0; stage < Stages; stage++) begin
       if (shadow_q[stage].valid && shadow_q[stage].last && shadow_q[stage].record_close) begin
         closes_in_flight++;
+        if (shadow_q[stage].wide) wide_in_flight++;
       end
     end
     current_reserved = in_pass_q && pass_closes_q && !(shadow_q[0].valid && shadow_q[0].first);
@@ -263,13 +274,20 @@ module wme_agg_sva #(
          tags[stage].job_last == shadow_q[stage].job_last &&
          tags[stage].area_x == shadow_q[stage].area_x &&
          tags[stage].area_y == shadow_q[stage].area_y &&
-         tags[stage].record_close == shadow_q[stage].record_close)));
+         tags[stage].record_close == shadow_q[stage].record_close &&
+         tags[stage].wide == shadow_q[stage].wide)));
   end
 
   reserved_matches :
   assert property (int'(reserved_q) == closes_in_flight -
       int'(shadow_q[0].valid && shadow_q[0].first && shadow_q[0].last &&
            shadow_q[0].record_close) + int'(current_reserved));
+
+  reserved_wide_matches :
+  assert property (int'(reserved_wide_q) == wide_in_flight -
+      int'(shadow_q[0].valid && shadow_q[0].first && shadow_q[0].last &&
+           shadow_q[0].record_close && shadow_q[0].wide) +
+      int'(current_reserved && pass_wide_q));
 
   // Quiet cycles: no beat, no abort and wdma ready
   int quiet_q;
@@ -347,5 +365,6 @@ bind wme_agg wme_agg_sva #(
                  u_front.s1_tag_q, u_front.s0_tag_q}),
     .close_tags(u_close.tag_stage_q),
     .area_tags(u_area.tag_stage_q),
-    .reserved_q(reserved_q)
+    .reserved_q(reserved_q),
+    .reserved_wide_q(reserved_wide_q)
 );
