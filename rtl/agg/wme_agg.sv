@@ -187,7 +187,6 @@ module wme_agg #(
   localparam int unsigned DataFifoDepth = DataDepth - 1;
 
   queue_entry_t push_entry;
-  logic push_ready;
   logic order_push_ready;
   logic data_push_ready;
   logic order_valid;
@@ -206,7 +205,6 @@ module wme_agg #(
   data_count_t wide_count;
 
   assign push_entry = compact_record(record, record_wide);
-  assign push_ready = order_push_ready && (data_push_ready || !record_wide);
 
   wme_fifo #(
       .data_t(order_entry_t),
@@ -344,6 +342,10 @@ module wme_agg #(
 
   // No back-pressure is ever needed: every record finds a place, and every record close
   // had reserved one when its block started
+  logic push_ready;
+
+  assign push_ready = order_push_ready && (data_push_ready || !record_wide);
+
   queue_never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !abort_i && record_valid |-> push_ready && reserved_q != '0 &&
