@@ -181,10 +181,10 @@ module wme_agg #(
       .busy_o(area_busy)
   );
 
-  // Record queue: order and data FIFOs in close order, and the output register behind
-  // them. A wide record takes the head of both.
+  // Record queue: order and data FIFOs and the output register behind them. The data
+  // FIFO holds every data place, as a narrow record leaves the register's data unused.
   localparam int unsigned OrderFifoDepth = OrderDepth - 1;
-  localparam int unsigned DataFifoDepth = DataDepth - 1;
+  localparam int unsigned DataFifoDepth = DataDepth;
 
   queue_entry_t push_entry;
   logic order_push_ready;
