@@ -43,11 +43,15 @@ module wme_agg_formal (
   endfunction
 
   localparam wme_cfg_t Cfg = make_cfg();
-  localparam int unsigned QueueDepth = Cfg.AreaQueueDepth;
+  // Order queue of every record and data queue of the wide ones, as in wme_agg
+  localparam int unsigned QueueDepth = Cfg.AreaQueueDepth + wme_agg_pkg::StartedSearches + 1;
   localparam int unsigned QueueBits = $clog2(QueueDepth + 1);
   localparam int unsigned PointerBits = QueueBits + 1;
+  localparam int unsigned DataDepth = Cfg.AreaQueueDepth;
+  localparam int unsigned DataBits = $clog2(DataDepth + 1);
 
   typedef logic [QueueBits-1:0] queue_count_t;
+  typedef logic [DataBits-1:0] data_count_t;
 
   // Tag registers from the first beat stage to the record close, and the cycles a
   // record needs from there to wdma
@@ -172,6 +176,15 @@ module wme_agg_formal (
     area_record_t want;
     want = expected(id);
     return record.slot == want.slot && record.addr == want.addr && record.last == want.last;
+  endfunction
+
+  function automatic area_record_t order_record(wme_agg_pkg::order_entry_t entry);
+    area_record_t record;
+    record = '0;
+    record.slot = entry.slot;
+    record.addr = addr_t'({entry.line, 6'd0});
+    record.last = entry.last;
+    return record;
   endfunction
 
   // DUT
@@ -463,7 +476,7 @@ module wme_agg_formal (
   // Ready keeps a place in the queue for every record
   queue_room :
   assert property (@(posedge clk_i) !checking || !u_dut.record_valid || abort_i ||
-      u_dut.push_ready);
+      (u_dut.order_push_ready && (u_dut.data_push_ready || !u_dut.record_wide)));
 
   // Reachability
   logic aborted_q;
@@ -548,6 +561,20 @@ module wme_agg_formal (
         id.column == areas_x[id.slot] - 2'd1);
   endfunction
 
+  // A wide record's area has a 64x32 top or a 32x64 left
+  function automatic logic area_wide(slot_t slot, logic row, logic column);
+    logic [3:0] width_blocks;
+    logic [3:0] height_blocks;
+    width_blocks  = 4'(blocks_x[slot]);
+    height_blocks = 4'(blocks_y[slot]);
+    return (4'({column, 2'b11}) < width_blocks && 4'({row, 2'b01}) < height_blocks) ||
+        (4'({column, 2'b01}) < width_blocks && 4'({row, 2'b11}) < height_blocks);
+  endfunction
+
+  function automatic logic record_wide(record_id_t id);
+    return area_wide(id.slot, id.row, id.column);
+  endfunction
+
   function automatic record_id_t shadow_record(shadow_tag_t tag);
     return '{slot: tag.slot, search: tag.search, row: tag.row, column: tag.column,
              last: tag.job_last};
@@ -609,7 +636,9 @@ module wme_agg_formal (
          tags[stage].job_last == shadow_q[stage].job_last &&
          tags[stage].area_x == 6'(shadow_q[stage].column) &&
          tags[stage].area_y == 6'(shadow_q[stage].row) &&
-         tags[stage].record_close == shadow_q[stage].record_close))));
+         tags[stage].record_close == shadow_q[stage].record_close &&
+         tags[stage].wide == area_wide(shadow_q[stage].slot, shadow_q[stage].row,
+                                       shadow_q[stage].column)))));
   end
 
   // Record address of a record close on its way through the last stages
@@ -644,22 +673,49 @@ module wme_agg_formal (
   assert property (@(posedge clk_i) !checking || !shadow_close(shadow_q[22]) ||
       u_dut.u_area.line_q == record_line(shadow_q[22]));
 
-  // Queue contents: the output register holds the oldest record, the FIFO the others
+  // Queue contents: the output register holds the oldest record, the order FIFO the
+  // others, and the data FIFO one entry for each wide record among them
   queue_count_t fifo_count;
   queue_count_t fifo_read;
   logic out_valid;
+  data_count_t wide_queued;
+  data_count_t data_count;
+  data_count_t data_read;
 
   area_record_t [QueueDepth-2:0] fifo_entries;
+  logic [QueueDepth-2:0] fifo_wide;
 
   always_comb begin
     for (int entry = 0; entry < QueueDepth - 1; entry++) begin
-      fifo_entries[entry] = wme_agg_pkg::expand_record(u_dut.u_queue.storage_q[entry]);
+      fifo_entries[entry] = order_record(u_dut.u_order.storage_q[entry]);
+      fifo_wide[entry] = u_dut.u_order.storage_q[entry].wide;
+    end
+    wide_queued = '0;
+    for (int index = 0; index < QueueDepth; index++) begin
+      if (QueueBits'(index) < queue_count_q && record_wide(queue_q[index])) begin
+        wide_queued = wide_queued + 1'b1;
+      end
     end
   end
 
-  assign fifo_count = QueueBits'(u_dut.u_queue.count_q);
-  assign fifo_read = QueueBits'(u_dut.u_queue.read_ptr_q);
+  assign fifo_count = QueueBits'(u_dut.u_order.count_q);
+  assign fifo_read = QueueBits'(u_dut.u_order.read_ptr_q);
   assign out_valid = u_dut.out_valid_q;
+  assign data_count = DataBits'(u_dut.u_data.count_q);
+  assign data_read = DataBits'(u_dut.u_data.read_ptr_q);
+
+  out_wide_follows :
+  assert property (@(posedge clk_i) !checking || !out_valid ||
+      u_dut.out_q.order.wide == record_wide(queue_q[0]));
+  data_follows_shadow :
+  assert property (@(posedge clk_i) !checking ||
+      wide_queued == data_count + DataBits'(out_valid && record_wide(queue_q[0])));
+  data_pointers :
+  assert property (@(posedge clk_i) !checking || (data_count <= DataBits'(DataDepth) &&
+      data_read < DataBits'(DataDepth) && (DataBits + 1)'(u_dut.u_data.write_ptr_q) ==
+      (((DataBits + 1)'(data_read) + (DataBits + 1)'(data_count) >= (DataBits + 1)'(DataDepth)) ?
+       (DataBits + 1)'(data_read) + (DataBits + 1)'(data_count) - (DataBits + 1)'(DataDepth) :
+       (DataBits + 1)'(data_read) + (DataBits + 1)'(data_count))));
 
   queue_follows_shadow :
   assert property (@(posedge clk_i) !checking ||
@@ -669,7 +725,7 @@ module wme_agg_formal (
       same_record(wme_agg_pkg::expand_record(u_dut.out_q), queue_q[0]));
   fifo_pointers :
   assert property (@(posedge clk_i) !checking || (fifo_count <= QueueBits'(QueueDepth - 1) &&
-      fifo_read < QueueBits'(QueueDepth - 1) && PointerBits'(u_dut.u_queue.write_ptr_q) ==
+      fifo_read < QueueBits'(QueueDepth - 1) && PointerBits'(u_dut.u_order.write_ptr_q) ==
       ((PointerBits'(fifo_read) + PointerBits'(fifo_count) >= PointerBits'(QueueDepth - 1)) ?
        PointerBits'(fifo_read) + PointerBits'(fifo_count) - PointerBits'(QueueDepth - 1) :
        PointerBits'(fifo_read) + PointerBits'(fifo_count))));
@@ -684,7 +740,8 @@ module wme_agg_formal (
 
     fifo_record :
     assert property (@(posedge clk_i) !checking || QueueBits'(entry) >= fifo_count ||
-        same_record(fifo_entries[place], queue_q[QueueBits'(entry)+QueueBits'(out_valid)]));
+        (same_record(fifo_entries[place], queue_q[QueueBits'(entry)+QueueBits'(out_valid)]) &&
+         fifo_wide[place] == record_wide(queue_q[QueueBits'(entry)+QueueBits'(out_valid)])));
   end
 
   // Records in flight from the oldest to the youngest: the queue, then the record
@@ -846,18 +903,31 @@ module wme_agg_formal (
        open_tag[0].record_close == block_closes && open_tag[0].job_last == final_pass) :
       (shadow_valid == '0 || !in_pass_q || !aggregate[slot_q])));
 
-  // Reservations of record closes, and the room that ready promises
+  // Reservations of record closes, and the room that ready promises in both queues
   logic [4:0] closes_in_flight;
+  logic [4:0] wide_in_flight;
   logic current_reserved;
+  logic arriving_wide;
   logic [5:0] waiting;
+  logic [5:0] waiting_wide;
 
   always_comb begin
     closes_in_flight = '0;
+    wide_in_flight = '0;
     for (int stage = 0; stage < Stages; stage++) begin
       closes_in_flight += 5'(shadow_q[stage].valid && shadow_q[stage].last &&
                              shadow_q[stage].record_close);
+      wide_in_flight += 5'(shadow_q[stage].valid && shadow_q[stage].last &&
+                           shadow_q[stage].record_close &&
+                           area_wide(shadow_q[stage].slot, shadow_q[stage].row,
+                                     shadow_q[stage].column));
     end
   end
+
+  assign arriving_wide = shadow_q[0].valid && shadow_q[0].first && shadow_q[0].record_close &&
+      area_wide(shadow_q[0].slot, shadow_q[0].row, shadow_q[0].column);
+  assign waiting_wide = 6'(u_dut.reserved_wide_q) + 6'(wide_queued) + 6'(arriving_wide) +
+      6'(started_q);
 
   assign current_reserved = active_q && in_pass_q && block_closes &&
       !(shadow_q[0].valid && shadow_q[0].first);
@@ -874,6 +944,15 @@ module wme_agg_formal (
       6'd4 <= 6'(QueueDepth));
   started_fit :
   assert property (@(posedge clk_i) !checking || waiting <= 6'(QueueDepth));
+  reserved_wide_matches :
+  assert property (@(posedge clk_i) !checking || 5'(u_dut.reserved_wide_q) == wide_in_flight -
+      5'(arriving_wide && shadow_q[0].last) +
+      5'(current_reserved && area_wide(slot_q, row0_q[2], bx_q[2])));
+  ready_leaves_data_room :
+  assert property (@(posedge clk_i) !checking || !ready || 6'(u_dut.reserved_wide_q) +
+      6'(wide_queued) + 6'(arriving_wide) + 6'd4 <= 6'(DataDepth));
+  started_fit_data :
+  assert property (@(posedge clk_i) !checking || waiting_wide <= 6'(DataDepth));
   pass_of_active_job :
   assert property (@(posedge clk_i) !checking || active_q || !in_pass_q);
 
