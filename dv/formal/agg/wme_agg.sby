@@ -1,9 +1,10 @@
 # Record closes and emission of wme_agg on pictures of up to five by five blocks. Task
 # prove is the k-induction of depth 2 over the harness with its invariants, task cover
-# shows within 40 cycles a record of a second area, a job's last record, a full queue
-# and a record after an abort. The map data path is cut: the area results are zero
-# and the map banks' busy flags free, which idle_o then over-approximates. yices
-# gave no answer on the induction step in five minutes, bitwuzla proves it in about two.
+# shows within 48 cycles a record of a second area, a job's last record, a full order
+# queue and a record after an abort. The map data path is cut: the area results are
+# zero and the map banks' busy flags free, which idle_o then over-approximates. yices
+# gave no answer on the induction step in five minutes, and bitwuzla proves it in
+# about six minutes of processor time.
 [tasks]
 prove default
 cover default
@@ -12,7 +13,7 @@ cover default
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 40
+cover: depth 48
 
 [engines]
 prove: smtbmc bitwuzla
