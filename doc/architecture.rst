@@ -923,30 +923,59 @@ bottom-left close by at least three blocks. So nothing is read before it is writ
 Queue and ready
 ~~~~~~~~~~~~~~~
 
-Records leave in close order through a queue of ``Cfg.AreaQueueDepth`` entries, a FIFO
-of one entry fewer and an output register, which keeps ``area_o`` and its valid
-straight from flops. The queue holds compact entries of 503 bits. They leave out what
-is always zero in an area record: the byte offset and top bits of the address, the
-two fraction bits of every integer vector and record bits 511:504. The output
-register's data is expanded back to the full record by wiring alone, and an assertion
-checks that every record survives the round trip. The default depth is 8, so the
-queue is 4,024 bits of flops, just inside the 4,096 bits that we allow in flops.
+Records leave in close order through two queues and an output register, which keeps
+``area_o`` and its valid straight from flops. Every record takes an entry of the order
+queue. A wide record, one whose area has a 64x32 top or a 32x64 left, also takes an
+entry of the data queue with its other eight partitions. A record that is not wide can
+hold the 32x32 top left at most, because every other partition needs one of those two
+blocks ((4a + 3, 4r + 1) or (4a + 1, 4r + 3)) to exist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Entries
+     - Entry
+     - Contents
+   * - Order
+     - ``Cfg.AreaQueueDepth`` + 4 (12)
+     - 88 bits
+     - Slot, line address, last and wide flags, the 32x32 top-left partition
+   * - Data
+     - ``Cfg.AreaQueueDepth`` (8)
+     - 416 bits
+     - The eight other partitions of a wide record
+
+The two FIFOs share one output register of 504 bits, which takes the head of the order
+FIFO and, for a wide record, that of the data FIFO. The order FIFO has one entry fewer
+than its queue, because every record passes through the output register. The data
+FIFO has all eight, because a record that is not wide leaves the register's data part
+unused while wide records wait behind it. The entries leave out what is always zero
+in an area record: the byte offset and top bits of the address, the two fraction bits
+of every integer vector and record bits 511:504. The output register's data is
+expanded back to the full record by wiring alone, and an assertion checks that every
+record survives the round trip, which also checks that a record that is not wide has
+nothing outside its top-left partition. The data FIFO is 3,328 bits, the order FIFO
+968 bits and the output register 504 bits. Each is within the 4,096 bits that we allow
+in flops for one array, and together they are 4,800 bits against the 4,024 of the
+single queue of eight 503-bit entries that they replace.
 
 The stream has no ready, so a record must find a place whenever it reaches the
-queue. A block that will write a record reserves a place with its first beat, and a
-reservation becomes an entry when the record is queued. ime may hold three started
-searches whose passes have not begun, and one more closing first beat can arrive
-before ``ready_o`` falls, so ``ready_o`` is high only while the queued records, the
-reservations and any closing first beat arriving leave four places free:
+queue. A block that will write a record reserves a place in the order queue with its
+first beat, and a wide record one in the data queue as well. A reservation becomes an
+entry when the record is queued. ime may hold three started searches whose passes
+have not begun, and one more closing first beat can arrive before ``ready_o`` falls,
+so ``ready_o`` is high only while both queues keep four places free:
 
 .. code-block:: text
 
-   ready = queued + reserved + arriving + 3 + 1 <= AreaQueueDepth
+   ready = queued + reserved + arriving + 3 + 1 <= AreaQueueDepth + 4
+       and queued_wide + reserved_wide + arriving_wide + 3 + 1 <= AreaQueueDepth
 
 ``ready_o`` is a register. Only the first beat of a block that closes an area counts
-as arriving, so passes that close nothing never lower it. The decode that tells a
-closing block from the others already fed the first stage's tag and now also feeds
-the ready register.
+as arriving, so passes that close nothing never lower it. The decode of the first
+stage tells a closing block from the others and a wide record from a narrow one, and
+the wide flag travels with the tag to the queue.
 
 A record close holds its place from its first beat until wdma takes the record. The
 record reaches the queue 23 cycles after the block's last beat and, with
@@ -983,10 +1012,57 @@ pairing, in which a pass of L beats starts every L + P cycles for P predictor re
 
 The counts are cycles over the job's 128 passes. With eight entries ``ready_o`` stays
 high through all four closes of an area, even in passes of one beat, and the test
-``unit_agg_q6_s3`` keeps the six-entry configuration running. One case still lowers
-it at depth 8: when the block width leaves a last area of one column (bw % 4 == 1),
-eight closes come within twelve passes. Assertions check that no record ever finds
-the queue full and that every record close had its place reserved.
+``unit_agg_q6_s3`` keeps a data queue of six running (an order queue of ten).
+
+Eight closes in flight need twelve places, and at one pass every two cycles they come
+in two cases. Where bw % 4 == 1 the last area has one block column, so its four closes
+follow those of the area before within four passes. In the last
+stripe of an odd bh, which has one block row, the last area's closes follow those of
+the area before one or two columns later when bw % 4 is 2 or 3. In both cases the
+later four records are not wide (a one-column area has no partition at all), so the
+data queue holds four records and its four places of margin, and the order queue the
+eight records and its margin. The single queue of eight entries let ``ready_o`` fall
+there. The unit testbench runs two jobs of each shape back to back at the smallest
+regions (one beat a pass, P = 1, four searches with pairing), 128 to 176 pixels wide
+and 64 to 112 high, and counts the cycles of ``ready_o`` low (``unit_agg_s1``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bw (bw % 4)
+     - bh 4
+     - bh 5
+     - bh 6
+     - bh 7
+   * - 8 (0)
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 9 (1)
+     - 26
+     - 68
+     - 52
+     - 68
+   * - 10 (2)
+     - 0
+     - 26
+     - 0
+     - 26
+   * - 11 (3)
+     - 0
+     - 7
+     - 0
+     - 7
+
+These are the counts of the single queue of eight. With the order and data queues
+every count is zero, and so is every count of held passes, which the test requires.
+Two faster streams are not covered. Passes of one beat with no predictor enabled
+can come a cycle apart, and then the closes of two full areas, 16 passes apart where
+bw % 4 == 2, are in flight together with eight wide records, so ``ready_o`` falls. A
+run of jobs of one or two blocks each can also bring closes faster than one walk
+does. Assertions check that no record ever finds either queue full and that every
+record close had its places reserved.
 
 Abort and idle
 ~~~~~~~~~~~~~~

@@ -465,6 +465,9 @@ intersection, list below four, a repeat of one vector within three cycles, right
 bottom edge closes, four searches open) and fails when one of them is zero. ready_o
 must stay high while passes start at least 32 cycles apart, and may drop in a dense
 phase of short passes, where the test checks that no search starts while it is low.
+At the smallest regions, with one pass every two cycles, it must stay high and no pass
+may wait, in two jobs back to back of every residue of bw and bh modulo four (bw 8 to
+11, bh 4 to 7).
 
 Reading of the specification
 ----------------------------
