@@ -36,7 +36,7 @@ module wme_agg #(
   // A record whose area has no 64x32 top and no 32x64 left holds the 32x32 top left at
   // most and takes an order entry alone. Where the last area has one block column or
   // the last stripe one block row, such records close right behind the four of the area
-  // before, eight within twelve passes, so the order queue has four entries more.
+  // before, and the order queue has four entries more for them.
   localparam int unsigned DataDepth = Cfg.AreaQueueDepth;
   localparam int unsigned OrderDepth = DataDepth + StartedSearches + 1;
   localparam int unsigned OrderCountWidth = $clog2(OrderDepth + 1);
