@@ -1016,12 +1016,12 @@ high through all four closes of an area, even in passes of one beat, and the tes
 
 Eight closes in flight need twelve places, and at one pass every two cycles they come
 in two cases. Where bw % 4 == 1 the last area has one block column, so its four closes
-follow those of the area before within four passes. In the last
-stripe of an odd bh, which has one block row, the last area's closes follow those of
-the area before one or two columns later when bw % 4 is 2 or 3. In both cases the
-later four records are not wide (a one-column area has no partition at all), so the
-data queue holds four records and its four places of margin, and the order queue the
-eight records and its margin. The single queue of eight entries let ``ready_o`` fall
+follow those of the area before within four passes. In the last stripe of an odd bh,
+which has one block row, the last area's closes follow those of the area before two
+or three columns later when bw % 4 is 2 or 3. In both cases the later four records
+are not wide (a one-column area has no partition at all), so the data queue holds
+four records and its four places of margin, and the order queue the eight records and
+its margin. The single queue of eight entries let ``ready_o`` fall
 there. The unit testbench runs two jobs of each shape back to back at the smallest
 regions (one beat a pass, P = 1, four searches with pairing), 128 to 176 pixels wide
 and 64 to 112 high, and counts the cycles of ``ready_o`` low (``unit_agg_s1``):
@@ -1057,11 +1057,11 @@ and 64 to 112 high, and counts the cycles of ``ready_o`` low (``unit_agg_s1``):
 
 These are the counts of the single queue of eight. With the order and data queues
 every count is zero, and so is every count of held passes, which the test requires.
-Two faster streams are not covered. Passes of one beat with no predictor enabled
-can come a cycle apart, and then the closes of two full areas, 16 passes apart where
-bw % 4 == 2, are in flight together with eight wide records, so ``ready_o`` falls. A
-run of jobs of one or two blocks each can also bring closes faster than one walk
-does. Assertions check that no record ever finds either queue full and that every
+Two faster streams are not covered. Passes of one beat with no predictor enabled have
+no predictor read between them, and at one pass a cycle the closes of two full areas,
+16 passes apart where bw % 4 == 2, are in flight together with eight wide records, so
+``ready_o`` falls. A run of jobs of one or two blocks each can also bring closes
+faster than one walk does. Assertions check that no record ever finds either queue full and that every
 record close had its places reserved.
 
 Abort and idle
