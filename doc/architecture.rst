@@ -1085,20 +1085,24 @@ discards them. So ``idle_o`` can be high between the stripes of a job.
 
 Synthesis of ``wme_agg`` alone (the script of ``make synth`` with ``wme_agg`` as the
 top and the constraints of ``syn/layout/wme_unit.sdc``, 2080 ps at the slow corner)
-gives 76,087 cells, of which 22,019 are registers, an area of 29,465 square microns
-and 64 register-file macros: 48 for the maps and 16 for the carried entries.
+gives 83,561 cells, of which 24,613 are registers, an area of 30,892 square microns
+and 64 register-file macros: 48 for the maps and 16 for the carried entries (``make
+pnr UNIT=wme_agg`` and ``make unit-area``). The order and data FIFOs take 980 and
+3,274 of the registers.
 
-Between registers the layout estimate meets 2080 ps with at least 28 ps to spare,
+The figures of the next paragraph were measured before the queue was split, on RTL
+with the single queue of eight entries. Between registers the layout estimate met
+2080 ps with at least 28 ps to spare,
 because synthesis spends the rest of the period on area. With the period cut to
-1980 ps in a copy of the constraints, the worst register-to-register path still has
-45 ps of slack, so these paths have about 145 ps in hand. The longest are the capture
+1980 ps in a copy of the constraints, the worst register-to-register path still had
+45 ps of slack, so these paths had about 145 ps in hand. The longest were the capture
 sums of the bottom stripe and the lane lists. The bank add, which starts from
-registers, is not among them.
+registers, was not among them.
 
-The estimate misses the clock by 40 ps on one path, from the ``ready_o`` register to
-its port. ``ready_o`` has the 400 ps budget of a direct output, and synthesis takes
+The estimate misses the clock by 34 ps on one path, from the ``ready_o`` register to
+its port (40 ps with the single queue). ``ready_o`` has the 400 ps budget of a direct output, and synthesis takes
 an estimated clock tree of about 230 ps on top of it, which leaves about 105 ps for a
 register and its output inverter that take about 135 ps. In layout the port delays
 count from the clock at one of the unit's own registers, and the routed unit meets
-2080 ps at both corners with 111.9 ps of setup slack at the slow corner
+2080 ps at both corners with 149.8 ps of setup slack at the slow corner
 (``make pnr``, ``syn/layout/README.rst``).
