@@ -1362,8 +1362,9 @@ module tb_wme_agg;
   // Smallest regions at the highest pass rate: one beat a pass after one predictor read,
   // four searches with pairing, every residue of bw and bh modulo four. Two jobs of each
   // shape run back to back, so the closes at the end of the first meet the start of the
-  // second. The last area column of bw % 4 == 1 and the last stripe of an odd bh close
-  // eight records within twelve passes. ready_o must never fall and no pass may wait.
+  // second. The last area column of bw % 4 == 1 and the last stripe of an odd bh bring
+  // eight closes within sixteen passes or fewer. ready_o must never fall and no pass may
+  // wait.
   task automatic phase_smallest_regions();
     agg_job jobs[$];
     ready_mode = ReadyAlways;
