@@ -4,7 +4,7 @@
 # queue and a record after an abort. The map data path is cut: the area results are
 # zero and the map banks' busy flags free, which idle_o then over-approximates. yices
 # gave no answer on the induction step in five minutes, and bitwuzla proves it in
-# about six minutes of processor time.
+# 279 to 378 s of processor time.
 [tasks]
 prove default
 cover default
