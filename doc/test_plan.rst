@@ -675,7 +675,9 @@ Measured by ``make equiv`` on the routed netlists of ``make pnr`` of release 1.2
 every unit the synthesized netlist was rebuilt byte for byte from the RTL named in the
 check: the RTL of 6e63809 for the units laid out from it, and that of 4a344de for
 wme_swm, wme_fme, and again for wme_cur, wme_agg and wme_wdma, whose netlists the
-wrapper parameter of 4a344de leaves as they were.
+wrapper parameter of 4a344de leaves as they were. wme_agg was laid out and checked
+again on the RTL of 67acddd, with its order and data queues, and its earlier times on
+6e63809 and 4a344de are in parentheses.
 
 =========  ===========  ================
 Unit       Result       Checker time
@@ -687,7 +689,7 @@ wme_ctl    proved       21 s
 wme_sched  proved       22 s
 wme_bip    proved       23 s
 wme_mvp    proved       36 s
-wme_agg    proved       59 s (46 s on 4a344de)
+wme_agg    proved       39 s (59 s, 46 s on 4a344de)
 wme_ime    proved       103 s
 wme_swm    proved       722 s
 wme_fme    inconclusive 32 s and 239 s; 42 s and 340 s
