@@ -29,7 +29,8 @@ if {[info exists ::env(WME_LAYOUT)]} {
 set wire_between_units 100
 
 # Outputs that come straight from a register, such as abort and the filled
-# sequence numbers, which fan out to several units or feed a compare there
+# sequence numbers, which fan out to several units or feed a compare there, and
+# ime's window read request
 set direct_time 400
 
 # Outputs decoded from registers of the sending unit, possibly gated by abort
@@ -142,6 +143,10 @@ switch $unit {
   }
   wme_swm {
     budget_outputs filled_seq_o $direct_time
+    # ime's window read request leaves its issue registers with no logic behind
+    # them. The read address takes most of the cycle from there to the register
+    # files, whose clock comes early.
+    budget_inputs {ime_read_valid_i ime_read_i} $direct_time
     budget_inputs fill_req_ready_i $follow_time
   }
   wme_cur {
@@ -157,6 +162,9 @@ switch $unit {
   }
   wme_ime {
     budget_inputs filled_seq_i $direct_time
+    # The window read request is the issue stage's own register, which swm's
+    # budget above relies on
+    budget_outputs {window_read_valid_o window_read_o} $direct_time
     # agg's ready comes straight from its register and gates the search start
     budget_inputs agg_ready_i $direct_time
     # A search that needs a new block starts when cur's block is valid
