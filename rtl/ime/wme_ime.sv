@@ -624,6 +624,16 @@ module wme_ime #(
   done_with_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> window_read_valid_o);
 
+  // The read request is the issue stage's register, which swm times as a register
+  // output. So abort drops it only from the next cycle, and a request of the first
+  // abort cycle still reads the window.
+  read_dropped_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |=> !window_read_valid_o);
+
+  read_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_read_valid_o |-> !$isunknown(window_read_o));
+
   // SAD stream
   logic pass_open_q;
   logic [$clog2(OutstandingSearches+2)-1:0] passes_waiting_q;
