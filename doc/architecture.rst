@@ -519,6 +519,14 @@ is issued before the current refinement only when its region is already filled, 
 ime holds two current blocks and two sets of minima. The current blocks are flops,
 not RAM, because the SAD stage reads all 2,560 bits of a block every cycle.
 
+The issue stage walks the predictors and then the region rows one cycle ahead of
+the reads, so each window read request is loaded into a register and leaves ime with
+no logic after it. swm can therefore time the request as a register output (the
+400 ps budget of the layout constraints) and give most of the cycle to the address
+terms and the buffers to its register files. An abort clears the request at the
+next edge, so a request in the first cycle of an abort still reads the window. Its
+data are ignored, because the abort also clears the tags that would take them.
+
 The vector cost looks up a per-job table of lambda times the 64 vector-cost entries
 (``wme_lambda_table``), which takes 66 cycles to load. ime keeps two banks of it. When
 the first search of a new job reaches the head of the command FIFO or the prepared
