@@ -447,6 +447,24 @@ fails when a target is missed (85% of 480 MHz, 90% occupancy, 30% fewer referenc
 bytes for Level C+ than Level C and 20% fewer for pairing). The throughput,
 occupancy and ladder tests on the small clips print figures only.
 
+The layout constraints now time ime's window read request as a register output
+(``syn/layout``), and ime gained assertions on that register but no change of logic.
+The request at swm's port is therefore the same cycle for cycle, which the runs below
+confirm. The test runner of ``make test`` ran them on the commit before the change
+(d43844a) and on the commit with the assertions (86459fc), with the simulator on one
+thread, and each test's log is the same byte for byte in both runs.
+
+=========================  ============================================  ==========  ==========
+Test                       Figure                                        d43844a     86459fc
+=========================  ============================================  ==========  ==========
+top_perf_top_41            cycles per search                             64.00       64.00
+top_perf_top10_313         cycles per search                             64.31       64.31
+top_perf_agg_top_47        cycles per search                             64.00       64.00
+top_review_agg_rate_253    cycles per search, aggregation off and on,    64.0, 64.0  64.0, 64.0
+                           at 1x1 regions (shared windows)
+top_review_agg_rate_253    the same at 17x17 regions                     86.0, 86.0  86.0, 86.0
+=========================  ============================================  ==========  ==========
+
 Aggregation unit testbench
 --------------------------
 
