@@ -53,7 +53,9 @@ Targets and checks not met
   top-level runs (see the test plan).
 - No mutant row covers the read-address register that the window memory's flop arrays
   gained last (``RegisterAddress`` of the 1R1W wrapper); the swm unit tests and the
-  top-level tests run through it.
+  top-level tests run through it. A draw over the lines that 4a344de changed in the
+  wrapper and in wme_swm_copy found none that takes a fault of the fixed operator list
+  (see the mutant notes), so no row was added.
 - ``wme_swm`` misses 2080 ps at the slow corner in layout after two attempts
   (``make pnr UNIT=wme_swm``, see ``syn/layout``). The best worst slack, -54.9 ps
   (total -19,981.1 ps), came from the first attempt, on RTL whose IME-copy flop low
