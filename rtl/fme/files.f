@@ -1,5 +1,8 @@
 rtl/fme/wme_fme_pkg.sv
 rtl/fme/wme_fme_planes.sv
+rtl/fme/wme_fme_views.sv
+rtl/fme/wme_fme_views_level1.sv
+rtl/fme/wme_fme_views_levels23.sv
 rtl/fme/wme_fme_filter.sv
 rtl/fme/wme_fme_geometry.sv
 rtl/fme/wme_fme_sad.sv

@@ -82,16 +82,16 @@ module wme_fme_sad
   logic [Quadrants-1:0] pred_average_q;
   block_t pred_q;
 
-  // Plane storage; a shared copy sits at index 0 and serves both buffers
+  // Plane storage of level 0; wme_fme_views holds the planes of the other levels
   for (genvar part = 0; part < NumPartitions; part++) begin : gen_part
-    localparam int unsigned Copies = part_double(part) ? 2 : 1;
+    localparam int unsigned Copies = (part == Part16x16) ? 2 : 0;
 
     for (genvar copy = 0; copy < Copies; copy++) begin : gen_copy
       logic selected_rows;
       logic selected_dia;
-      assign selected_rows = row_write_i && (Copies == 1 || row_buffer_i == copy) &&
+      assign selected_rows = row_write_i && (row_buffer_i == copy) &&
           (row_part_i == part_t'(part));
-      assign selected_dia = dia_write_i && (Copies == 1 || dia_buffer_i == copy) &&
+      assign selected_dia = dia_write_i && (dia_buffer_i == copy) &&
           (dia_part_i == part_t'(part));
 
       wme_fme_planes #(
@@ -121,11 +121,11 @@ module wme_fme_sad
       );
     end
 
-    if (Copies == 1) begin : gen_shared
-      assign int_plane[1][part] = '0;
-      assign hor_plane[1][part] = '0;
-      assign ver_plane[1][part] = '0;
-      assign dia_plane[1][part] = '0;
+    for (genvar copy = Copies; copy < 2; copy++) begin : gen_empty
+      assign int_plane[copy][part] = '0;
+      assign hor_plane[copy][part] = '0;
+      assign ver_plane[copy][part] = '0;
+      assign dia_plane[copy][part] = '0;
     end
   end
 
@@ -175,6 +175,60 @@ module wme_fme_sad
     end
   end
 
+  // Samples of levels 1 to 3
+  block_t [1:0] views_first;
+  block_t [1:0] views_second;
+
+  wme_fme_views_level1 u_views_level1 (
+      .clk_i       (clk_i),
+      .row_write_i (row_write_i),
+      .row_buffer_i(row_buffer_i),
+      .row_part_i  (row_part_i),
+      .row_strip_i (row_strip_i),
+      .row_enable_i(row_enable_i),
+      .row_index_i (row_index_i),
+      .int_rows_i  (int_rows_i),
+      .hor_rows_i  (hor_rows_i),
+      .ver_enable_i(ver_enable_i),
+      .ver_index_i (ver_index_i),
+      .ver_rows_i  (ver_rows_i),
+      .dia_write_i (dia_write_i),
+      .dia_buffer_i(dia_buffer_i),
+      .dia_part_i  (dia_part_i),
+      .dia_strip_i (dia_strip_i),
+      .dia_enable_i(dia_enable_i),
+      .dia_index_i (dia_index_i),
+      .dia_rows_i  (dia_rows_i),
+      .lane_view_i (lane_view_i),
+      .first_o     (views_first[0]),
+      .second_o    (views_second[0])
+  );
+
+  wme_fme_views_levels23 u_views_levels23 (
+      .clk_i       (clk_i),
+      .row_write_i (row_write_i),
+      .row_buffer_i(row_buffer_i),
+      .row_part_i  (row_part_i),
+      .row_strip_i (row_strip_i),
+      .row_enable_i(row_enable_i),
+      .row_index_i (row_index_i),
+      .int_rows_i  (int_rows_i),
+      .hor_rows_i  (hor_rows_i),
+      .ver_enable_i(ver_enable_i),
+      .ver_index_i (ver_index_i),
+      .ver_rows_i  (ver_rows_i),
+      .dia_write_i (dia_write_i),
+      .dia_buffer_i(dia_buffer_i),
+      .dia_part_i  (dia_part_i),
+      .dia_strip_i (dia_strip_i),
+      .dia_enable_i(dia_enable_i),
+      .dia_index_i (dia_index_i),
+      .dia_rows_i  (dia_rows_i),
+      .lane_view_i (lane_view_i),
+      .first_o     (views_first[1]),
+      .second_o    (views_second[1])
+  );
+
   // Every lane knows its partition in each view, so the selects of its quadrant
   // are all it needs; views of other levels and copies are inactive
   for (genvar y = 0; y < BlockSize; y++) begin : gen_lane_row
@@ -185,21 +239,15 @@ module wme_fme_sad
       pixel_t second;
 
       always_comb begin
-        first  = '0;
-        second = '0;
+        first  = views_first[0][y][x] | views_first[1][y][x];
+        second = views_second[0][y][x] | views_second[1][y][x];
         for (int view = 0; view < QuadViews; view++) begin
-          logic copy;
-          int unsigned part;
-          int unsigned local_x;
-          int unsigned local_y;
-          copy = view_copy(view);
-          part = level_part(view_level(view), lane_slot(view_level(view), x, y));
-          local_x = x - part_x0(part);
-          local_y = y - part_y0(part);
-          first |= pick(copy, part_t'(part), local_x, local_y, lane_view_i[Quad][view].active,
-                        lane_view_i[Quad][view].sel.row1, lane_view_i[Quad][view].sel.col1);
-          second |= pick(copy, part_t'(part), local_x, local_y, lane_view_i[Quad][view].active,
-                         lane_view_i[Quad][view].sel.row2, lane_view_i[Quad][view].sel.col2);
+          if (view_level(view) == 2'd0) begin
+            first |= pick(view_copy(view), part_t'(Part16x16), x, y, lane_view_i[Quad][view].active,
+                          lane_view_i[Quad][view].sel.row1, lane_view_i[Quad][view].sel.col1);
+            second |= pick(view_copy(view), part_t'(Part16x16), x, y, lane_view_i[Quad][view].active,
+                           lane_view_i[Quad][view].sel.row2, lane_view_i[Quad][view].sel.col2);
+          end
         end
       end
 
