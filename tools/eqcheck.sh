@@ -5,6 +5,9 @@
 # and EQ_THREADS set the checker's wall time, memory, design size and threads.
 # Units in EQ_VIA_SYNTH are proved in two steps, the routed netlist against
 # SYNTH_NETLIST and that against the RTL.
+# A unit named MODULE_top with EQ_BOXES set is the layout of MODULE with those
+# submodules cut out (syn/layout/box_ports.py): the boxes are put back around it
+# from SYNTH_NETLIST's folder, and it is proved against MODULE with them as boxes.
 # Exit 0 is a proof, 1 a difference, 2 no answer, anything else no run.
 set -euo pipefail
 unit=$1
@@ -41,13 +44,31 @@ fi
 [ -s "$netlist" ] || { echo "eqcheck.sh: no netlist at $netlist" >&2; exit 5; }
 grep -q "^module $unit *(" "$netlist" || { echo "eqcheck.sh: no module $unit in $netlist" >&2; exit 5; }
 
+# The top of a unit laid out by its submodules
+piece=$unit
+boxes=()
+box_flags=()
+if [ "$unit" != "${unit%_top}" ] && [ -n "${EQ_BOXES:-}" ]; then
+  unit=${piece%_top}
+  read -r -a boxes <<< "$EQ_BOXES"
+  for module in "${boxes[@]}"; do
+    box_flags+=(--blackbox "$module")
+  done
+  box_map=$(dirname "$synth_netlist")/boxes.json
+  [ -s "$box_map" ] || { echo "eqcheck.sh: no box map at $box_map" >&2; exit 5; }
+fi
+
 # The checker refuses links and inputs beside its job, so it runs in the real
 # folder with every input copied one folder below.
 mkdir -p "$out"
 out=$(cd "$out" && pwd -P)
 rm -rf "$out/in" "$out/src" "$out/synth"
 mkdir -p "$out/in" "$out/src" "$out/synth"
-cp -L "$netlist" "$out/in/net.v"
+if [ ${#boxes[@]} -gt 0 ]; then
+  python3 "$root/syn/layout/box_ports.py" wrap "$netlist" "$box_map" "$out/in/net.v"
+else
+  cp -L "$netlist" "$out/in/net.v"
+fi
 rtl_candidate=in/net.v
 if $two_step; then
   cp -L "$synth_netlist" "$out/in/synth.v"
@@ -77,9 +98,9 @@ for name in SIMPLE AO OA INVBUF; do
 done
 libs+=(--lib "$lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
 libs+=(--lib "$lib/fakeregfile_128x64.lib" --lib "$lib/fakeregfile_32x46.lib" --lib "$lib/fakeram7_256x32.lib")
-(cd "$out/src" && WME_UNIT=$unit gatesyn --top "$unit" "${libs[@]}" --sdc "$sdc" --same-polarity \
+(cd "$out/src" && WME_UNIT=$piece gatesyn --top "$unit" "${libs[@]}" --sdc "$sdc" --same-polarity \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --threads "$threads" -D WME_ASAP7_MACROS --stages "$out/in/st" \
+  --threads "$threads" "${box_flags[@]}" -D WME_ASAP7_MACROS --stages "$out/in/st" \
   -o "$out/synth/$unit.v" -f rtl/wme.f) > "$out/synth/synth.log" 2>&1 || {
   echo "eqcheck.sh: synthesis of $unit for the stages failed, see $out/synth/synth.log" >&2
   exit 5
@@ -95,7 +116,7 @@ fi
 
 # Reference with the macros as boxes
 macros=(--lib "$lib/fakeregfile_128x64.lib" --lib "$lib/fakeregfile_32x46.lib" --lib "$lib/fakeram7_256x32.lib")
-(cd "$out/src" && gatesyn ref --top "$unit" "${macros[@]}" -D WME_ASAP7_MACROS \
+(cd "$out/src" && gatesyn ref --top "$unit" "${macros[@]}" "${box_flags[@]}" -D WME_ASAP7_MACROS \
   --findings "$out/in/ref.findings" -o "$out/in/ref.v" -f rtl/wme.f) > "$out/ref.log" 2>&1 || {
   echo "eqcheck.sh: no reference for $unit, see $out/ref.log" >&2
   exit 4
@@ -111,7 +132,7 @@ if [ "$commit" = "-" ] && [ -e "$out/rtl.diff" ]; then
   rm -rf "$out/head"
   mkdir -p "$out/head"
   git -C "$root" archive "$head" rtl | tar -x -C "$out/head"
-  (cd "$out/head" && gatesyn ref --top "$unit" "${macros[@]}" -D WME_ASAP7_MACROS \
+  (cd "$out/head" && gatesyn ref --top "$unit" "${macros[@]}" "${box_flags[@]}" -D WME_ASAP7_MACROS \
     -o "$out/head/ref.v" -f rtl/wme.f) > "$out/head/ref.log" 2>&1 || true
   if cmp -s "$out/in/ref.v" "$out/head/ref.v"; then
     described="$described, the unit itself as in that commit"
@@ -122,6 +143,9 @@ fi
 
 {
   echo "unit: $unit"
+  if [ ${#boxes[@]} -gt 0 ]; then
+    echo "piece: $piece, with ${boxes[*]} as boxes"
+  fi
   echo "netlist: $(realpath "$netlist") ($(date -u -r "$netlist" '+%F %T') UTC, sha1 $(sha1sum < "$out/in/net.v" | cut -c1-12))"
   echo "rtl: $described"
   echo "synthesized netlist of layout: ${synth_netlist:--} ($rebuilt)"
@@ -184,7 +208,7 @@ if $two_step; then
   run_job job_gates.yaml run_gates.log
   steps="routed netlist against the synthesized one $(verdict_of $rc) in $seconds s, register by register"
   if [ $rc -ne 0 ]; then
-    echo "$unit: $(verdict_of $rc) ($steps; synthesized netlist against the RTL not run; $described)" |
+    echo "$piece: $(verdict_of $rc) ($steps; synthesized netlist against the RTL not run; $described)" |
       tee "$out/verdict.txt"
     exit $rc
   fi
@@ -215,6 +239,6 @@ fi
 } > "$out/job.yaml"
 
 run_job job.yaml run.log
-echo "$unit: $steps$(verdict_of $rc) in $seconds s, golden_x $golden_x ($described; layout netlist $rebuilt)" |
+echo "$piece: $steps$(verdict_of $rc) in $seconds s, golden_x $golden_x ($described; layout netlist $rebuilt)" |
   tee "$out/verdict.txt"
 exit $rc

@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
 # Synthesis and layout of one unit of wme_top at full size, then its results row.
 # Usage: pnr.sh UNIT OUTDIR
+# A unit named MODULE_top with WME_BOXES set is MODULE with those submodules as
+# boxes, laid out with their pins as ports (syn/layout/box_ports.py).
 set -euo pipefail
+export SYNTH_THREADS=${NUM_CORES:-4}
 unit=$1
 out=$(realpath -m "$2")
 root=$(pwd)
@@ -18,7 +21,14 @@ sources=(rtl/${folder%%_*} rtl/common rtl/wme_pkg.sv)
   echo "last RTL commit $(git log -1 --format=%h -- "${sources[@]}")"
   git status --porcelain -- "${sources[@]}" | sed 's/^/uncommitted /'
 } > "$out/rtl_state.txt"
-WME_UNIT=$unit "$root/tools/synth.sh" "$unit" rtl/wme.f "$layout/wme_unit.sdc" "$out/synth"
+if [ "$unit" != "${unit%_top}" ] && [ -n "${WME_BOXES:-}" ]; then
+  module=${unit%_top}
+  read -r -a boxes <<< "$WME_BOXES"
+  WME_UNIT=$unit "$root/tools/synth.sh" "$module" rtl/wme.f "$layout/wme_unit.sdc" "$out/synth" "${boxes[@]}"
+  python3 "$layout/box_ports.py" cut "$out/synth/$module.v" "$unit" "$out/synth/boxes.json" "${boxes[@]}"
+else
+  WME_UNIT=$unit "$root/tools/synth.sh" "$unit" rtl/wme.f "$layout/wme_unit.sdc" "$out/synth"
+fi
 if ! grep -q "^module $unit" "$out/synth/$unit.v"; then
   echo "pnr.sh: no netlist of $unit" >&2
   exit 1

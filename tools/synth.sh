@@ -1,11 +1,16 @@
 #!/usr/bin/env bash
 # Synthesis at the slow ASAP7 corner with the register-file and RAM macros.
-# Usage: synth.sh TOP FILELIST SDC OUTDIR
+# Usage: synth.sh TOP FILELIST SDC OUTDIR [MODULE...]
+# Each MODULE named after OUTDIR stays a black box.
 set -euo pipefail
 top=$1
 files=$2
 sdc=$3
 out=$4
+boxes=()
+for module in "${@:5}"; do
+  boxes+=(--blackbox "$module")
+done
 lib=$FLOW_HOME/platforms/asap7/lib/NLDM
 mkdir -p "$out"
 libs=()
@@ -18,4 +23,4 @@ for macro in fakeregfile_128x64 fakeregfile_32x46 fakeram7_256x32; do
 done
 gatesyn --top "$top" "${libs[@]}" --sdc "$sdc" --same-polarity \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --threads "$(nproc)" -D WME_ASAP7_MACROS -o "$out/$top.v" -f "$files" 2>&1 | tee "$out/synth.log"
+  --threads "${SYNTH_THREADS:-$(nproc)}" "${boxes[@]}" -D WME_ASAP7_MACROS -o "$out/$top.v" -f "$files" 2>&1 | tee "$out/synth.log"
