@@ -66,6 +66,12 @@ CORE_UTILIZATION_wme_agg = 25
 # fme's lanes read 25 plane positions of six views each, so the die gets room for
 # those wires
 CORE_UTILIZATION_wme_fme = 40
+
+# fme by its submodules. sad keeps the planes of level 0 and the lanes, which read
+# its views' planes too. The top's 23,519 port bits, most of them the pins of its
+# submodules, need a die of about 360 um a side.
+CORE_UTILIZATION_wme_fme_sad_top = 40
+CORE_UTILIZATION_wme_fme_top = 10
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(WME_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -77,7 +83,18 @@ export PLACE_DENSITY_LB_ADDON ?= 0.10
 # of the clock at the slow corner (42.9 ps in all) with a 20 ps margin, so its
 # repair aims 60 ps past zero.
 export HOLD_SLACK_MARGIN = 20
+
+# fme's top takes 3,222 input bits from ime and 2,560 from sad straight into
+# registers, and the 30 ps hold budget of its ports leaves some 38,000 ends short
+# of hold after the clock tree. The repair's cap of 20% of the cells stopped it at
+# 24,770 buffers, so the top gets a second repair with a higher cap.
+WME_HOLD_BUFFER_PERCENT_wme_fme_top = 60
+ifneq ($(WME_HOLD_BUFFER_PERCENT_$(WME_UNIT)),)
+export WME_HOLD_BUFFER_PERCENT = $(WME_HOLD_BUFFER_PERCENT_$(WME_UNIT))
+export POST_CTS_TCL = $(abspath $(LAYOUT_DIR)hold_repair.tcl)
+endif
 SETUP_SLACK_MARGIN_wme_fme = 60
+SETUP_SLACK_MARGIN_wme_fme_top = 60
 export SETUP_SLACK_MARGIN = $(or $(SETUP_SLACK_MARGIN_$(WME_UNIT)),20)
 
 # The job table alone is 4,212 input bits, so pins go on two layers each way.

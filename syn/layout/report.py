@@ -57,6 +57,27 @@ def route_violations(lines, path):
     return counts[-1]
 
 
+def flow_effort(log_dir):
+    # Peak memory and wall time of every flow step, from the step logs' last lines
+    peak_kb = 0
+    seconds = 0.0
+    steps = 0
+    for log in sorted(log_dir.glob("*.log")):
+        for line in read(log):
+            match = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB", line)
+            if match:
+                hours, minutes, secs, peak = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                peak_kb = max(peak_kb, int(peak))
+                steps += 1
+    if steps == 0:
+        raise ReportError(f"no step times in {log_dir}")
+    route = log_dir / "5_2_route.log"
+    if not any("Peak memory" in line for line in read(route)):
+        raise ReportError(f"no peak memory in {route}")
+    return peak_kb / 1024 / 1024, seconds / 60
+
+
 def signoff(lines, path):
     figures = {}
     timing = {}
@@ -104,8 +125,10 @@ def unit_row(unit_dir):
     timing, figures = signoff(read(signoff_report), signoff_report)
     if figures["macros"] != macros:
         raise ReportError(f"{unit}: {macros} macros in the cell report, {figures['macros']} in the design")
+    peak_gb, minutes = flow_effort(flow / "logs" / base)
     row = {"unit": unit, "cells": cells, "macros": macros, "area": area,
-           "drc": violations, "unrouted": figures["unrouted_nets"] + figures["wiring_faults"]}
+           "drc": violations, "unrouted": figures["unrouted_nets"] + figures["wiring_faults"],
+           "peak_gb": peak_gb, "minutes": minutes}
     for corner in CORNERS:
         for key, value in zip(("setup_ws", "setup_tns", "hold_ws", "hold_tns"), timing[corner]):
             row[f"{corner}_{key}"] = value
@@ -124,7 +147,7 @@ def main(argv):
     columns = ["unit", "cells", "macros", "area um2"]
     for corner in CORNERS:
         columns += [f"{corner} setup WNS", f"{corner} setup TNS", f"{corner} hold WNS", f"{corner} hold TNS"]
-    columns += ["DRC", "unrouted", "result"]
+    columns += ["DRC", "unrouted", "peak GB", "minutes", "result"]
     rows = []
     failed = False
     for unit_dir in argv[1:]:
@@ -140,9 +163,11 @@ def main(argv):
             cells += [f"{row[f'{corner}_{key}']:.1f}" for key in ("setup_ws", "setup_tns", "hold_ws", "hold_tns")]
         ok = passed(row)
         failed = failed or not ok
-        cells += [str(row["drc"]), str(row["unrouted"]), "met" if ok else "FAILED"]
+        cells += [str(row["drc"]), str(row["unrouted"]), f"{row['peak_gb']:.1f}", f"{row['minutes']:.0f}",
+                  "met" if ok else "FAILED"]
         print(" | ".join(cells))
-    print("Slacks in ps at 2080 ps; WC is the slow corner, BC the fast one.")
+    print("Slacks in ps at 2080 ps; WC is the slow corner, BC the fast one. Peak GB is the largest")
+    print("resident size of any flow step, minutes the sum of their wall times.")
     return 1 if failed else 0
 
 

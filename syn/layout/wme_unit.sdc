@@ -111,6 +111,122 @@ set_load 2.0 [all_outputs]
 # Abort comes straight from ctl's register to every unit
 budget_inputs abort_i $direct_time
 
+# fme is laid out by its submodules: the top (with geometry) as wme_fme_top, filter
+# and select as pieces of their own, and sad as wme_fme_sad_top with its two views
+# of levels 1 to 3 as pieces. In the layout of a top, every pin of a submodule
+# becomes a port named after the instance and pin (u_sad_cur_i). Each link below
+# has one time, taken from the RTL of its sender, and it counts on both sides: the
+# output delay of the sender and the input delay of the receiver. top is fme's own
+# logic and port an input of wme_fme, which keeps the budget of the unit above.
+set fme_links {
+  {port.abort_i          u_filter.flush_i        400}
+  {port.abort_i          u_select.flush_i        400}
+  {port.abort_i          u_sad.flush_i           400}
+  {port.engine_cfg_i     u_filter.taps_i         800}
+  {port.engine_cfg_i     u_filter.shift_i        800}
+  {port.engine_cfg_i     u_filter.length_i       800}
+  {port.engine_cfg_i     u_select.cost_table_i   800}
+  {port.window_read_data_i u_filter.read_data_i  800}
+
+  {top.tag2_valid_q      u_filter.read_valid_i   400}
+  {top.tag2_q            u_filter.read_tag_i     400}
+  {top.pass_start        u_select.start_i        1150}
+  {top.pass_ptr_q        u_select.start_buffer_i 400}
+  {top.held_q            u_select.best_i         400}
+  {top.held_q            u_select.cost_i         400}
+  {top.geometry_q        u_select.pred_diff_i    400}
+  {top.geometry_q        u_select.area_ok_i      400}
+  {top.held_q            u_select.frac_enable_i  400}
+  {top.held_q            u_select.lambda_i       400}
+  {top.held_q            u_sad.cur_i             400}
+  {top.pred_request_q    u_sad.pred_valid_i      400}
+  {top.pred_buffer_q     u_sad.pred_buffer_i     400}
+  {top.pred_view_q       u_sad.pred_view_i       400}
+
+  {u_filter.row_write_o  u_sad.row_write_i       400}
+  {u_filter.row_buffer_o u_sad.row_buffer_i      400}
+  {u_filter.row_part_o   u_sad.row_part_i        400}
+  {u_filter.row_strip_o  u_sad.row_strip_i       400}
+  {u_filter.row_enable_o u_sad.row_enable_i      800}
+  {u_filter.row_index_o  u_sad.row_index_i       800}
+  {u_filter.int_rows_o   u_sad.int_rows_i        400}
+  {u_filter.hor_rows_o   u_sad.hor_rows_i        400}
+  {u_filter.ver_enable_o u_sad.ver_enable_i      800}
+  {u_filter.ver_index_o  u_sad.ver_index_i       800}
+  {u_filter.ver_rows_o   u_sad.ver_rows_i        400}
+  {u_filter.dia_write_o  u_sad.dia_write_i       400}
+  {u_filter.dia_buffer_o u_sad.dia_buffer_i      400}
+  {u_filter.dia_part_o   u_sad.dia_part_i        400}
+  {u_filter.dia_strip_o  u_sad.dia_strip_i       400}
+  {u_filter.dia_enable_o u_sad.dia_enable_i      800}
+  {u_filter.dia_index_o  u_sad.dia_index_i       800}
+  {u_filter.dia_rows_o   u_sad.dia_rows_i        400}
+  {u_filter.busy_o       top.busy                800}
+
+  {u_select.start_ready_o  top.pass_start        800}
+  {u_select.lane_valid_o   u_sad.lane_valid_i    400}
+  {u_select.lane_level_o   u_sad.lane_level_i    400}
+  {u_select.lane_buffer_o  u_sad.lane_buffer_i   400}
+  {u_select.lane_view_o    u_sad.lane_view_i     400}
+  {u_select.final_valid_o  top.collect_valid_q   800}
+  {u_select.final_level_o  top.collect_valid_q   400}
+  {u_select.final_buffer_o top.collect_buffer_q  400}
+  {u_select.final_vec_o    top.collect_best_q    1150}
+  {u_select.final_cost_o   top.collect_cost_q    1150}
+  {u_select.share_free_o   top.shared_busy_q     800}
+  {u_select.busy_o         top.busy              800}
+
+  {u_sad.slot_sad_o      u_select.slot_sad_i     400}
+  {u_sad.pred_o          top.result_q            400}
+}
+
+# The views inside sad take sad's inputs of the same names, straight from filter
+# and select, and their samples follow the lane selects within the cycle
+set fme_views {u_views_level1 u_views_levels23}
+set fme_view_outputs {first_o second_o}
+
+# Budgets of one piece from the links. In a top the ports of a submodule's pins
+# are named after the pin, whichever side drives them.
+proc fme_piece_budgets {piece} {
+  set instances {
+    wme_fme_filter u_filter wme_fme_select u_select wme_fme_sad_top u_sad
+    wme_fme_views_level1 u_sad wme_fme_views_levels23 u_sad
+  }
+  set views_piece [string match wme_fme_views_* $piece]
+  foreach link $::fme_links {
+    lassign $link sender receiver time
+    lassign [split $sender .] from output
+    lassign [split $receiver .] to input
+    if {$piece eq "wme_fme_top"} {
+      if {$from eq "top" && [string match u_* $to]} {
+        budget_outputs ${to}_$input $time
+      } elseif {$to eq "top" && [string match u_* $from]} {
+        budget_inputs ${from}_$output $time
+      }
+    } else {
+      set instance [dict get $instances $piece]
+      if {$from eq $instance && !$views_piece} {
+        budget_outputs $output $time
+      } elseif {$to eq $instance} {
+        budget_inputs $input $time
+      }
+    }
+  }
+  if {$piece eq "wme_fme_top"} {
+    budget_inputs result_ready_i $::follow_time
+  }
+  if {$views_piece} {
+    budget_outputs $::fme_view_outputs $::follow_time
+  }
+  if {$piece eq "wme_fme_sad_top"} {
+    foreach view $::fme_views {
+      foreach output $::fme_view_outputs {
+        budget_inputs ${view}_$output $::follow_time
+      }
+    }
+  }
+}
+
 # Ports of each unit that differ from the defaults
 switch $unit {
   wme_ctl {
@@ -164,6 +280,14 @@ switch $unit {
   }
   wme_fme {
     budget_inputs result_ready_i $follow_time
+  }
+  wme_fme_top -
+  wme_fme_filter -
+  wme_fme_select -
+  wme_fme_sad_top -
+  wme_fme_views_level1 -
+  wme_fme_views_levels23 {
+    fme_piece_budgets $unit
   }
   wme_agg {
     budget_outputs ready_o $direct_time
