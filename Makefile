@@ -53,17 +53,28 @@ synth:
 	python3 syn/area_report.py $(BUILD)/synth/$(TOP).v $(AREA_LIBS) \
 	  --prefix u_swm.u_ime_copy u_swm.u_fme_copy | tee $(BUILD)/synth/area.txt
 
-# Layout of each unit at full size (UNIT=wme_cur for one), then the table of all
+# Layout of each unit at full size (UNIT=wme_cur for one), then the table of all.
+# wme_fme is laid out and proved as six pieces, largest first: sad with its two
+# views of levels 1 to 3 as boxes, the views, filter, select, and fme's top (with
+# geometry) with sad, filter and select as boxes. A piece named MODULE_top is MODULE
+# with the submodules of BOXES_MODULE_top as boxes.
 UNITS := wme_ctl wme_sched wme_rdma wme_wdma wme_swm wme_cur wme_mvp wme_ime wme_fme wme_bip wme_agg
+PIECES_wme_fme := wme_fme_sad_top wme_fme_filter wme_fme_views_levels23 wme_fme_views_level1 \
+  wme_fme_top wme_fme_select
+BOXES_wme_fme_top := wme_fme_sad wme_fme_filter wme_fme_select
+BOXES_wme_fme_sad_top := wme_fme_views_level1 wme_fme_views_levels23
+pieces = $(foreach unit,$(1),$(or $(PIECES_$(unit)),$(unit)))
+PNR_UNITS = $(call pieces,$(or $(UNIT),$(UNITS)))
 pnr:
-	status=0; for unit in $(or $(UNIT),$(UNITS)); do $(PNR_RUN) $$unit $(BUILD)/$$unit || status=1; done; \
-	python3 syn/layout/report.py $(addprefix $(BUILD)/,$(or $(UNIT),$(UNITS))) && exit $$status
+	status=0; \
+	$(foreach unit,$(PNR_UNITS),WME_BOXES='$(BOXES_$(unit))' $(PNR_RUN) $(unit) $(BUILD)/$(unit) || status=1;) \
+	python3 syn/layout/report.py $(addprefix $(BUILD)/,$(PNR_UNITS)) && exit $$status
 
 # Cells, registers, macros and area of the units that make pnr synthesized on their
 # own (UNIT=wme_swm for one), from their netlists in PNR_BUILD
 .PHONY: unit-area
 unit-area:
-	for unit in $(or $(UNIT),$(UNITS)); do \
+	for unit in $(PNR_UNITS); do \
 	  python3 syn/area_report.py $(PNR_BUILD)/$$unit/synth/$$unit.v $(AREA_LIBS) \
 	    --prefix u_ime_copy u_fme_copy > $(PNR_BUILD)/$$unit/synth/area.txt || exit 1; \
 	  echo "$$unit:"; cat $(PNR_BUILD)/$$unit/synth/area.txt; \
@@ -78,10 +89,11 @@ EQ_VIA_SYNTH ?= wme_fme
 .PHONY: equiv gl
 equiv:
 	@[ -n "$(UNIT)" ] || { echo "equiv: name the units in UNIT"; exit 1; }
-	status=0; for unit in $(UNIT); do \
-	  EQ_VIA_SYNTH='$(EQ_VIA_SYNTH)' $(EQ_RUN) $$unit $(PNR_BUILD)/$$unit/final.v $(BUILD)/equiv/$$unit $(RTL_COMMIT) \
-	    $(PNR_BUILD)/$$unit/synth/$$unit.v || status=1; \
-	done; exit $$status
+	status=0; \
+	$(foreach unit,$(call pieces,$(UNIT)),EQ_VIA_SYNTH='$(EQ_VIA_SYNTH)' EQ_BOXES='$(BOXES_$(unit))' \
+	  $(EQ_RUN) $(unit) $(PNR_BUILD)/$(unit)/final.v $(BUILD)/equiv/$(unit) $(RTL_COMMIT) \
+	  $(PNR_BUILD)/$(unit)/synth/$(patsubst %_top,%,$(unit)).v || status=1;) \
+	exit $$status
 
 # Gate-level runs of the full-size netlist of make synth
 NETLIST ?= $(BUILD)/synth/$(TOP).v
