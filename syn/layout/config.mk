@@ -87,8 +87,13 @@ export HOLD_SLACK_MARGIN = 20
 # fme's top takes 3,222 input bits from ime and 2,560 from sad straight into
 # registers, and the 30 ps hold budget of its ports leaves some 38,000 ends short
 # of hold after the clock tree. The repair's cap of 20% of the cells stopped it at
-# 24,770 buffers, so the top gets a second repair with a higher cap.
+# 24,770 buffers, so the top gets a second repair with a higher cap. The other
+# pieces of fme write their planes and registers from ports in the same way.
 WME_HOLD_BUFFER_PERCENT_wme_fme_top = 60
+WME_HOLD_BUFFER_PERCENT_wme_fme_sad_top = 60
+WME_HOLD_BUFFER_PERCENT_wme_fme_views_level1 = 60
+WME_HOLD_BUFFER_PERCENT_wme_fme_views_levels23 = 60
+WME_HOLD_BUFFER_PERCENT_wme_fme_filter = 60
 ifneq ($(WME_HOLD_BUFFER_PERCENT_$(WME_UNIT)),)
 export WME_HOLD_BUFFER_PERCENT = $(WME_HOLD_BUFFER_PERCENT_$(WME_UNIT))
 export POST_CTS_TCL = $(abspath $(LAYOUT_DIR)hold_repair.tcl)
