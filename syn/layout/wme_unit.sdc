@@ -181,9 +181,12 @@ set fme_links {
 }
 
 # The views inside sad take sad's inputs of the same names, straight from filter
-# and select, and their samples follow the lane selects within the cycle
+# and select. Their samples follow the lane selects through the plane reads, most
+# of the lanes' stage, and sad only ORs them into its stage-2 registers, so they
+# take the later time. At 1150 ps synthesis put the views 109 ps short.
 set fme_views {u_views_level1 u_views_levels23}
 set fme_view_outputs {first_o second_o}
+set fme_view_time $second_follow_time
 
 # Budgets of one piece from the links. In a top the ports of a submodule's pins
 # are named after the pin, whichever side drives them.
@@ -216,12 +219,12 @@ proc fme_piece_budgets {piece} {
     budget_inputs result_ready_i $::follow_time
   }
   if {$views_piece} {
-    budget_outputs $::fme_view_outputs $::follow_time
+    budget_outputs $::fme_view_outputs $::fme_view_time
   }
   if {$piece eq "wme_fme_sad_top"} {
     foreach view $::fme_views {
       foreach output $::fme_view_outputs {
-        budget_inputs ${view}_$output $::follow_time
+        budget_inputs ${view}_$output $::fme_view_time
       }
     }
   }
