@@ -182,11 +182,12 @@ set fme_links {
 
 # The views inside sad take sad's inputs of the same names, straight from filter
 # and select. Their samples follow the lane selects through the plane reads, most
-# of the lanes' stage, and sad only ORs them into its stage-2 registers, so they
-# take the later time. At 1150 ps synthesis put the views 109 ps short.
+# of the lanes' stage, and sad only ORs them into its stage-2 registers, so the
+# cycle is split where that logic lies. At 1150 ps synthesis put the views 109 ps
+# short, and at 1450 ps placement and timing repair left them 196.6 ps short.
 set fme_views {u_views_level1 u_views_levels23}
 set fme_view_outputs {first_o second_o}
-set fme_view_time $second_follow_time
+set fme_view_time 1750
 
 # Budgets of one piece from the links. In a top the ports of a submodule's pins
 # are named after the pin, whichever side drives them.
