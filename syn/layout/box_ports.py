@@ -18,6 +18,7 @@ import sys
 from pathlib import Path
 
 IDENT = r"(?:\\\S+\s|[A-Za-z_][A-Za-z0-9_$]*(?:\s*\[\d+\])?)"
+BUFFER = re.compile(r"BUFx\d+\w*_ASAP7")
 TOKEN = re.compile(r"\\\S+\s|[A-Za-z_][A-Za-z0-9_$]*(?:\[\d+\])?|\d+'[bh][0-9a-fA-F]+")
 
 
@@ -150,6 +151,23 @@ def cut(netlist, piece, map_path, boxes):
             if pin.endswith("_o"):
                 driven_by_box.update(bits)
 
+    # Buffers that synthesis put between an input and a box leave the box's
+    # wiring, so that the box takes the input itself and the piece gets no
+    # feedthrough port
+    buffered = {}
+    for statement in kept:
+        parsed = parse_instance(statement)
+        if parsed and BUFFER.match(parsed[0]):
+            pins = dict(parsed[2])
+            if set(pins) == {"A", "Y"}:
+                buffered[clean(pins["Y"])] = clean(pins["A"])
+
+    def source(bit):
+        seen = bit
+        while seen in buffered:
+            seen = buffered[seen]
+        return seen if seen in inputs else bit
+
     # New ports, one per net, named by the first box pin that meets the net
     new_ports = {}
     port_of = {}
@@ -166,7 +184,7 @@ def cut(netlist, piece, map_path, boxes):
                         continue
                     direction = "input"
                 else:
-                    if bit in inputs or bit in outputs or bit in driven_by_box:
+                    if source(bit) in inputs or bit in outputs or bit in driven_by_box:
                         continue
                     if bit not in used:
                         raise SystemExit(f"box_ports.py: nothing drives {bit}")
@@ -212,14 +230,15 @@ def cut(netlist, piece, map_path, boxes):
     out.write_text("\n".join(lines) + "\n")
 
     # Map for wrap
-    wiring = {bit: port_of.get(bit, bit) for instance in instances for _, bits in instance["pins"] for bit in bits}
+    wiring = {bit: port_of.get(bit, source(bit)) for instance in instances
+              for _, bits in instance["pins"] for bit in bits}
     Path(map_path).write_text(json.dumps({
         "top": top, "piece": piece, "header": header.group(0),
         "ports": {name: {"direction": directions[name], "width": widths.get(name)} for name in port_order},
         "piece_ports": kept_ports, "new_ports": new_ports, "instances": instances, "wiring": wiring,
     }, indent=1))
     print(f"{piece}: {len(new_ports)} ports from box pins ({sum(len(e['nets']) for e in new_ports.values())} bits), "
-          f"dropped {len(dropped)} ports that only boxes use: {' '.join(dropped) or '-'}")
+          f"dropped {len(dropped)} ports that nothing else reads: {' '.join(dropped) or '-'}")
 
 
 def wrap(routed, map_path, out):
