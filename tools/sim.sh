@@ -10,7 +10,10 @@ top=$2
 seed=$3
 init=$4
 shift 4
-args=(sim -f "$files" --top "$top" --seed "$seed")
+# One thread to simulate and one to build and write output, because the suite runs
+# a test on every core and further threads there mostly add CPU time. Both options
+# are part of the cache key, so sim_build.sh compiles through this script.
+args=(sim -f "$files" --top "$top" --seed "$seed" --threads 1 --build-threads 1)
 if [ "$init" != "-" ]; then
   # Random initial state compiles on its own and never uses the cache
   args+=("--two-state=random:$seed" --two-state-module "$init")

@@ -16,7 +16,7 @@ done
 rm -rf "$cache"
 mkdir -p "$cache"
 
-setsid poppy sim -f "$files" --top "$top" --seed 1 --cache "$cache" "${options[@]}" &
+SIM_CACHE=$cache setsid "$(dirname "$0")/sim.sh" "$files" "$top" 1 - "${options[@]}" &
 pid=$!
 while kill -0 "$pid" 2>/dev/null; do
   if compgen -G "$cache/*.image" >/dev/null; then
