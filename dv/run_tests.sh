@@ -12,6 +12,8 @@
 # first, by the seconds of the last run in OUTDIR or else dv/test_seconds.txt; a test
 # in neither starts ahead of both. Under make -j the tests take their slots from the
 # calling make, so other targets share the cores; alone, JOBS tests run at once.
+# CPU seconds of each test and compile go to OUTDIR/seconds.txt and
+# OUTDIR/builds/seconds.txt, and their sums to the closing lines.
 set -uo pipefail
 list=$1
 out=$2
@@ -46,9 +48,12 @@ build_name() {
 build_one() {
   local name=$1
   shift
-  (cd "$root" && timeout "$build_limit" "$sim_build" "$out/builds/$name" "$@") \
-    >"$out/builds/$name.log" 2>&1
-  echo $? >"$out/builds/$name.rc"
+  local TIMEFORMAT='%U %S' rc
+  { time (cd "$root" && timeout "$build_limit" "$sim_build" "$out/builds/$name" "$@" \
+    >"$out/builds/$name.log" 2>&1); } 2>"$out/builds/$name.cpu"
+  rc=$?
+  echo "$name $(awk '{printf "%d", $1 + $2 + 0.5}' "$out/builds/$name.cpu")" >>"$out/builds/seconds.txt"
+  echo $rc >"$out/builds/$name.rc"
 }
 
 run_one() {
@@ -158,6 +163,11 @@ while read -r verdict name rest; do
   fi
 done < <(sort -k2 "$out/results.txt")
 
+# CPU time of the tests and compiles that ran
+test_total=$(cat "$out/seconds.new" 2>/dev/null | awk '{total += $2} END {print total + 0}')
+read -r build_total build_count < <(cat "$out/builds/seconds.txt" 2>/dev/null |
+  awk '{total += $2} END {print total + 0, NR}')
+echo "CPU seconds: $test_total in tests, $build_total in $build_count compiles"
 echo "known failures (listed in doc/known_issues.rst): $expected"
 echo "tests: $passed passed, $failed failed"
 [ $((passed + failed + expected)) -gt 0 ] || { echo "no test ran"; exit 1; }
