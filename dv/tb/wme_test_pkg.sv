@@ -1467,10 +1467,13 @@ package wme_test_pkg;
         "ladder": t_ladder(0);
         "throughput": t_ladder(1);
         "occupancy": t_occupancy();
+        // The 960x540 run stops after 188 rows, because its cycles per search are the
+        // same in every stripe. The Level C+ saving and the occupancy of the top rungs
+        // change with the stripes per job, so those runs keep all 720 rows.
         "perf_top": t_perf(name, 320, 720, 0, 1, 1, 4, 100);
         "perf_top_c": t_perf(name, 320, 720, 0, 0, 1, 4, 100);
         "perf_top_nopair": t_perf(name, 320, 720, 0, 1, 0, 4, 100);
-        "perf_small": t_perf(name, 128, 540, 1, 1, 1, 4, 100);
+        "perf_small": t_perf(name, 128, 188, 1, 1, 1, 4, 100);
         "perf_occupancy": t_perf(name, 320, 720, 0, 1, 1, 4, 50);
         default: begin
           run_stages(name, found);

@@ -974,7 +974,7 @@ task run_agg(string name, output bit found);
     end
     "perf_agg_top": t_perf_agg(name, 320, 720, 0, 1, 100);
     "perf_agg_top_nopair": t_perf_agg(name, 320, 720, 0, 0, 100);
-    "perf_agg_small": t_perf_agg(name, 128, 540, 1, 1, 100);
+    "perf_agg_small": t_perf_agg(name, 128, 188, 1, 1, 100);
     "perf_agg_occupancy": t_perf_agg(name, 320, 720, 0, 1, 50);
     default: found = 0;
   endcase

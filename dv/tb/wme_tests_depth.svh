@@ -1392,7 +1392,7 @@ task run_depth(string name, output bit found);
     "perf_top10": t_perf(name, 320, 720, 0, 1, 1, 4, 100, 1);
     "perf_top_c10": t_perf(name, 320, 720, 0, 0, 1, 4, 100, 1);
     "perf_top_nopair10": t_perf(name, 320, 720, 0, 1, 0, 4, 100, 1);
-    "perf_small10": t_perf(name, 128, 540, 1, 1, 1, 4, 100, 1);
+    "perf_small10": t_perf(name, 128, 188, 1, 1, 1, 4, 100, 1);
     "perf_occupancy10": t_perf(name, 320, 720, 0, 1, 1, 4, 50, 1);
     default: found = 0;
   endcase
