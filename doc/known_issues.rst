@@ -56,27 +56,20 @@ Targets and checks not met
   top-level tests run through it. A draw over the lines that 4a344de changed in the
   wrapper and in wme_swm_copy found none that takes a fault of the fixed operator list
   (see the mutant notes), so no row was added.
-- ``wme_swm`` misses 2080 ps at the slow corner in layout after two attempts
-  (``make pnr UNIT=wme_swm``, see ``syn/layout``). The best worst slack, -54.9 ps
-  (total -19,981.1 ps), came from the first attempt, on RTL whose IME-copy flop low
-  arrays selected their word in the address cycle. The RTL of this release registers
-  their address instead, which removed those paths and left -114.8 ps (total
-  -2,925.8 ps) on the read address of the high-bank register files: the address
-  arrives 900 ps after the edge by its port budget, takes about 920 ps of address
-  arithmetic and buffers across a die of 144 register files, and the macros' clock
-  arrives 284 ps before that of the reference register. The fast corner and hold
-  are met and the route is clean. Sending ime's read request straight from a
-  register (the 400 ps budget), or taking the address terms a cycle earlier, would
-  remove most of that path; neither is done.
-- ``make equiv UNIT=wme_fme`` gives no answer for the 10-bit fme after two runs. Its
-  first step, the routed netlist against the synthesized one, proves register by
-  register (32 s and 42 s). The second, the synthesized netlist against the RTL,
-  stopped on the checker's memory budget after 239 s (four threads, 18 GB) and 340 s
-  (three threads, 21 GB), with a resident size below 8 GB, which points at the size
-  limit of 2^28 that release 1.1's reference (195,680,854) already came near; a run
-  with a larger limit and the whole machine was not made. So fme's layout is proved
-  against its synthesized netlist only, which is not proved against the RTL (the
-  gate-level runs use the full-size netlist of ``make synth``, not this one).
+- ``wme_fme_sad_top``, the piece of fme that holds sad without its two views, misses
+  2080 ps at the slow corner by 17.7 ps (total -536.5 ps) and hold at the fast corner
+  by 1.3 ps (total -1.9 ps) at its first attempt (``make pnr UNIT=wme_fme``, see
+  ``syn/layout``). Both fall on the views' samples, which arrive 1850 ps after the edge
+  by their link budget (1750 ps and the 100 ps between units), pass one OR and one
+  AND-OR into sad's stage-2 registers, and got two hold buffers each from the hold
+  repair of its input ports. The other five pieces meet both corners with a clean
+  route, the views with 64.0 and 95.8 ps of slow-corner slack at 1750 ps. A second
+  attempt, which would move about 50 ps of that link from the views to sad, was not
+  made.
+- The piece-by-piece proof of fme (``make equiv UNIT=wme_fme``, each piece's routed
+  netlist against its RTL with the same submodules as boxes) was started on the
+  layouts of this release but had not given its verdicts when these notes were
+  written, so fme's layout is not yet proved against its RTL.
 - The whole design is timed with routed wires unit by unit only. Ten of the eleven
   units meet 2080 ps at both corners (``syn/layout``) against port budgets that leave
   100 ps between units for the chip's own wires, which no run has checked. The whole
@@ -122,18 +115,15 @@ Weaknesses
   two lists name the same reference uses two windows.
 - wdma keeps at most 16 write bursts waiting for their responses, one record every
   19 cycles at 300 cycles of response latency.
-- A plain ``make pnr`` also lays out ``wme_fme``, which took 22.6 GB of memory in
-  detailed routing and 79 minutes of flow steps on four cores. The machine has 23.5
-  GB, so nothing large may run beside it: in release 1.1 the router and a clock-tree
-  run were each killed once for memory with a synthesis or coverage run beside them.
-  ``make equiv UNIT=wme_fme`` took about 24 minutes and 14.4 GB in release 1.1. The
-  flow's results of fme fill about 35 GB of disk.
-- agg's ready can still drop with the eight-entry area queue in one case: where the
-  block width leaves a last area of one block column (bw % 4 == 1), eight closes come
-  within twelve passes. The unit testbench shows it, and no top-level test measures
-  it. At the smallest regions in other widths the queue keeps ready high, and
-  ``top_review_agg_rate_253`` measures 64.0 cycles per search with aggregation off and
-  on alike.
+- ``make pnr UNIT=wme_fme`` lays out fme as six pieces, one after another; the
+  largest peak was 9.1 GB (``wme_fme_sad_top``), against 22.6 GB for fme laid out whole
+  in the first layouts of this release.
+- agg's order and data queues keep ready high at the smallest regions of every
+  width residue in the unit testbench, and ``top_signoff_agg_rate_401`` measures 64.0
+  cycles per search with aggregation off and on at 5 and 9 blocks wide. At the top
+  level passes come 64 cycles apart, so that test would not have shown the earlier
+  drop either. Passes without a predictor, at one pass a cycle, or runs of one- or
+  two-block jobs could still drop ready; no test runs them.
 - The window memory's low banks of the IME copy are 81,920 bits of flops (64 arrays of
   40 by 32 bits, below the wrapper's 4,096-bit limit each), 85,192 registers and 42,454
   um2 of the copy's registers and macros in ``make synth``. Register files would take
@@ -141,9 +131,14 @@ Weaknesses
   already the hardest to route and misses the clock. The FME copy's low banks use
   only half the width of their 32 register files, because the wrapper has no write mask.
 - fme grew with 10-bit samples to 1.16 million cells after synthesis (134,583
-  registers). With the router's peak of 22.6 GB on four cores (22.8 GB on six, see
-  the entry on ``make pnr`` above), any further growth of fme would need a layout by
-  its submodules.
+  registers), which is why it is laid out and proved by pieces.
+- CI time was not measured on this release's merged tree. The simulator's runs and
+  compiles now take one thread each and the 960x540 performance runs stop after 188
+  rows, but neither the 8-core nor the 2-core (``taskset -c 0,1``) time of ``.ci/run``
+  was taken, the comparison of the shorter runs with the full ones is not yet in the
+  test plan, and the coverage, formal and mutant targets were not shortened. The last
+  full run took 81 minutes 33 seconds on 8 cores (816a056), past the 30-minute aim,
+  and a 2-core run would likely pass the 100-minute limit.
 - agg reports idle while areas wait for the beats of a later stripe, because nothing
   more happens without new beats and an abort clears them. The unit testbench cannot
   see when the last map write or the top stripe's carried-entry write ends, so an idle

@@ -12,11 +12,12 @@ memory; all picture, record and ring traffic goes through one AXI4 128-bit maste
 
 This is release 1.2, which adds 10-bit input to the features of release 1.1. Every
 test of the suite passes apart from the occupancy shapes listed in the known issues.
-Every unit was laid out again; ten of the eleven meet the 480 MHz clock at both
-corners, and the window memory (wme_swm) misses it at the slow corner by 114.8 ps
-after two attempts. Ten routed units were proved equal to their RTL; for wme_fme the
-routed netlist was proved equal to its synthesized netlist, but the check of that
-against the RTL gave no answer in two runs (see
+Every unit was laid out again. wme_swm now meets the 480 MHz clock at both corners,
+with ime's window read request timed as a register output. wme_fme is laid out as six
+pieces, each below 20 GB of router memory; five meet the clock and the piece holding
+sad misses it by 17.7 ps at the slow corner at its first attempt. fme's proof by
+pieces against its RTL has not yet given its verdicts, and the CI time on 8 and 2
+cores has not been measured on this tree (see
 [Layout and netlists](#layout-and-netlists) and the known issues).
 
 ```
@@ -167,7 +168,9 @@ proved equivalent by eqy on every run and two are waived. These figures are from
 `.ci/run` on a fresh clone of commit 816a056 with an empty HOME, which passed every
 target (225 tests passed and none failed, with the 7 known occupancy shapes reported)
 and took 81 minutes 33 seconds on 8 cores with all targets running at once
-(`make -j`); the commits after it change only documents.
+(`make -j`). Later commits changed RTL (fme's views split from sad, ime's
+assertions, agg's queues); on them the fme unit tests and ten top-level tests were run
+and pass, but the full suite and `.ci/run` were not run again.
 
 ## Layout and netlists
 
@@ -182,24 +185,24 @@ um2). wme_agg keeps its 64 register files (48 for the quadrant maps, 16 for the
 carried entries) and wme_cur its two. `make unit-area` gives the same split for the
 netlists that `make pnr` synthesizes unit by unit: wme_fme 1,160,363 cells (134,583
 registers, 161,058 um2, no macro), wme_swm 439,628 cells (144 macros, 101,810 um2),
-wme_agg 82,779 cells (64 macros, 30,470 um2) and wme_cur 33,748 cells (2 macros,
+wme_agg 83,561 cells (64 macros, 30,892 um2) and wme_cur 33,748 cells (2 macros,
 5,520 um2).
 
 `make pnr` laid out each of the eleven units of release 1.2 on its own at full size
-from one configuration and one set of port budgets (`syn/layout`). Every unit routed
-with every net connected and no router DRC fault. Ten units have positive setup and
-hold slack at the slow and fast corners with extracted wires; the least setup slack
-is 20.6 ps (fme, slow corner) and the least hold slack 0.3 ps (cur, fast corner).
-wme_fme (1.16 million cells after synthesis, 1.58 million after layout) was laid out
-whole, at the second attempt, with a peak of 22.6 GB in detailed routing; no layout
-by submodules was needed. wme_swm (643,000 cells, 144 register files) misses setup at
-the slow corner by 114.8 ps at its second attempt, on the read address of its
-register files (the first, on RTL before its flop arrays registered their address,
-missed by 54.9 ps). `make equiv` proved the routed netlists of ten units equal to the RTL
-of this release. wme_fme is checked in two steps: its routed netlist was proved equal
-to its synthesized netlist, but the check of the synthesized netlist against the RTL
-ran out of the checker's budget in two runs, so fme's layout is not yet proved
-against its RTL. The port budgets
+from one configuration and one set of port budgets (`syn/layout`). wme_fme is laid out
+by its submodules, as six pieces from the same configuration and constraints, because
+laid out whole it peaked at 22.6 GB of the machine's 23.5 GB; by pieces the largest
+peak is 9.1 GB. Every unit and piece routed with every net connected and no router
+DRC fault. Ten units have positive setup and hold slack at the slow and fast corners
+with extracted wires. wme_swm met the clock at its third attempt (48.1 ps of
+slow-corner setup slack), after the first two missed by 54.9 and 114.8 ps on its read
+address. Of fme's pieces, five meet both corners and `wme_fme_sad_top` misses setup at
+the slow corner by 17.7 ps and hold at the fast corner by 1.3 ps on the views' samples
+into sad. `make equiv` proved the routed netlists of ten units equal to the RTL,
+wme_swm and wme_ime among them on this release's RTL. fme is proved piece by piece
+(each piece against its RTL with the same submodules as boxes); that run had not
+given its verdicts when this was written, so fme's layout is not yet proved against
+its RTL. The port budgets
 leave 100 ps between units for the wires of the full chip, which no run has checked.
 `make gl` runs the full-size netlist of `make synth` in the simulator: the one-block
 test, a one-area aggregation test and a 10-bit one-block test pass on it against the
