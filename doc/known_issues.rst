@@ -66,10 +66,13 @@ Targets and checks not met
   route, the views with 64.0 and 95.8 ps of slow-corner slack at 1750 ps. A second
   attempt, which would move about 50 ps of that link from the views to sad, was not
   made.
-- The piece-by-piece proof of fme (``make equiv UNIT=wme_fme``, each piece's routed
-  netlist against its RTL with the same submodules as boxes) was started on the
-  layouts of this release but had not given its verdicts when these notes were
-  written, so fme's layout is not yet proved against its RTL.
+- fme's layout is not proved against its RTL. ``make equiv UNIT=wme_fme`` proves each
+  piece's routed netlist against its RTL with the same submodules as boxes. On this
+  release's layouts ``wme_fme_filter`` was proved in 147 s, ``wme_fme_sad_top`` gave
+  no answer within the checker's one-hour wall budget, and both views pieces stopped
+  before any check because the job names a reset port that the views do not have.
+  ``wme_fme_top`` and ``wme_fme_select`` had not been checked when these notes were
+  written.
 - The whole design is timed with routed wires unit by unit only. Ten of the eleven
   units meet 2080 ps at both corners (``syn/layout``) against port budgets that leave
   100 ps between units for the chip's own wires, which no run has checked. The whole

@@ -16,7 +16,7 @@ Every unit was laid out again. wme_swm now meets the 480 MHz clock at both corne
 with ime's window read request timed as a register output. wme_fme is laid out as six
 pieces, each below 20 GB of router memory; five meet the clock and the piece holding
 sad misses it by 17.7 ps at the slow corner at its first attempt. fme's proof by
-pieces against its RTL has not yet given its verdicts, and the CI time on 8 and 2
+pieces against its RTL is not complete, and the CI time on 8 and 2
 cores has not been measured on this tree (see
 [Layout and netlists](#layout-and-netlists) and the known issues).
 
@@ -199,10 +199,10 @@ slow-corner setup slack), after the first two missed by 54.9 and 114.8 ps on its
 address. Of fme's pieces, five meet both corners and `wme_fme_sad_top` misses setup at
 the slow corner by 17.7 ps and hold at the fast corner by 1.3 ps on the views' samples
 into sad. `make equiv` proved the routed netlists of ten units equal to the RTL,
-wme_swm and wme_ime among them on this release's RTL. fme is proved piece by piece
-(each piece against its RTL with the same submodules as boxes); that run had not
-given its verdicts when this was written, so fme's layout is not yet proved against
-its RTL. The port budgets
+wme_swm and wme_ime among them on this release's RTL. fme is checked piece by piece
+(each piece against its RTL with the same submodules as boxes): the filter piece is
+proved, sad's piece gave no answer in an hour, and the views' job does not yet run,
+so fme's layout is not proved against its RTL. The port budgets
 leave 100 ps between units for the wires of the full chip, which no run has checked.
 `make gl` runs the full-size netlist of `make synth` in the simulator: the one-block
 test, a one-area aggregation test and a 10-bit one-block test pass on it against the
