@@ -215,7 +215,12 @@ if $two_step; then
   steps="$steps; synthesized netlist against the RTL: "
 fi
 
-# One clock and one asynchronous reset in every unit
+# One clock in every unit, and an asynchronous reset where the module has one (the
+# views of fme hold data registers only)
+reset_line=
+if grep -qE "^\s*input\b[^;]*\brst_ni\b" "$out/in/ref.v"; then
+  reset_line="reset: {rst_ni: 0}"
+fi
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -227,8 +232,10 @@ fi
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
-  echo "reset: {rst_ni: 0}"
-  echo "reset_cycles: 2"
+  if [ -n "$reset_line" ]; then
+    echo "$reset_line"
+    echo "reset_cycles: 2"
+  fi
   echo "hints: ['in/st']"
   echo "budget_wall_s: $budget"
   echo "budget_rss_gb: $memory"

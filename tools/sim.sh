@@ -13,7 +13,10 @@ shift 4
 # One thread to simulate and one to build and write output, because the suite runs
 # a test on every core and further threads there mostly add CPU time. Both options
 # are part of the cache key, so sim_build.sh compiles through this script.
-args=(sim -f "$files" --top "$top" --seed "$seed" --threads 1 --build-threads 1)
+# A run ends at its 20th error: a failing run (a mutant's, say) then leaves a short
+# log, where it would otherwise print every later assertion and check, once up to
+# 200 MB, and spend the rest of its time on that.
+args=(sim -f "$files" --top "$top" --seed "$seed" --threads 1 --build-threads 1 --stop-after-errors 20)
 if [ "$init" != "-" ]; then
   # Random initial state compiles on its own and never uses the cache
   args+=("--two-state=random:$seed" --two-state-module "$init")
