@@ -141,6 +141,9 @@ cat "$out/seconds.txt" "$out/seconds.new" 2>/dev/null |
   awk '{seconds[$1] = $2} END {for (name in seconds) print name, seconds[name]}' | sort \
   >"$out/seconds.tmp" && mv "$out/seconds.tmp" "$out/seconds.txt"
 
+# The compiles (up to 614 MB a testbench) are not kept; their logs are
+find "$out/builds" -mindepth 1 -maxdepth 1 -type d -exec rm -rf {} +
+
 # A test without a verdict did not run
 while read -r name _; do
   [ -s "$out/verdicts/$name" ] || echo "FAIL $name (no result)" >"$out/verdicts/$name"

@@ -59,6 +59,8 @@ build() {
     -o sim >"$log" 2>&1 &&
     timeout "$build_limit" make -s -C "$out/obj/$name" -f "V$top.mk" >>"$log" 2>&1 &&
     [ -x "$out/obj/$name/sim" ]; then
+    # Only the binary is run: the C++ and objects, up to 470 MB a testbench, go
+    find "$out/obj/$name" -mindepth 1 ! -name sim -delete
     echo "built $name in $((SECONDS - began)) s" >"$out/verdicts/build_$name"
   else
     echo "FAIL build $name (see $log)" >"$out/verdicts/build_$name"
