@@ -192,8 +192,13 @@ steps=""
 if $two_step; then
   {
     echo "input_paths:"
-    echo "  - ['in/synth.v']"
-    echo "  - ['in/net.v']"
+    if [ ${#boxes[@]} -gt 0 ]; then
+      echo "  - ['in/synth.v', 'in/ref.v.boxes']"
+      echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    else
+      echo "  - ['in/synth.v']"
+      echo "  - ['in/net.v']"
+    fi
     echo "verilog_design1_top: '$unit'"
     echo "verilog_design2_top: '$unit'"
     echo "liberty_files: $liberty"
