@@ -84,8 +84,10 @@ unit-area:
 # for the RTL of a commit instead of the working tree)
 PNR_BUILD ?= build/pnr
 RTL_COMMIT ?= -
-# Units proved through their synthesized netlist
-EQ_VIA_SYNTH ?= wme_fme
+# Units and pieces proved through their synthesized netlist: the routed netlist
+# against it register by register, then it against the RTL. sad's piece gave no
+# answer in an hour when its routed netlist was set against the RTL at once.
+EQ_VIA_SYNTH ?= wme_fme wme_fme_sad_top
 .PHONY: equiv gl
 equiv:
 	@[ -n "$(UNIT)" ] || { echo "equiv: name the units in UNIT"; exit 1; }
