@@ -372,7 +372,8 @@ plan and the specification and design description of release 1.1.
      - ``unit_fme_*`` (taps of 127 and -128 on flat pictures of 1023 at shifts 9 to 15),
        ``top_depth_filter_clip_304``, ``model_self_test`` (the example of the
        specification); ``make pnr UNIT=wme_fme``: the 10-bit fme, laid out whole,
-       meets 2080 ps at both corners (20.6 ps to spare at the slow corner)
+       met 2080 ps at both corners (20.6 ps to spare at the slow corner) at 22.6 GB
+       of router memory; it is now laid out by six pieces (``syn/layout``)
    * - B4
      - Ten-bit 8-pixel words are 80 bits, so the IME copy's 64 one-macro banks become 96
        to 128 macros, not a quarter more, and the FME copy grows likewise.
@@ -381,5 +382,6 @@ plan and the specification and design description of release 1.1.
        row bank, and the synthesis report gives both copies' macro count and area.
      - ``make synth`` (``syn/area_report.py``): IME copy 64 macros and 81,920 bits of
        low banks in flops, FME copy 80 macros; ``unit_swm_*``; ``make pnr UNIT=wme_swm``: routed with
-       no DRC fault, but 114.8 ps short of 2080 ps at the slow corner on the
-       register files' read address (known issues)
+       no DRC fault and meets 2080 ps at both corners (48.1 ps to spare at the slow
+       corner) since ime's window read request is timed as a register output;
+       ``make equiv UNIT=wme_swm`` proves it against the RTL

@@ -48,7 +48,10 @@ build_name() {
 }
 
 # Verilator writes the C++ and its make file, and the C++ is compiled by a make that
-# joins the calling make's slots, so the large testbench spreads over the idle cores
+# joins the calling make's slots, so the large testbench spreads over the idle cores.
+# The code that runs every cycle is compiled at -O1 and the rest unoptimized: for
+# tb_wme_top that took 486 CPU seconds against 621 with Verilator's defaults (-Os),
+# and top_review_agg_rate_253 ran in 133 s against 137.
 build() {
   local name=$1 files=$2 top=$3
   shift 3
@@ -57,7 +60,8 @@ build() {
   if timeout "$build_limit" verilator --cc --exe --main --timing --assert --coverage-line \
     -Wno-fatal -Wno-lint -Wno-style -f "$files" --top-module "$top" "$@" -Mdir "$out/obj/$name" \
     -o sim >"$log" 2>&1 &&
-    timeout "$build_limit" make -s -C "$out/obj/$name" -f "V$top.mk" >>"$log" 2>&1 &&
+    timeout "$build_limit" make -s -C "$out/obj/$name" -f "V$top.mk" \
+      OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >>"$log" 2>&1 &&
     [ -x "$out/obj/$name/sim" ]; then
     # Only the binary is run: the C++ and objects, up to 470 MB a testbench, go
     find "$out/obj/$name" -mindepth 1 ! -name sim -delete
