@@ -100,6 +100,7 @@ export POST_CTS_TCL = $(abspath $(LAYOUT_DIR)hold_repair.tcl)
 endif
 SETUP_SLACK_MARGIN_wme_fme = 60
 SETUP_SLACK_MARGIN_wme_fme_top = 60
+SETUP_SLACK_MARGIN_wme_fme_sad_top = 60
 export SETUP_SLACK_MARGIN = $(or $(SETUP_SLACK_MARGIN_$(WME_UNIT)),20)
 
 # The job table alone is 4,212 input bits, so pins go on two layers each way.
