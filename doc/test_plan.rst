@@ -685,13 +685,14 @@ data until the next read. They return x for a read of a word written at the same
 and x on an enable or an enabled address spoils the read data or the whole memory, so
 a netlist that relies on either shows it.
 
-Measured by ``make gl`` on the netlist of ``make synth`` from the RTL of this release
-(1,955,748 cells, 324,733 of them registers): all six runs pass. gl_one_block_4 passed
-all 262 checks in 53 s of wall time with a peak of 3.9 GB, gl_agg_one_area_220 all 663
-in 30 s, gl_depth_one_block_300 all 290 in 51 s with 3.9 GB, gl_reset_x passed in 8 s
-with 2.6 GB, and rtl_reset_x and rtl_macros_one_block_4 passed. The netlist of the
-commit before the window memory's flop arrays registered their read address passed
-all six as well, and the netlists of earlier releases passed the runs they had.
+Measured by ``make gl`` on the netlist of ``make synth`` from the RTL of this release as
+last changed (fa67371, with fme's views split from sad; 1,963,739 cells, 325,541 of them
+registers): all six runs pass. gl_one_block_4 passed all 262 checks in 52 s of wall
+time with a peak of 3.9 GB, gl_agg_one_area_220 all 663 in 37 s, gl_depth_one_block_300
+all 290 in 37 s with 4.3 GB, gl_reset_x passed in 8 s with 2.5 GB, and rtl_reset_x and
+rtl_macros_one_block_4 passed. The netlist of the RTL before the views were split
+(1,955,748 cells) passed all six as well, as did the netlist of the
+commit before the window memory's flop arrays registered their read address, and the netlists of earlier releases passed the runs they had.
 rtl_macros_one_block_4 failed at first. The record queue of wdma has eight entries
 but enough bits for the register-file macros, and the RAM wrappers took the macro's
 7-bit address from bits 6 to 0 of a 3-bit address, so the simulation wrote and read x
@@ -726,7 +727,30 @@ wme_fme    inconclusive 32 s and 239 s; 42 s and 340 s
 =========  ===========  ================
 
 These are the routed netlists of the RTL of this release, wme_swm's from its second
-layout, which misses the clock. The ten smaller units were checked with the script's
+layout, which missed the clock. wme_swm and wme_ime were laid out and proved again
+after ime's window read request was timed as a register output: swm in 206 s and
+ime in 52 s. wme_fme is now laid out and proved by six pieces, each against its RTL
+with the same submodules as boxes on both sides:
+
+======================  ===========  =========================================
+Piece                   Result       Checker time
+======================  ===========  =========================================
+wme_fme_select          proved       14 s
+wme_fme_filter          proved       112 s (147 s on the first layout)
+wme_fme_views_level1    proved       116 s
+wme_fme_views_levels23  proved       141 s
+wme_fme_top             proved       387 s
+wme_fme_sad_top         proved       59 s and 206 s in two steps (58 s and 186 s
+                                     on its second layout)
+======================  ===========  =========================================
+
+sad's piece is proved through its synthesized netlist, as wme_fme was: the routed
+netlist against the synthesized one register by register, then the synthesized one
+against the RTL. Its routed netlist set against the RTL at once had given no answer
+within the hour. Both its second and third layouts were proved; the table gives the third, the one
+that ``syn/layout`` reports.
+The views have no reset; their first run stopped before the check because the job
+named one, and the job now names a reset only where the module has one. The ten smaller units were checked with the script's
 defaults of two threads and a 10 GB budget, most of them beside a layout run. wme_swm
 took 722 s against 47 s in release 1.1, most of it in the search over the 81,920 flops
 of its low arrays. wme_fme is checked in two steps: its routed netlist against the
