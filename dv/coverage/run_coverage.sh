@@ -37,6 +37,17 @@ skip=${COVERAGE_SKIP-'^(top_perf_|top_fill_[a-z]+_32_)'}
 } | grep -E "^\S*($filter)" | grep -vE "${skip:-^$}" | sed 's/[[:space:]]*$//' >"$out/tests.txt"
 echo "left out of coverage (COVERAGE_SKIP): $skip"
 
+# Also left out: the tests of dv/coverage/repeated.txt, whose lines, branches and
+# cover points the other tests reached in a full run (select_tests.py wrote it from
+# that run, whose commit it names). COVERAGE_ALL=1 runs them too, as select_tests.py
+# needs. A test added to the list later is not in the file, so it runs.
+repeated=$root/dv/coverage/repeated.txt
+if [ -z "${COVERAGE_ALL:-}" ] && [ -s "$repeated" ]; then
+  grep -v '^#' "$repeated" | awk 'NR == FNR {drop[$1] = 1; next} !($1 in drop)' - "$out/tests.txt" \
+    >"$out/tests.kept" && mv "$out/tests.kept" "$out/tests.txt"
+  echo "left out of coverage (dv/coverage/repeated.txt): $(grep -vc '^#' "$repeated") tests"
+fi
+
 # Parameter overrides (-G) select a build, plusargs go to the run
 build_name() {
   local name=$2 arg
