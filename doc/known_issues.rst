@@ -43,36 +43,23 @@ second attempts at these shapes, and the figures below are the best of them.
 Targets and checks not met
 --------------------------
 
-- ``.ci/run`` took 81 minutes 33 seconds on 8 cores (commit 816a056), more than twice the half
-  hour it aims at (33 minutes 12 seconds at release 1.1, 60 minutes 9 seconds at the
-  first run of version 1.2). The test and coverage targets are the longest: each runs
-  its 232 tests (the coverage run less the performance and 32-burst tests) beside the
-  other targets. Version 1.2 added 25 tests, among them 13 top-level 10-bit tests and
-  five 10-bit performance runs of 390 to 520 CPU seconds each. No test was dropped to
-  save time. The coverage run still leaves out the performance tests and the 32-burst
-  top-level runs (see the test plan).
 - No mutant row covers the read-address register that the window memory's flop arrays
   gained last (``RegisterAddress`` of the 1R1W wrapper); the swm unit tests and the
   top-level tests run through it. A draw over the lines that 4a344de changed in the
   wrapper and in wme_swm_copy found none that takes a fault of the fixed operator list
   (see the mutant notes), so no row was added.
 - ``wme_fme_sad_top``, the piece of fme that holds sad without its two views, misses
-  2080 ps at the slow corner by 17.7 ps (total -536.5 ps) and hold at the fast corner
-  by 1.3 ps (total -1.9 ps) at its first attempt (``make pnr UNIT=wme_fme``, see
-  ``syn/layout``). Both fall on the views' samples, which arrive 1850 ps after the edge
-  by their link budget (1750 ps and the 100 ps between units), pass one OR and one
-  AND-OR into sad's stage-2 registers, and got two hold buffers each from the hold
-  repair of its input ports. The other five pieces meet both corners with a clean
-  route, the views with 64.0 and 95.8 ps of slow-corner slack at 1750 ps. A second
-  attempt, which would move about 50 ps of that link from the views to sad, was not
-  made.
-- fme's layout is not proved against its RTL. ``make equiv UNIT=wme_fme`` proves each
-  piece's routed netlist against its RTL with the same submodules as boxes. On this
-  release's layouts ``wme_fme_filter`` was proved in 147 s, ``wme_fme_sad_top`` gave
-  no answer within the checker's one-hour wall budget, and both views pieces stopped
-  before any check because the job names a reset port that the views do not have.
-  ``wme_fme_top`` and ``wme_fme_select`` had not been checked when these notes were
-  written.
+  2080 ps at the slow corner after three attempts (``make pnr UNIT=wme_fme``, see
+  ``syn/layout``). The best, the third, is 12.9 ps short (total -72.1 ps) and misses
+  hold at the fast corner by 0.1 ps; the first was 17.7 ps short and the second 51.0
+  ps. The worst paths take the views' samples, which arrive 1800 ps after the edge by
+  their link budget, through an OR and an AND-OR into sad's stage-2 registers, or, in
+  the second attempt, a lane select of select through a chain of buffers to sad's own
+  level-0 samples. Moving 50 ps of the views' link to sad, and aiming sad's timing
+  repair 60 ps past zero, did not close it. A fix in the RTL would register the
+  views' samples ahead of the OR, which adds a cycle to the fractional search, or
+  split the lane selects per quadrant in select; neither was made. The other five
+  pieces meet both corners, and all six are proved against the RTL.
 - The whole design is timed with routed wires unit by unit only. Ten of the eleven
   units meet 2080 ps at both corners (``syn/layout``) against port budgets that leave
   100 ps between units for the chip's own wires, which no run has checked. The whole
@@ -120,7 +107,9 @@ Weaknesses
   19 cycles at 300 cycles of response latency.
 - ``make pnr UNIT=wme_fme`` lays out fme as six pieces, one after another; the
   largest peak was 9.1 GB (``wme_fme_sad_top``), against 22.6 GB for fme laid out whole
-  in the first layouts of this release.
+  in the first layouts of this release. fme is proved by the same pieces, each against
+  its RTL with the same submodules as boxes, not as one netlist; the whole unit is
+  joined only by fme's and sad's RTL.
 - agg's order and data queues keep ready high at the smallest regions of every
   width residue in the unit testbench, and ``top_signoff_agg_rate_401`` measures 64.0
   cycles per search with aggregation off and on at 5 and 9 blocks wide. At the top
@@ -135,13 +124,13 @@ Weaknesses
   only half the width of their 32 register files, because the wrapper has no write mask.
 - fme grew with 10-bit samples to 1.16 million cells after synthesis (134,583
   registers), which is why it is laid out and proved by pieces.
-- CI time was not measured on this release's merged tree. The simulator's runs and
-  compiles now take one thread each and the 960x540 performance runs stop after 188
-  rows, but neither the 8-core nor the 2-core (``taskset -c 0,1``) time of ``.ci/run``
-  was taken, the comparison of the shorter runs with the full ones is not yet in the
-  test plan, and the coverage, formal and mutant targets were not shortened. The last
-  full run took 81 minutes 33 seconds on 8 cores (816a056), past the 30-minute aim,
-  and a 2-core run would likely pass the 100-minute limit.
+- The coverage run leaves out the 172 tests of ``dv/coverage/repeated.txt``, chosen
+  from a full run on af7b9a1 because the other 42 reach every point they reach. A
+  later change to the RTL or the tests can make one of them the only test to reach a
+  point; the coverage figures would then drop (a cover point left unhit fails the
+  run) until ``select_tests.py`` is run again on a ``COVERAGE_ALL=1`` run. The left-out
+  tests no longer run in Verilator, so a fault that only Verilator's scheduling would
+  show in them goes unseen; ``make test`` runs them in the simulator.
 - agg reports idle while areas wait for the beats of a later stripe, because nothing
   more happens without new beats and an abort clears them. The unit testbench cannot
   see when the last map write or the top stripe's carried-entry write ends, so an idle

@@ -542,7 +542,8 @@ need a build of their own. Both repeat the traffic of shorter tests, and togethe
 took 56% of the CPU time of the run's tests, not counting the builds. On commit b507370,
 the results merged with and without them gave the same lines (987 of 994), branches
 (1,064 of 1,080) and cover points (137 of 137). ``make test`` still runs them in the
-simulator.
+simulator. A third group, the tests of ``dv/coverage/repeated.txt``, is left out because
+the other tests reach every point they reach (see `CI run time`_).
 
 A point counts once per source location and is covered when any instance reached it in
 any test, so a FIFO branch hit in one FIFO instance is covered for all of them. Only
@@ -563,18 +564,19 @@ Verilator 5.052 does not count the arm of an ``if`` or ``case`` whose body ends 
 that the tests may well reach. These points are left in the figures, so line and branch
 coverage are reported low rather than high.
 
-Measured by ``make coverage`` in the ``.ci/run`` of commit 816a056, over every test of
-the list that passed, less those left out above:
+Measured by ``make coverage`` with ``COVERAGE_ALL=1`` on commit af7b9a1, over every
+test of the list that passed, less those left out above; the 42 tests that ``.ci/run``
+keeps give the same figures in every row:
 
 =======  =================  =================
 Unit     Line               Branch
 =======  =================  =================
-agg      100.0% (161/161)   98.6% (138/140)
+agg      100.0% (161/161)   98.6% (140/142)
 bip      100.0% (24/24)     100.0% (20/20)
 common   100.0% (22/22)     100.0% (38/38)
 ctl      100.0% (166/166)   99.5% (201/202)
 cur      100.0% (49/49)     100.0% (58/58)
-fme      97.2% (241/248)    97.5% (154/158)
+fme      95.4% (247/259)    93.5% (159/170)
 ime      100.0% (173/173)   94.8% (110/116)
 mvp      100.0% (81/81)     98.9% (174/176)
 rdma     100.0% (14/14)     100.0% (40/40)
@@ -582,11 +584,13 @@ sched    100.0% (121/121)   99.3% (133/134)
 swm      100.0% (135/135)   98.6% (146/148)
 top      100.0% (1/1)       none
 wdma     100.0% (31/31)     100.0% (68/68)
-Total    99.4% (1219/1226)  98.6% (1280/1298)
+Total    99.0% (1225/1237)  98.1% (1287/1312)
 =======  =================  =================
 
-The coverage run of that ``.ci/run`` took 81 minutes on 8 cores alongside the other
-targets under ``make -j``, its last build done after 61 minutes.
+fme lost points when its views moved out of sad: ``wme_fme_views`` reaches 5 of its 10
+lines and 3 of its 10 branches, and every point it misses lies in ``pick`` or a level
+function, whose arms end in ``return`` (see above); sad misses 7 lines of the same
+kind in its level-0 copy of ``pick`` and its partition-size function.
 
 Cover points
 ~~~~~~~~~~~~
@@ -649,6 +653,64 @@ reset_midtraffic, with the same job points as in the simulator. ``make coverage`
 not run again in full, so the line and branch figures above are from its previous run.
 The points ``stride_padded``, ``gop_level_mid`` and ``pred_saturated`` are reached only by
 the directed tests cover_stride, cover_gop_mid and cover_pred_sat.
+
+CI run time
+-----------
+
+``.ci/run`` runs every target at once under ``make -j`` on the cores that ``nproc``
+gives. It aims at half an hour on 8 cores and must pass in under 100 minutes on 2.
+The figures below are from ``.ci/run`` on fresh clones with an empty HOME; on 2 cores
+it ran under ``taskset -c``, where ``nproc`` gives 2.
+
+On commit 6e7bd20 ``.ci/run`` passed on 2 cores in 94 minutes 57 seconds, while
+other jobs (layout, equivalence, a coverage run) used the machine's other cores, with
+11,340 CPU seconds (10,820 user, 520 system). The test target took 5,455 CPU seconds
+in its 233 tests, 1,784 of them in the 14 performance runs, and its 17 compiles 5
+CPU seconds by the runner's count. The coverage target took
+2,311 CPU seconds in its 214 runs and its 16 Verilator builds 3,160 seconds of wall
+time (tb_wme_top 636, tb_wme_ctl 564, tb_wme_reset_x 479, tb_wme_fme 453). The
+coverage runs repeat the test target's tests one for one in Verilator, less the
+performance and 32-burst runs. The coverage builds, the mutants, formal, lint and
+elaboration took the other 3,574 CPU seconds. On 8 cores the last
+full run before these changes (d07284d, with a layout on three of the cores) took
+34 minutes 29 seconds.
+
+What changed, none of it a check:
+
+* The simulator's runs and compiles take one thread each.
+* A simulator run ends at its 20th error. A killed mutant had printed up to 3.8 GB of
+  failed assertions and spent its time on that, and a CI run once filled its disk
+  (about 12.4 GB of build folders, most of it mutant logs); the test and coverage runs
+  now also drop their compiles when they are done.
+* Coverage builds compile the per-cycle code at -O1 and the rest unoptimized: 486
+  CPU seconds for tb_wme_top against 621 with Verilator's -Os, with the same run time
+  (133 against 137 s for top_review_agg_rate_253).
+* The 960x540 performance runs stop after 188 of 540 rows (below).
+* Coverage leaves out the tests of ``dv/coverage/repeated.txt``: 172 of the 214 whose
+  every line, branch and cover point, and every point they name, the other 42 reach.
+  ``dv/coverage/select_tests.py`` wrote the list from a run of all 214 on commit
+  af7b9a1 (the RTL of this release), and the 42 alone gave the same figures per unit
+  and file, lines 1,225 of 1,237, branches 1,287 of 1,312 and all 159 cover points.
+  That saves 1,877 of the 2,280 CPU seconds of coverage runs and the builds of ten
+  testbenches that only left-out tests use. The left-out tests still run in the
+  simulator in ``make test``, but no longer a second time in Verilator. A test added
+  later is not in the list and so runs in coverage; ``COVERAGE_ALL=1`` runs all, and
+  the list has to be made again when the RTL or the tests change its figures.
+
+With these, on commit 7c275df, ``.ci/run`` passed on 2 cores in 71 minutes 32 seconds
+with 8,570 CPU seconds (8,196 user, 375 system), under the limit with 28 minutes to
+spare, and on 8 cores in 20 minutes 42 seconds with 9,808 CPU seconds. Its build folder peaked at 2.5 GB on 2 cores
+(sampled every 20 s). The test target took 5,668 CPU seconds, and the coverage target
+ran its 42 tests and six builds, the last build done after 28 minutes.
+
+The 960x540 performance runs (``perf_small``, ``perf_agg_small``, ``perf_small10``)
+stop after 188 rows, because their cycles per search are the same in every stripe.
+Run in full (540 rows) on the same commit, with the top-rung runs of the same ``make
+test``, ``dv/perf/project.py`` printed every figure the same to its last digit: 326.00
+cycles per search at 960x540, a ladder load of 81.8% (aggregation off and on) and
+82.2% (10-bit), and the same busy ratio and traffic savings. The three runs took 595
+CPU seconds in full and 181 at 188 rows. The top-rung runs keep all 720 rows, because
+their Level C+ saving and occupancy change with the stripes per job.
 
 Netlists
 --------

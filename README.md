@@ -14,10 +14,10 @@ This is release 1.2, which adds 10-bit input to the features of release 1.1. Eve
 test of the suite passes apart from the occupancy shapes listed in the known issues.
 Every unit was laid out again. wme_swm now meets the 480 MHz clock at both corners,
 with ime's window read request timed as a register output. wme_fme is laid out as six
-pieces, each below 20 GB of router memory; five meet the clock and the piece holding
-sad misses it by 17.7 ps at the slow corner at its first attempt. fme's proof by
-pieces against its RTL is not complete, and the CI time on 8 and 2
-cores has not been measured on this tree (see
+pieces, each below 20 GB of router memory, and all six are proved against their RTL;
+five meet the clock and the piece holding sad misses it by 12.9 ps at the slow corner
+at its best of three attempts. `.ci/run` passes in 71 minutes on 2 cores and in
+21 on 8 (see
 [Layout and netlists](#layout-and-netlists) and the known issues).
 
 ```
@@ -100,7 +100,8 @@ make -k -j"$(nproc)" lint test elab coverage formal mutants
 simulator, longest first, then projects the measured targets. `make elab` runs the
 structural check (no latch, loop, undriven or multiply driven net). `make coverage`
 measures line and branch coverage of `rtl/` in Verilator over the same tests, less
-the performance tests and the 32-burst runs (see the test plan), and
+the performance tests, the 32-burst runs and the tests whose every point the others
+reach (see the test plan), and
 `make formal` runs the SymbiYosys jobs of `dv/formal/`. `make mutants` applies each
 one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test.
 Under `make -j` the targets share the cores. `FILTER='regex'` picks tests by name.
@@ -157,33 +158,35 @@ clips of the same ladder, and the 8-bit figures are those of version 1.1. At 10 
 the top rungs read about a quarter more, which still fits the read port on the
 paired Level C+ workload but leaves Level C and unpaired top-rung jobs port bound.
 
-`make coverage` measures 99.4% of the RTL's lines (1,219 of 1,226) and 98.6% of its
-branches (1,280 of 1,298), and every one of the test plan's 159 functional cover points is hit.
+`make coverage` measures 99.0% of the RTL's lines (1,225 of 1,237) and 98.1% of its
+branches (1,287 of 1,312), and every one of the test plan's 159 functional cover points
+is hit. It runs the 42 tests that reach every point that the whole list reaches; the
+other 172 run in the simulator in `make test` only (see the test plan).
 `make formal` proves the read engine's burst tracking and the bounded
 wait of each read client by k-induction at depth 4, proves that agg writes exactly
 one record per closed area and search by k-induction at depth 2 (pictures of up to 5
 by 5 blocks), and checks the window memory's slot reuse for 20 cycles (cover at
-depth 14). Of the 54 mutants of `dv/mutants`, 49 are killed by their tests, three are
+depth 14). Of the 60 mutants of `dv/mutants`, 55 are killed by their tests, three are
 proved equivalent by eqy on every run and two are waived. These figures are from
-`.ci/run` on a fresh clone of commit 816a056 with an empty HOME, which passed every
-target (225 tests passed and none failed, with the 7 known occupancy shapes reported)
-and took 81 minutes 33 seconds on 8 cores with all targets running at once
-(`make -j`). Later commits changed RTL (fme's views split from sad, ime's
-assertions, agg's queues); on them the fme unit tests and ten top-level tests were run
-and pass, but the full suite and `.ci/run` were not run again.
+`.ci/run` on fresh clones of commit 7c275df with an empty HOME, which passed every
+target (226 tests passed and none failed, with the 7 known occupancy shapes reported):
+in 71 minutes 32 seconds on 2 cores (`taskset -c`, where `nproc` gives 2) and in
+20 minutes 42 seconds on 8 cores, all targets at once (`make -j`). The commits
+after it change documents only. The CI time per target, and what was cut to reach
+it, is in the test plan.
 
 ## Layout and netlists
 
 `make synth` maps the full-size design of release 1.2 to ASAP7 at the slow corner
-with the register-file macros: 1.96 million cells (324,733 registers), 355,153 um2,
-and the 2080 ps clock met with 36 ps to spare by the synthesis tool's layout
+with the register-file macros: 1.96 million cells (325,541 registers), 356,173 um2,
+and the 2080 ps clock met with 27 ps to spare by the synthesis tool's layout
 estimate. It also writes `area.txt`, the registers, macros and area of each unit.
 The window memory has 144 register files: the IME copy 64 for its high banks and
 81,920 bits of low banks in flops (85,192 registers and 42,454 um2 of registers and
 macros), and the FME copy 80 (48 for its high banks, 32 for its low banks; 22,216
 um2). wme_agg keeps its 64 register files (48 for the quadrant maps, 16 for the
-carried entries) and wme_cur its two. `make unit-area` gives the same split for the
-netlists that `make pnr` synthesizes unit by unit: wme_fme 1,160,363 cells (134,583
+carried entries) and wme_cur its two. `make unit-area` gave the same split for the
+netlists that `make pnr` synthesized unit by unit, fme still whole: wme_fme 1,160,363 cells (134,583
 registers, 161,058 um2, no macro), wme_swm 439,628 cells (144 macros, 101,810 um2),
 wme_agg 83,561 cells (64 macros, 30,892 um2) and wme_cur 33,748 cells (2 macros,
 5,520 um2).
@@ -197,15 +200,15 @@ DRC fault. Ten units have positive setup and hold slack at the slow and fast cor
 with extracted wires. wme_swm met the clock at its third attempt (48.1 ps of
 slow-corner setup slack), after the first two missed by 54.9 and 114.8 ps on its read
 address. Of fme's pieces, five meet both corners and `wme_fme_sad_top` misses setup at
-the slow corner by 17.7 ps and hold at the fast corner by 1.3 ps on the views' samples
-into sad. `make equiv` proved the routed netlists of ten units equal to the RTL,
-wme_swm and wme_ime among them on this release's RTL. fme is checked piece by piece
-(each piece against its RTL with the same submodules as boxes): the filter piece is
-proved, sad's piece gave no answer in an hour, and the views' job does not yet run,
-so fme's layout is not proved against its RTL. The port budgets
+the slow corner by 12.9 ps and hold at the fast corner by 0.1 ps at the best of three
+attempts (17.7 and 51.0 ps short before), on the views' samples into sad.
+`make equiv` proved the routed netlists of ten units equal to the RTL, wme_swm and
+wme_ime among them on this release's RTL, and all six pieces of fme, each against its
+RTL with the same submodules as boxes; sad's piece is proved in two steps, through
+its synthesized netlist. fme is thus proved by its pieces, not as one netlist. The port budgets
 leave 100 ps between units for the wires of the full chip, which no run has checked.
-`make gl` runs the full-size netlist of `make synth` in the simulator: the one-block
-test, a one-area aggregation test and a 10-bit one-block test pass on it against the
-model, and started from unknown state it leaves reset with every control output
-known. Figures per unit are in [syn/layout/README.rst](syn/layout/README.rst) and
+`make gl` runs the full-size netlist of `make synth` in the simulator: on this
+release's RTL the one-block test, a one-area aggregation test and a 10-bit one-block
+test pass on it against the model, and started from unknown state it leaves reset with
+every control output known. Figures per unit are in [syn/layout/README.rst](syn/layout/README.rst) and
 [doc/test_plan.rst](doc/test_plan.rst).
