@@ -191,14 +191,12 @@ run_job() {
 steps=""
 if $two_step; then
   {
+    # The boxes of a piece are declared beside both netlists
+    box_file=
+    [ ${#boxes[@]} -eq 0 ] || box_file=", 'in/ref.v.boxes'"
     echo "input_paths:"
-    if [ ${#boxes[@]} -gt 0 ]; then
-      echo "  - ['in/synth.v', 'in/ref.v.boxes']"
-      echo "  - ['in/net.v', 'in/ref.v.boxes']"
-    else
-      echo "  - ['in/synth.v']"
-      echo "  - ['in/net.v']"
-    fi
+    echo "  - ['in/synth.v'$box_file]"
+    echo "  - ['in/net.v'$box_file]"
     echo "verilog_design1_top: '$unit'"
     echo "verilog_design2_top: '$unit'"
     echo "liberty_files: $liberty"
