@@ -23,7 +23,7 @@ import os
 import re
 import sys
 
-COVER_LINE = re.compile(r"^cover: (\S+) (\d+)$")
+from summarize import COVER_LINE, parse_point
 
 
 def read_points(path):
@@ -34,13 +34,12 @@ def read_points(path):
         for line in handle:
             if not line.startswith("C "):
                 continue
-            key, count = line[3:].rstrip("\n").rsplit("' ", 1)
-            fields = dict(item.split("\x02", 1) for item in key.split("\x01")[1:])
+            fields, count = parse_point(line)
             if not fields.get("f", "").startswith("rtl/") or fields.get("t") not in ("line", "branch"):
                 continue
             location = (fields["f"], fields["l"], fields["n"], fields["t"], fields.get("o", ""))
             named.add(location)
-            if int(count) > 0:
+            if count > 0:
                 hit.add(location)
     return named, hit
 
