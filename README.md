@@ -172,7 +172,8 @@ proved equivalent by eqy on every run and two are waived. These figures are from
 target (226 tests passed and none failed, with the 7 known occupancy shapes reported):
 in 71 minutes 32 seconds on 2 cores (`taskset -c`, where `nproc` gives 2) and in
 20 minutes 42 seconds on 8 cores, all targets at once (`make -j`). The commits
-after it change documents only. The CI time per target, and what was cut to reach
+after it change documents, the equivalence script and `select_tests.py`, none of
+which `.ci/run` runs. The CI time per target, and what was cut to reach
 it, is in the test plan.
 
 ## Layout and netlists
