@@ -8,6 +8,8 @@ pictures) against each reference, writes one 64-byte record per block and refere
 and then writes one completion entry per job into a completion ring. A job can
 also ask for the large partitions (32x32 up to 64x64), which are aggregated from
 the 16x16 SADs and written as area records after the block records of each search.
+Each list of a current picture names up to four references, the first in the
+descriptor and the others in a search table.
 Pictures are 8-bit luma, or 10-bit luma in two planes where a job asks for it. This document
 defines everything that can be observed at the ports: the registers, the memory
 formats, the exact motion search result, the order of memory traffic where it matters,
@@ -55,11 +57,13 @@ cycles instead of 64.0 and the SAD array is busy 59% of the stripe cycles instea
 93% (``make test``, tests ``top_perf_top_32_46`` and ``top_perf_top_41``).
 
 Writes use AWID 0, so their responses return in order. A record is one 64-byte burst
-(AWLEN 3) and a completion entry one 32-byte burst (AWLEN 1), both with AWSIZE 4 and
-INCR. Write data never precedes the handshake of its write address. WSTRB is all
-ones, except for records dropped by an abort (see Abort), which are sent with WSTRB
-zero. Every VALID on the master, once asserted, stays asserted with its payload
-unchanged until its handshake. AxCACHE, AxPROT, AxQOS and AxLOCK are zero.
+(AWLEN 3), a completion entry one 32-byte burst (AWLEN 1) and a sum write into a
+search table one 16-byte burst (AWLEN 0), all with AWSIZE 4 and INCR. Write data
+never precedes the handshake of its write address. WSTRB is all ones, except for
+sum writes, which carry ``0x0FF0`` (see Table sums), and writes dropped by an abort
+(see Abort), which are sent with WSTRB zero. Every VALID on the master, once
+asserted, stays asserted with its payload unchanged until its handshake. AxCACHE,
+AxPROT, AxQOS and AxLOCK are zero.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
@@ -159,11 +163,12 @@ Descriptor
 ~~~~~~~~~~
 
 A descriptor is 128 bytes, 32 little-endian words. Addresses of pictures and fields
-are given in 64-byte units (the byte address shifted right by six). A job has up to
-four searches, numbered s = 0 to 3: picture A list 0, picture A list 1, picture B
-list 0 and picture B list 1. Search s is present when ``s % 2 < refs_a`` (s < 2) or
-``pair`` is set and ``s % 2 < refs_b`` (s >= 2). Per-search fields of absent
-searches are ignored.
+are given in 64-byte units (the byte address shifted right by six). The descriptor
+holds up to four searches, numbered s = 0 to 3: picture A list 0, picture A list 1,
+picture B list 0 and picture B list 1. Search s is present when ``s % 2 < refs_a``
+(s < 2) or ``pair`` is set and ``s % 2 < refs_b`` (s >= 2). Per-search fields of
+absent searches are ignored. Words 29 and 30 add up to three further references to
+the list of each present search (see More references per list).
 
 =======  ========  ======================  ============================================
 Word     Bits      Field                   Meaning
@@ -206,13 +211,60 @@ Word     Bits      Field                   Meaning
 17+s     31:0      ``record[s]``           Record field of search s
 21+s     31:0      ``spatial[s]``          Spatial source field of search s
 25+s     31:0      ``temporal[s]``         Temporal source field of search s
+29       31:0      ``table``               Search table of the further references
+30       2s+1:2s   ``more_refs[s]``        Further references of the list of search s,
+                                           0 to 3
 31       31:0      ``cookie``              Returned in the completion entry
 =======  ========  ======================  ============================================
 
-Unlisted bits and words 29 and 30 are reserved; software must write them as zero and
-the block ignores them. A producer offset
-is a signed byte: -15 to -1 names an earlier ring entry, 1 to 3 a later one, and
-``0x80`` means the source field was complete before submission.
+Unlisted bits are reserved; software must write them as zero and the block ignores
+them. The block reads ``table`` only when a ``more_refs`` field is above zero. A
+producer offset is a signed byte: -15 to -1 names an earlier ring entry, 1 to 3 a
+later one, and ``0x80`` means the source field was complete before submission.
+
+Search table
+~~~~~~~~~~~~
+
+We name a search (s, i): reference index i in the list of descriptor search s.
+Index 0 is search s of the descriptor, and indices 1 to ``more_refs[s]`` sit in the
+search table at ``table``, one 32-byte entry of eight little-endian words each.
+Search (s, i) is present when search s is present and i is at most ``more_refs[s]``.
+Entries are ordered by index i from 1 to 3 and, within one index, by s from 0 to 3,
+so picture A comes before B and list 0 before list 1. Absent searches take no entry.
+A job therefore has ``E = more_refs[0] + more_refs[1] + more_refs[2] + more_refs[3]``
+entries, at most 12, and entry e lies at byte ``64 * table + 32 * e``. For example, a
+single picture with ``more_refs`` 3, 1, 0, 0 (word 30 is ``0x07``) has four entries,
+(0, 1), (1, 1), (0, 2) and (0, 3) in that order.
+
+====  ======  =================  ====================================================
+Word  Bits    Field              Meaning
+====  ======  =================  ====================================================
+0     31:0    ``ref``            Reference
+1     31:0    ``record``         Record field
+2     31:0    ``spatial``        Spatial source field
+3     31:0    ``temporal``       Temporal source field
+4     7:0     ``spatial_prod``   Producer offset of the spatial source
+4     15:8    ``temporal_prod``  Producer offset of the temporal source
+4     21:16   ``dist_cur``       Distance current to reference, signed
+4     29:24   ``dist_src``       Distance of the temporal source, signed
+5     31:0    ``cost_sum``       Written by the block, sum of the 16x16 cost of every
+                                 block record of the search
+6     31:0    ``bi_sum``         Written by the block, sum of the bi-prediction cost
+                                 of every block record of the search
+7     31:0                       Reserved, never written
+====  ======  =================  ====================================================
+
+Words 0 to 4 have the meaning and encoding of the descriptor fields of the same
+names for search s. Every job-wide field of the descriptor (modes, ranges, lambda,
+predictor enables, scales, stride and depth) applies to the table searches as well.
+The block reads words 0 to 4 of each entry and ignores the rest of what it reads.
+Unlisted bits of word 4 are reserved like those of the descriptor.
+It writes words 5 and 6 of every entry of a valid job (see Table sums) and nothing
+else of the table.
+
+The table is read as ``ceil(E / 2)`` bursts of 64 bytes, so software must make
+``64 * ceil(E / 2)`` bytes readable at ``table``. With E odd, the second half of the
+last burst is read and ignored.
 
 Completion entry
 ~~~~~~~~~~~~~~~~
@@ -232,7 +284,9 @@ Word  Bits    Field            Meaning
 7     31:0    ``bi_sum_b``     Sum of the bi-prediction cost of picture B
 ====  ======  ===============  ====================================================
 
-Sums saturate at 2^32 - 1 and are zero for absent searches and invalid jobs.
+Sums saturate at 2^32 - 1 and are zero for absent searches and invalid jobs. They
+are the sums of the descriptor's searches, index 0 of each list. The sums of table
+searches go to their table entries.
 
 ======  ====================  ======================================================
 Bit     Status                Meaning
@@ -240,13 +294,15 @@ Bit     Status                Meaning
 0       valid                 Always one
 1       invalid               The descriptor failed validation, no records written
 2       read error            SLVERR or DECERR on a picture or source read
-3       write error           SLVERR or DECERR on a block or area record write
+3       write error           SLVERR or DECERR on a block or area record write or a
+                              sum write
 4       source failed         A producer of this job is invalid or has a read or
                               write error
 ======  ====================  ======================================================
 
 Block and area records of a job with a read or write error are undefined; the cost
-sums are still reported as computed. Area records never add to the sums.
+sums are still reported and written to the table as computed. Area records never
+add to the sums.
 
 Registers
 ---------
@@ -256,7 +312,8 @@ All registers are 32 bits. Offsets are bytes from the slave base.
 ======  =====================  ======  ===========  ============================================
 Offset  Name                   Access  Reset        Fields
 ======  =====================  ======  ===========  ============================================
-0x000   ``ID``                 RO      0x574D0102   Block tag and version 1.2
+0x000   ``ID``                 RO      0x574D0102   Block tag and version 1.2 (0x574D0103
+                                                    for 1.3, see More references per list)
 0x004   ``CTRL``               RW      0            0 ENABLE, 1 ABORT (W1S), 2 INIT (W1),
                                                     3 CLEAR_COUNTERS (W1)
 0x008   ``STATUS``             RO      0            0 BUSY, 1 HALTED, 2 ABORTING,
@@ -264,7 +321,8 @@ Offset  Name                   Access  Reset        Fields
 0x00C   ``IRQ_STATUS``         W1C     0            0 COMPLETION, 1 JOB_ERROR, 2 ABORT_DONE,
                                                     3 FAULT
 0x010   ``IRQ_ENABLE``         RW      0            Enables of the IRQ_STATUS bits
-0x014   ``FAULT_STATUS``       RO      0            0 descriptor read, 1 completion write,
+0x014   ``FAULT_STATUS``       RO      0            0 descriptor or table read,
+                                                    1 completion write,
                                                     3:2 response code
 0x018   ``FAULT_ADDR_LO``      RO      0            Address of the faulting burst, 31:0
 0x01C   ``FAULT_ADDR_HI``      RO      0            Address bits 39:32
@@ -284,7 +342,7 @@ Offset  Name                   Access  Reset        Fields
 0x080   ``RD_REF_LO/HI``       RO      0            Reference bytes read (0x084 high word)
 0x088   ``RD_CUR_LO/HI``       RO      0            Current-picture bytes read
 0x090   ``RD_PRED_LO/HI``      RO      0            Predictor source bytes read
-0x098   ``RD_DESC_LO/HI``      RO      0            Descriptor bytes read
+0x098   ``RD_DESC_LO/HI``      RO      0            Descriptor and search table bytes read
 0x0A0   ``WR_LO/HI``           RO      0            Bytes written with a non-zero strobe
 0x0A8   ``BUSY_CYC_LO/HI``     RO      0            Cycles the SAD array evaluated a candidate
 0x0B0   ``STRIPE_CYC_LO/HI``   RO      0            Cycles a stripe was active
@@ -292,14 +350,14 @@ Offset  Name                   Access  Reset        Fields
                                                     at 0x100 + 4i, i = 0 to 63
 ======  =====================  ======  ===========  ============================================
 
-Counters are 64 bits. Reading a low word captures the high word, and the next read
-of the high word returns the captured value. Read bytes are counted as read beats
+Counters are 64 bits. Reading a low word captures the high word, and the next read of
+the high word returns the captured value. Read bytes are counted as read beats
 delivered to the units (16 bytes each, by the unit that asked for them), so beats
 discarded during an abort are not counted. Written bytes are counted as W beats
-accepted with a non-zero strobe. The array-busy counter counts cycles in which the IME evaluated at least one
-candidate. The stripe counter counts cycles from the issue of the first window fill
-of a stripe to the end of the last IME search of that stripe, counting overlapping
-stripes once.
+accepted with a non-zero strobe, 16 bytes each, so a sum write adds 16. The array-busy
+counter counts cycles in which the IME evaluated at least one candidate. The stripe
+counter counts cycles from the issue of the first window fill of a stripe to the end
+of the last IME search of that stripe, counting overlapping stripes once.
 
 The reset value of the filter is the six-tap filter (0, 1, -5, 20, 20, -5, 1, 0) with
 shift 5 and length 6. The vector-cost table, filter and lambda of a job must not be
@@ -338,7 +396,7 @@ DESC_PROD modulo DESC_SIZE. While ENABLE is set, the block fetches entries from 
 fetch index up to DESC_PROD, keeping at most four fetched jobs that have no
 completion. The fetch index starts at DESC_CONS when ENABLE is set. DESC_CONS moves
 past an entry when its completion entry has been written. Software must not rewrite
-entries from DESC_CONS up to DESC_PROD.
+entries from DESC_CONS up to DESC_PROD, nor their search tables.
 
 The completion ring holds CMPL_SIZE entries of 32 bytes at CMPL_BASE. The block
 writes entry CMPL_PROD and advances CMPL_PROD modulo CMPL_SIZE after the entry's write
@@ -362,37 +420,53 @@ Code    Reason        Rule that fails
 2       stride        stride below ceil(width / 16)
 3       references    refs_a not 1 or 2; with pair, refs_b not 1 or 2; without pair,
                       refs_b not 0
+15      further       ``more_refs[1]`` above zero and refs_a not 2; ``more_refs[2]`` or
+        references    ``more_refs[3]`` above zero without pair; ``more_refs[3]`` above
+                      zero and refs_b not 2
 4       range         range_y above 24, or range_x above 48 (96 with merged)
 5       refinement    refine_x above range_x or refine_y above range_y
-6       merged        merged, pair and pairing, and more than two windows: one for each
-                      search of picture A and one for each search of picture B that
-                      shares no window under the rule of the Window centre section
+6       merged        merged, pair and pairing, and an index group that needs more than
+                      two windows. Without further references the job has index group
+                      0 only, with one window for each search of picture A and one for
+                      each search of picture B that shares no window under the rule of
+                      the Window centre section. With further references an index
+                      group needs one window per distinct reference address among its
+                      searches.
 7       GOP           gop_log2 above 4 or gop_level above gop_log2
 8       layer         layer 0 with any of predictors 2 to 6 enabled
 9       scale         a spatial predictor enabled and src_blocks_x outside 1 to 256 or
                       src_blocks_y outside 1 to 144
 10      own field     a present search with an enabled source whose field address equals
-                      the record field address of any present search of the job
-11      distance      predictor 7 enabled and, for a present search, dist_cur or dist_src
-                      zero or of magnitude above 16
-12      producer      for a present search and an enabled source, a producer offset other
-                      than 0x80 outside -15 to -1 and 1 to 3; a negative offset naming an
-                      entry of the same group whose layer is not lower; a positive offset
-                      naming an entry that is not of the same group with a lower layer
+                      the record field address of any present search of the job, table
+                      searches included
+11      distance      predictor 7 enabled and, for a present search (table searches
+                      included), dist_cur or dist_src zero or of magnitude above 16
+12      producer      for a present search (table searches included) and an enabled
+                      source, a producer offset other than 0x80 outside -15 to -1 and 1
+                      to 3; a negative offset naming an entry of the same group whose
+                      layer is not lower; a positive offset naming an entry that is not
+                      of the same group with a lower layer
 13      aggregate     aggregate set and level_cplus clear
         level
 14      aggregate     aggregate set and a refinement region of more than 1,225 vectors,
         region        ``(2 refine_x + 1) * (2 refine_y + 1) > 1225``
 ======  ============  ======================================================================
 
+Rule 15 stands after rule 3 because it is checked in that place, before any rule that
+needs the search table. The table is read only when a ``more_refs`` field is above
+zero and rules 1, 2, 3 and 15 pass, so a job that fails one of these completes
+without a table read. The later rules then apply to the descriptor and the table
+together. Index groups are defined in More references per list.
+
 A source is enabled when any of predictors 2 to 6 is enabled (spatial) or predictor 7
 is enabled (temporal). Two entries are of the same group when their ``group`` fields
 are equal and every entry between them in the ring carries the same ``group`` field,
-so a group is one unbroken run of entries. For example, with groups 1, 2, 1 at
-indices p, p+1 and p+2, entries p and p+2 are of different groups. A negative offset naming an entry that has not been fetched since reset or
-INIT counts as naming another group. The producer rule for a positive offset is checked when that entry has
-been fetched; the job waits for it. The own-field and producer rules are why a pair
-(P8, B4) takes its temporal predictor from the previous GOP.
+so a group is one unbroken run of entries. For example, with groups 1, 2, 1 at indices
+p, p+1 and p+2, entries p and p+2 are of different groups. A negative offset naming an
+entry that has not been fetched since reset or INIT counts as naming another group.
+The producer rule for a positive offset is checked when that entry has been fetched;
+the job waits for it. The own-field and producer rules are why a pair (P8, B4) takes
+its temporal predictor from the previous GOP.
 
 Job order
 ---------
@@ -402,8 +476,9 @@ group that has one and, in it, the lowest layer whose producers have all started
 (ties go to the older entry). A producer is the entry at ring index ``p + offset``
 for the job at index p. An invalid job counts as started and completed with an
 error. Searches are issued one job at a time, in start order. The next job starts
-once the previous one has sent its last stripe request, so its predictor reads and
-first window fills overlap the previous job's last stripe.
+once the previous one has sent the last stripe request of its last pass (see
+Passes), so its predictor reads and first window fills overlap the previous job's
+last stripe.
 
 A chain of positive offsets can name an entry that the four-job table cannot hold
 while the oldest job waits. For example, p (layer 2) names p+1 (+1) and p+1 (layer 1)
@@ -415,20 +490,22 @@ consumers of the failed job report source failed.
 Before a stripe of a job reads a source field whose producer is in flight, the block
 waits until the producer's records covering the needed block rows have their write
 responses. Rows are needed from the top of the source field through the row below
-the stripe's last co-located row (clamped to the field). A producer that has
-completed is ready. When any producer of a job is invalid or has a read or write
-error, the job still runs and its completion carries source failed. A producer whose
-only fault is its own source failed does not pass it on, because its records are a
-complete search. A producer named by a
+the stripe's last co-located row (clamped to the field). Only the records of the
+producer's last pass count, so a consumer of a producer with more than one pass
+waits until that last pass has written the rows it needs, whichever pass wrote the
+field it reads. A producer that has completed is ready. When any producer of a job
+is invalid or has a read or write error, the job still runs and its completion
+carries source failed. A producer whose only fault is its own source failed does not
+pass it on, because its records are a complete search. A producer named by a
 positive offset completes after its consumer in ring order, so the consumer's entry
-is written only when every such producer has finished its last record write and its
-status is known.
+is written only when every such producer has finished its last write and its status
+is known.
 
 Completion entries are written in ring order. A job's entry is written after every
-block and area record write of the job has its response, and CMPL_PROD and the
-interrupt move after the entry's own response. The order of record writes within and
-across jobs is free, block and area records included, but each record is written
-once per job. The watermark that a consumer waits for counts block records only, so
+block record, area record and sum write of the job has its response, and CMPL_PROD
+and the interrupt move after the entry's own response. The order of record writes
+within and across jobs is free, block and area records included, but each record is
+written once per job. The watermark that a consumer waits for counts block records only, so
 an area record write never releases a consumer, and a source field is always read
 from block records.
 
@@ -515,10 +592,12 @@ the picture:
 
 In a pair job with pairing set, a search of picture B shares the window of the first
 search of picture A (list 0 before list 1) whose reference address equals its own and
-that no earlier search of picture B has taken. Searches of one picture never share. Their common centre is ``16 * floor((cxA + cxB) / 32)`` and
+that no earlier search of picture B has taken. Searches of one picture never share.
+Their common centre is ``16 * floor((cxA + cxB) / 32)`` and
 ``4 * floor((cyA + cyB) / 8)``, from the clamped centres of the two searches, and both
 searches use it. With pairing clear, or for references that differ, each search uses
-its own centre.
+its own centre. A job with further references shares windows by the rule of Windows of
+a pass instead.
 
 Search range and candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -600,7 +679,8 @@ For a picture with two references, the block forms ``B = (P0 + P1 + 1) >> 1`` pe
 from the 16x16 predictions at the reported 16x16 vectors of list 0 and list 1, and its
 cost ``SAD(cur, B) + mvcost(q0, P of list 0) + mvcost(q1, P of list 1)``. The list-1
 record carries this cost with bi valid set. List-0 records and records of pictures
-with one reference have bi valid clear and a zero bi cost.
+with one reference have bi valid clear and a zero bi cost. With further references
+the pairs are formed per reference index (see Bi-prediction by index).
 
 With 10-bit samples a 16x16 SAD is below 2^18 and every block and bi-prediction
 cost below 2^19, so the 20-bit cost fields of the block record hold them exactly.
@@ -667,6 +747,276 @@ stripe blocks all have their region from (-2, -2) to (2, 2) except block
 vectors from (0, 1) to (2, 2) and L holds the four of them with the least 64x32-top
 keys, while partition 5 still has all 25 vectors of its blocks' common region.
 
+More references per list
+------------------------
+
+The RTL of release 1.2 does not implement this section, nor the fields, rules and
+reason code elsewhere that refer to it, so software must keep word 30 zero until the
+ID register reads version 1.3 (``0x574D0103``).
+
+Each list of a current picture names up to four references. Reference index 0 of a
+list is its search in the descriptor, and the ``more_refs[s]`` further references of
+the list of search s are the searches (s, 1) to (s, ``more_refs[s]``) of the search
+table, so a job has up to sixteen searches. A job whose ``more_refs`` fields are all
+zero reads no table and gives exactly the reads, records, sums and completion of
+release 1.2.
+
+Every present search, whatever its index, is computed by the rules of Motion search
+with its own reference, record field, source fields, producer offsets and distances.
+It writes its own record field, and its own area field when ``aggregate`` is set.
+The 10-bit, fractional and aggregation rules apply to every search. What the further
+references change is how the searches are walked (in passes), which searches share a
+window, and where bi-prediction and the sums of each reference index go.
+
+Passes
+~~~~~~
+
+Index group i is the set of present searches (s, i) for s = 0 to 3. Index group 0
+always exists, and index group i above zero exists when some ``more_refs`` field is
+at least i. A pass walks once over every stripe of the current pictures that its
+searches belong to, with the job's Level C or C+ stripe height, and runs the searches
+of the index groups it holds for every block. A pass holds at most:
+
+* eight searches, or four with ``aggregate`` set
+* four windows, or two with ``merged`` set, counted as in Windows of a pass
+
+The block plans the passes when it fetches the job. The first pass takes index group
+0 and then, in index order, every further index group that keeps the pass within both
+limits. Each following pass starts with the lowest index group left over and takes
+the remaining ones in the same way. An index group is never split. In a pair job with
+``pairing`` clear the two pictures are planned apart: picture A's index group i is
+(0, i) and (1, i), picture B's is (2, i) and (3, i), and all passes of picture A come
+before those of picture B. Passes are numbered from 0 in this order and walked one
+after the other.
+
+A later index group can join a pass that an earlier one did not fit. For example, a
+B picture with list 0 {P0, P-8, P-16, P8} and list 1 {P8, P16, P24, P0} has index
+groups on {P0, P8}, {P-8, P16}, {P-16, P24} and {P8, P0}. Pass 0 takes index groups
+0 and 1 (four windows), skips index group 2, which would need six, and takes index
+group 3, whose references it already has (four windows, six searches). Pass 1 holds
+index group 2 alone.
+
+Every index group fits a pass on its own, because a merged job whose index group
+needs more than two windows fails with reason 6. A job therefore has at most four
+passes, or eight in a pair job with pairing clear. A merged pair with pairing clear
+and four references per list, on eight different pictures for each current picture,
+has eight, because each index group of a picture names two references and so fills a
+merged pass. A job without further references has one pass, or two (picture A, then
+B) in a pair job with pairing clear, which are the walks of release 1.2.
+
+Within a pass the walk order is that of release 1.2 with the index groups added:
+stripe by stripe, column by column, and in one column the top block, the bottom block
+(Level C+), picture A before B and, for one block and picture, the pass's index
+groups in index order with list 0 before list 1. Record writes may still leave in any
+order (see Job order). The next pass's predictor reads and first window fills may
+overlap the last stripe of the pass before it, as they do at a job boundary.
+
+Windows of a pass
+~~~~~~~~~~~~~~~~~
+
+Each pass has its own windows, and no window is kept from one pass for the next. In
+a job with further references, all searches of a pass whose ``ref`` addresses are
+equal share one window. This holds within one picture and, with pairing set, across
+the pair. With pairing clear a pass holds one picture only. The pass then has one
+window per distinct reference address among its searches, however many searches
+share it. A job without further references keeps the rule of the Window centre
+section, in which a search of picture B shares with at most one search of picture A
+and searches of one picture never share, so its windows are those of release 1.2.
+With ``merged`` set each window is a merged window. How the block places the windows
+of a pass in its window memory, chained or not, changes only timing.
+
+In each stripe the searches that share a window use one centre. With n searches
+sharing it (n from 1 to 8) and ``(cx_j, cy_j)`` their clamped centres by the Window
+centre section, the window centre is::
+
+  cx = 16 * floor((cx_1 + ... + cx_n) / (16 n))
+  cy =  4 * floor((cy_1 + ... + cy_n) / (4 n))
+
+The division is exact and floor rounds toward minus infinity, unlike the reciprocal
+of the stripe average. Every search that shares the window uses this centre for its
+range, its window area and predictor 1. For n = 1 it is the search's own centre, and
+for n = 2 it is the pair rule of the Window centre section. It never leaves the clamp
+interval, because the ends of that interval are multiples of 16 (x) and 4 (y).
+
+For example, three searches with clamped centres (16, 8), (48, -4) and (-32, 4) have
+the sums 32 and 8, so ``cx = 16 * floor(32 / 48) = 0`` and
+``cy = 4 * floor(8 / 12) = 0``. Four searches with centres (-16, 4), (-16, 8),
+(16, -8) and (-32, 12) give ``cx = 16 * floor(-48 / 64) = -16`` and
+``cy = 4 * floor(16 / 16) = 4``.
+
+Bi-prediction by index
+~~~~~~~~~~~~~~~~~~~~~~
+
+For each picture and index i at which both lists have a search, (0, i) and (1, i) in
+picture A or (2, i) and (3, i) in picture B, the block forms the bi-prediction of the
+Bi-prediction section from the reported 16x16 vectors and the cost predictors of
+those two searches. The list-1 record of index i carries its cost with bi valid set.
+A list-1 search with no list-0 search of its index has bi valid clear and a zero bi
+cost, like every list-0 record. For example, a B picture with ``more_refs`` 0 and 2
+for its two lists has bi costs in the records of (1, 0), from (0, 0) and (1, 0),
+while (1, 1) and (1, 2) have bi valid clear. The two searches of an index always lie
+in one pass.
+
+Table sums
+~~~~~~~~~~
+
+Each table search has a cost sum, the sum of the 16x16 cost of its block records,
+and a bi sum, the sum of the bi-prediction cost of its block records. The bi sum is
+zero for a list-0 search and for a list-1 search without a list-0 search of its
+index. Both saturate at 2^32 - 1 like the sums of the completion entry, and area
+records never add to them. The completion entry keeps reporting index 0 only:
+``cost_sum[s]`` of search (s, 0), ``bi_sum_a`` of (1, 0) and ``bi_sum_b`` of (3, 0).
+
+At the end of the pass that ran it, the block writes the two sums of the search in
+table entry e into bytes 20 to 27 of the entry, and into no other byte, with one
+write:
+
+=========  ===================================================================
+Field      Value
+=========  ===================================================================
+AWADDR     ``64 * table + 32 * e + 16`` (byte address)
+AWLEN      0, one beat
+AWSIZE     4, 16 bytes
+AWBURST    INCR
+AWID       0
+WSTRB      ``0x0FF0``, bytes 4 to 11 of the beat
+WDATA      Bytes 4 to 7 the cost sum and bytes 8 to 11 the bi sum, little-endian.
+           The bytes without strobe carry any value.
+=========  ===================================================================
+
+The sum writes of a pass are issued after the last block record write of that pass
+and before any sum write of a later pass of the same job or of a job that starts
+later. Their
+order within one pass is free. Every table search of a valid job gets exactly one
+sum write per run of the job, also when the job has a read or write error (with the
+sums as computed), and an invalid job writes none. A SLVERR or DECERR response on a
+sum write marks the job with write error, so its consumers report source failed. The
+completion entry waits for the responses of all sum writes (see Job order). Sum
+writes never move a watermark.
+
+Abort with passes
+~~~~~~~~~~~~~~~~~
+
+Abort ends the pass being walked and drops the passes not yet walked and the sum
+writes not yet issued, by the rules of Abort. An aborted job therefore has either its
+full completion entry, when the entry's address was accepted before the abort began
+(by then every pass and every sum write is done), or none. In the second case it
+runs again from DESC_CONS and reads its table again. For a job without a completion
+entry:
+
+* Each of its block and area records is undefined.
+* Words 5 and 6 of each table entry hold either their contents from before the job
+  or the sums of the entry's search at the end of its pass, all eight bytes
+  together.
+* Sum writes leave in pass order, so if an entry of pass k holds new sums, every
+  entry of the passes before k does too.
+* Words 0 to 4 and 7 of every entry are unchanged.
+
+A test can fill words 5 and 6 with a pattern that the expected sums do not take,
+abort at any point, and find each entry holding the pattern or its expected sums.
+
+Traffic with passes
+~~~~~~~~~~~~~~~~~~~
+
+Each pass reads as Traffic rules state for its own windows and pictures. In every
+stripe each window of the pass reads its tiles once, and each picture with a search in
+the pass reads its current blocks once. The read-once rule of the requirements reads
+each reference row once per stripe in Level C+, and with pairing once per stripe for
+the pair. A job with further references keeps that rule whenever all its index groups
+fit one pass, for one picture or for a pair with pairing set. A job that needs more
+than one pass departs from it: it reads a reference once per stripe of every pass that
+names it, and its current blocks once per pass. This happens when its index groups
+together name more than four distinct references (two when merged) or hold more than
+eight searches (four with ``aggregate``), counting one picture only in a pair job with
+pairing clear.
+
+The three examples below give the pass plan and the window reads per stripe. A
+window read is one window's tiles for one stripe, as in Traffic rules.
+
+A B picture with list 0 {P0, P-8, P8, P16} and list 1 {P8, P16, P0, P-8} has
+``more_refs`` 3 and 3 (word 30 is ``0x0F``). Its six table entries, read in three
+bursts, are (0, 1) P-8, (1, 1) P16, (0, 2) P8, (1, 2) P0, (0, 3) P16 and (1, 3) P-8.
+Its four index groups name four references in eight searches, so they fit one pass:
+
+====  ============  ====================================================  ========
+Pass  Index groups  Windows and the searches that share them              Searches
+====  ============  ====================================================  ========
+0     0, 1, 2, 3    P0 (0, 0) (1, 2); P8 (1, 0) (0, 2);                    8
+                    P-8 (0, 1) (1, 3); P16 (1, 1) (0, 3)
+====  ============  ====================================================  ========
+
+Each reference is read once per stripe, four window reads in all, and each current
+block once. With ``aggregate`` set a pass holds four searches, so index groups 0 and
+1 take pass 0 and index groups 2 and 3 pass 1, both on the same four references.
+That is eight window reads per stripe and each current block read twice.
+
+A pair job (B1, B3) with pictures A = B1 and B = B3 and two references per list has
+``more_refs`` 1, 1, 1 and 1 (word 30 is ``0x55``) and four table entries in two
+bursts. B1 searches list 0 {P0, P-8} and list 1 {B2, B4}, and B3 searches list 0
+{B2, P0} and list 1 {B4, P8}. With pairing set, index group 0 names P0, B2 and B4,
+and index group 1 names P-8, B4, P0 and P8. Together they name five references, so
+index group 1 takes a pass of its own:
+
+====  ============  ====================================================  ========
+Pass  Index groups  Windows and the searches that share them              Searches
+====  ============  ====================================================  ========
+0     0             P0 (0, 0); B2 (1, 0) (2, 0); B4 (3, 0)                 4
+1     1             P-8 (0, 1); B4 (1, 1); P0 (2, 1); P8 (3, 1)            4
+====  ============  ====================================================  ========
+
+Per stripe the job reads P0 and B4 twice and B2, P-8 and P8 once, which is seven
+window reads for five references, and every current block of B1 and B3 twice. With
+pairing clear each picture fits one pass. The pass of B1 has windows on P0, B2, P-8
+and B4, and the pass of B3 on B2, P0, B4 and P8, so the job makes eight window reads
+per stripe and reads each current block once.
+
+A B picture with list 0 {P0, P-8, P-16, P-24} and list 1 {P8, P16, P24, P32} names
+eight references, with ``more_refs`` 3 and 3 and six table entries. Index groups 0
+and 1 fill pass 0 with four windows. Index group 2 would raise it to six, and so
+would index group 3, so both take pass 1:
+
+====  ============  ====================================================  ========
+Pass  Index groups  Windows and the searches that share them              Searches
+====  ============  ====================================================  ========
+0     0, 1          P0 (0, 0); P8 (1, 0); P-8 (0, 1); P16 (1, 1)           4
+1     2, 3          P-16 (0, 2); P24 (1, 2); P-24 (0, 3); P32 (1, 3)       4
+====  ============  ====================================================  ========
+
+Each reference is still read once per stripe, eight window reads in all, because no
+reference is named in both passes, but every current block is read twice. The plan
+is the same with ``aggregate`` set.
+
+Version and register header
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A block that implements this section reads ``0x574D0103`` in its ID register. The
+register header then changes ``WME_ID_VALUE`` to ``0x574D0103u`` and gains the names
+below.
+
+=================================  ===============  ===============================
+Name                               Value            Meaning
+=================================  ===============  ===============================
+``WME_DESC_W_TABLE``               ``29u``          Descriptor word of ``table``
+``WME_DESC_W_MORE_REFS``           ``30u``          Descriptor word of ``more_refs``
+``WME_DESC_MORE_REFS_SHIFT(s)``    ``2u * s``       Field of search s in word 30
+``WME_DESC_MORE_REFS_MASK(s)``     ``0x3u << 2s``   Mask of that field
+``WME_MORE_REFS_MAX``              ``3u``           Further references per list
+``WME_TABLE_ENTRY_BYTES``          ``32u``
+``WME_TABLE_ENTRIES_MAX``          ``12u``
+``WME_TABLE_W_REF``                ``0u``           Entry words
+``WME_TABLE_W_RECORD``             ``1u``
+``WME_TABLE_W_SPATIAL``            ``2u``
+``WME_TABLE_W_TEMPORAL``           ``3u``
+``WME_TABLE_W_LINKS``              ``4u``           Producer offsets and distances
+``WME_TABLE_W_COST_SUM``           ``5u``
+``WME_TABLE_W_BI_SUM``             ``6u``
+``WME_TABLE_SPATIAL_PROD_SHIFT``   ``0u``           Byte fields of word 4
+``WME_TABLE_TEMPORAL_PROD_SHIFT``  ``8u``
+``WME_TABLE_DIST_CUR_SHIFT``       ``16u``
+``WME_TABLE_DIST_SRC_SHIFT``       ``24u``
+``WME_REASON_FURTHER_REFERENCES``  ``15u``          Validation reason 15
+=================================  ===============  ===============================
+
 Traffic rules
 -------------
 
@@ -675,39 +1025,46 @@ The tests count traffic at the AXI port through the counters above.
 Each window fill of a stripe reads the tiles of its reference that lie in the
 picture, for tile columns ``cx/16 - ceil(Rx/16)`` to ``bw - 1 + cx/16 + ceil(Rx/16)``
 and tile rows ``floor((y0 + cy - Ry) / 4)`` to ``floor((y0 + h + cy + Ry - 1) / 4)``,
-each tile once per stripe and window. A search's window is its own, or the shared
-window of a pair. Each current block is read as exactly four tile bursts per block and
-picture, at tile rows 4 by to 4 by + 3 clamped to the last tile row of the picture,
-so a block past the bottom edge reads the last tile row more than once.
+each tile once per stripe, pass and window. A search's window is its own, the shared
+window of a pair, or with further references the window that it shares with the
+searches of its pass on the same reference (see Windows of a pass). Each current
+block is read as exactly four tile bursts per block, picture and pass that has a
+search of the picture, at tile rows 4 by to 4 by + 3 clamped to the last tile row of
+the picture, so a block past the bottom edge reads the last tile row more than once.
 
-A 10-bit job also reads LSB tiles. A window fill reads, for the same tile columns,
-the LSB tiles of rows ``floor((y0 + cy - Ry) / 16)`` to ``floor((y0 + h + cy + Ry - 1) /
-16)`` that lie in the picture (below ``ceil(H / 16)``), each once per stripe and window,
-so a window whose rows do not start on a multiple of 16 reads a partly used LSB tile
-at its top or bottom. Each current block also reads LSB tile (bx, by) once, so a
-10-bit block is five bursts. LSB bursts of references and current pictures are
-counted in RD_REF and RD_CUR like the MSB bursts. An 8-bit job reads no LSB tile.
+A 10-bit job also reads LSB tiles. A window fill reads, for the same tile columns, the
+LSB tiles of rows ``floor((y0 + cy - Ry) / 16)`` to
+``floor((y0 + h + cy + Ry - 1) / 16)`` that lie in the picture (below
+``ceil(H / 16)``), each once per stripe, pass and window, so a window whose rows do
+not start on a multiple of 16 reads a partly used LSB tile at its top or bottom. Each
+read of a current block also reads LSB tile (bx, by) once, so a 10-bit block is five
+bursts. LSB bursts of references and current pictures are counted in RD_REF and RD_CUR
+like the MSB bursts. An 8-bit job reads no LSB tile.
 
-A source record is read at most once per stripe and search.
-Descriptors are read as two bursts each.
+A source record is read at most once per stripe and search. Descriptors are read as
+two bursts each. A search table of E entries is read once per fetch of its job as
+``ceil(E / 2)`` bursts, at most six, at ``64 * table + 64 k`` for k below
+``ceil(E / 2)``. They go out in any order among themselves, after both bursts of the
+descriptor have returned and before the first burst of the next descriptor.
 
 Errors
 ------
 
 A SLVERR or DECERR response on a picture or source read, LSB bursts included, marks
-the job with read error; on a block or area record write, write error. A job with read error still
-writes all its block and area records. The job still runs to its end with the data
-that arrived, and later jobs are unaffected. An error on a descriptor read or a
-completion write is a fault: the block sets FAULT_STATUS, FAULT_ADDR, HALTED and the
-FAULT interrupt, leaves CMPL_PROD and DESC_CONS unchanged, and stops fetching and
-completing. No descriptor read is requested after the one that faults; a read
-already requested completes and its data is discarded, and a descriptor whose read
-returned an error never runs. Jobs that passed validation before the fault keep
+the job with read error; on a block or area record write or a sum write, write error.
+A job with read error still writes all its block and area records and its sum writes.
+The job still runs to its end with the data that arrived, and later jobs are
+unaffected. An error on a descriptor or search table read or on a completion write is
+a fault: the block sets FAULT_STATUS, FAULT_ADDR, HALTED and the FAULT interrupt,
+leaves CMPL_PROD and DESC_CONS unchanged, and stops fetching and completing. No
+descriptor or table read is requested after the one that faults; a read already
+requested completes and its data is discarded, and a job whose descriptor or table
+read returned an error never runs. Jobs that passed validation before the fault keep
 running and their records are written, but they cannot complete, so BUSY stays set.
 Descriptors fetched but not yet checked are dropped. A completion entry whose address
 was accepted before the fault still moves CMPL_PROD on an OKAY response. While HALTED
-is set, a further error leaves FAULT_STATUS and FAULT_ADDR unchanged. To recover, software writes ABORT, waits for
-ABORT_DONE and then writes INIT.
+is set, a further error leaves FAULT_STATUS and FAULT_ADDR unchanged. To recover,
+software writes ABORT, waits for ABORT_DONE and then writes INIT.
 
 Abort
 -----
@@ -715,20 +1072,21 @@ Abort
 Writing CTRL.ABORT sets STATUS.ABORTING and clears ENABLE. The block stops fetching
 descriptors and issuing reads and searches, drops the work of every job that has no
 completion entry yet, and discards read data that returns. Queued block and area
-records whose write address has not been issued are dropped, and so are area
-results still being aggregated. A record whose write address was accepted
-gets all its data beats. A beat first presented after the abort began carries WSTRB
-zero, and a beat already presented keeps its data and strobes until it is accepted, as
-AXI requires. A completion entry whose address was accepted is completed normally and
-moves CMPL_PROD if its response is OKAY. An entry whose address was not accepted when
-the abort began is not written: if its address is already presented, the burst
-completes with WSTRB zero and CMPL_PROD does not move. Its job runs again from
-DESC_CONS. When every read and write burst has its last beat and response, the abort
-ends: ABORTING clears, ABORT_DONE is set, the job table is empty, and DESC_CONS names
-the first job without a completion entry. Setting ENABLE then resumes fetch from
-DESC_CONS. Records of aborted jobs are undefined. To drop the jobs that were not
-completed instead, software sets DESC_PROD back to DESC_CONS after ABORT_DONE and
-before it sets ENABLE, and may then rewrite those entries.
+records and sum writes whose write address has not been issued are dropped, and so are
+area results still being aggregated and passes not yet walked. A record or sum write
+whose write address was accepted gets all its data beats. A beat first presented after
+the abort began carries WSTRB zero, and a beat already presented keeps its data and
+strobes until it is accepted, as AXI requires. A completion entry whose address was
+accepted is completed normally and moves CMPL_PROD if its response is OKAY. An entry
+whose address was not accepted when the abort began is not written: if its address is
+already presented, the burst completes with WSTRB zero and CMPL_PROD does not move.
+Its job runs again from DESC_CONS. When every read and write burst has its last beat
+and response, the abort ends: ABORTING clears, ABORT_DONE is set, the job table is
+empty, and DESC_CONS names the first job without a completion entry. Setting ENABLE
+then resumes fetch from DESC_CONS. Records of aborted jobs are undefined, and their
+table sums are as Abort with passes states. To drop the jobs that were not completed
+instead, software sets DESC_PROD back to DESC_CONS after ABORT_DONE and before it sets
+ENABLE, and may then rewrite those entries.
 
 Requests that meet
 ------------------
@@ -743,9 +1101,26 @@ Requests that meet
 * Two jobs writing the same record field: the records of the job that starts later
   (see Job order) are written last, because writes leave in issue order on one ID.
   With positive offsets this need not be the later job in ring order.
-* Software reading a completion entry: the entry is complete before CMPL_PROD moves.
-* A source field that overlaps a record field of a job in flight without naming it as
-  a producer gives undefined predictors.
+* Software reading a completion entry: the entry is complete before CMPL_PROD moves,
+  and so are the job's table sums.
+* A source field that overlaps a record field or a table entry of a job in flight
+  without naming it as a producer gives undefined predictors.
+* Two searches of one job naming the same record field, in one pass or in two: each
+  record of the field ends as the record of one of them, and which one is free. The
+  sums of each search are those of its own records.
+* A sum write and a block or area record on the same bytes: a sum write leaves after
+  every block record write of its own pass and of the job's earlier passes, so over
+  those records the sums remain. Against the area records of its pass, the records
+  of later passes and those of other jobs, the order is free.
+* Two jobs whose table entries lie on the same bytes, for example one table named by
+  both: the sums of the job that starts later remain, because sum writes leave in
+  pass order across jobs. A table read uses only words 0 to 4 of an entry, which no
+  sum write touches, so the sums of one job never change the searches of another.
+* A search table on the same bytes as a record or area field of a job that has not
+  completed when the table's job is fetched: the searches of the table's job are
+  undefined. The job's own record writes do not change its searches, because its
+  table is read before it starts, but after an abort it runs again with the table as
+  its records left it.
 
 Reset
 -----
