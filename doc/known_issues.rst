@@ -43,6 +43,11 @@ second attempts at these shapes, and the figures below are the best of them.
 Targets and checks not met
 --------------------------
 
+- Up to four references per list (release 1.3) is specified in the interface
+  document (More references per list) but not built. The RTL of this release ignores
+  descriptor words 29 and 30, reads no search table and writes no table sums, so a
+  job with a ``more_refs`` field above zero searches its index-0 references only and
+  does not fail validation with reason 15. No test runs such a job yet.
 - No mutant row covers the read-address register that the window memory's flop arrays
   gained last (``RegisterAddress`` of the 1R1W wrapper); the swm unit tests and the
   top-level tests run through it. A draw over the lines that 4a344de changed in the
