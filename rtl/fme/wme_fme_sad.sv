@@ -1,9 +1,11 @@
-// Difference lanes of the half- and quarter-pel passes. The planes live here, two
-// copies for levels 0 and 1 and one shared copy for levels 2 and 3; every cycle the
-// 256 lanes sample the two even positions of one candidate offset for each
-// partition of one level, average them in the next stage with the difference, and
-// reduce the differences to the SADs of the level's partitions four cycles later.
-// A separate sampler forms the 16x16 prediction at the final vector in two cycles.
+// Difference lanes of the half- and quarter-pel passes. Every cycle the 256 lanes
+// sample the two even positions of one candidate offset for each partition of one
+// level, average them in the next stage with the difference, and reduce the
+// differences to the SADs of the level's partitions four cycles later. The planes
+// of level 0 live here and those of levels 1 to 3 in two view modules; each source
+// registers its own samples, and the next stage ORs the three registers, because a
+// source outside the candidate's level holds zero. A separate sampler forms the
+// 16x16 prediction at the final vector in two cycles.
 module wme_fme_sad
   import wme_pkg::*;
   import wme_fme_pkg::*;
@@ -51,9 +53,7 @@ module wme_fme_sad
 );
 
   localparam int unsigned Quads = BlockSize / 4;
-  localparam int unsigned Pairs = BlockSize / 2;
-  localparam int unsigned PairWidth = SampleWidth + 1;
-  localparam int unsigned StripSumWidth = PairWidth + 4;
+  localparam int unsigned StripSumWidth = SampleWidth + 5;
 
   int_plane_t int_plane[2][NumPartitions];
   hor_plane_t hor_plane[2][NumPartitions];
@@ -64,12 +64,12 @@ module wme_fme_sad
   logic [1:0] stage2_level_q;
   // Buffer select of the current block, one copy per quadrant
   (* keep *) logic [Quadrants-1:0] stage2_buffer_q;
-  block_t stage2_first_q;
-  block_t stage2_second_q;
+  block_t level0_first_q;
+  block_t level0_second_q;
 
   logic stage3_valid_q;
   logic [1:0] stage3_level_q;
-  logic [BlockSize-1:0][Pairs-1:0][PairWidth-1:0] stage3_pair_q;
+  logic [BlockSize-1:0][BlockSize-1:0][SampleWidth-1:0] stage3_diff_q;
 
   // Sums over 8x4 strips, two per quadrant
   logic stage4_valid_q;
@@ -175,7 +175,7 @@ module wme_fme_sad
     end
   end
 
-  // Samples of levels 1 to 3
+  // Registered samples of levels 1 to 3
   block_t [1:0] views_first;
   block_t [1:0] views_second;
 
@@ -199,6 +199,7 @@ module wme_fme_sad
       .dia_enable_i(dia_enable_i),
       .dia_index_i (dia_index_i),
       .dia_rows_i  (dia_rows_i),
+      .lane_valid_i(lane_valid_i),
       .lane_view_i (lane_view_i),
       .first_o     (views_first[0]),
       .second_o    (views_second[0])
@@ -224,13 +225,14 @@ module wme_fme_sad
       .dia_enable_i(dia_enable_i),
       .dia_index_i (dia_index_i),
       .dia_rows_i  (dia_rows_i),
+      .lane_valid_i(lane_valid_i),
       .lane_view_i (lane_view_i),
       .first_o     (views_first[1]),
       .second_o    (views_second[1])
   );
 
-  // Every lane knows its partition in each view, so the selects of its quadrant
-  // are all it needs; views of other levels and copies are inactive
+  // Samples of level 0. The selects of a lane's quadrant are all it needs, and
+  // views of other levels and copies are inactive.
   for (genvar y = 0; y < BlockSize; y++) begin : gen_lane_row
     for (genvar x = 0; x < BlockSize; x++) begin : gen_lane
       localparam int unsigned Quad = (y / QuadSize) * 2 + x / QuadSize;
@@ -239,8 +241,8 @@ module wme_fme_sad
       pixel_t second;
 
       always_comb begin
-        first  = views_first[0][y][x] | views_first[1][y][x];
-        second = views_second[0][y][x] | views_second[1][y][x];
+        first  = '0;
+        second = '0;
         for (int view = 0; view < QuadViews; view++) begin
           if (view_level(view) == 2'd0) begin
             first |= pick(view_copy(view), part_t'(Part16x16), x, y, lane_view_i[Quad][view].active,
@@ -253,14 +255,22 @@ module wme_fme_sad
 
       always_ff @(posedge clk_i) begin
         if (lane_valid_i) begin
-          stage2_first_q[y][x]  <= first;
-          stage2_second_q[y][x] <= second;
+          level0_first_q[y][x]  <= first;
+          level0_second_q[y][x] <= second;
         end
       end
     end
   end
 
-  // Stage 3: averages and absolute differences, added in horizontal pairs
+  // Samples of the candidate's level; the other sources hold zero
+  block_t stage2_first;
+  block_t stage2_second;
+
+  assign stage2_first  = level0_first_q | views_first[0] | views_first[1];
+  assign stage2_second = level0_second_q | views_second[0] | views_second[1];
+
+  // Stage 3: averages and absolute differences. The OR of the sources leaves the
+  // stage no room for pair sums, so stage 4 adds all 32 differences of a strip.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage3_valid_q <= 1'b0;
     else if (flush_i) stage3_valid_q <= 1'b0;
@@ -271,17 +281,12 @@ module wme_fme_sad
     if (stage2_valid_q) begin
       stage3_level_q <= stage2_level_q;
       for (int y = 0; y < BlockSize; y++) begin
-        for (int pair = 0; pair < Pairs; pair++) begin
-          logic [PairWidth-1:0] sum;
-          sum = '0;
-          for (int x = 2 * pair; x < 2 * pair + 2; x++) begin
-            pixel_t current;
-            pixel_t predicted;
-            current   = cur_i[stage2_buffer_q[(y/QuadSize)*2+x/QuadSize]][y][x];
-            predicted = average(stage2_first_q[y][x], stage2_second_q[y][x]);
-            sum += PairWidth'((current > predicted) ? current - predicted : predicted - current);
-          end
-          stage3_pair_q[y][pair] <= sum;
+        for (int x = 0; x < BlockSize; x++) begin
+          pixel_t current;
+          pixel_t predicted;
+          current = cur_i[stage2_buffer_q[(y/QuadSize)*2+x/QuadSize]][y][x];
+          predicted = average(stage2_first[y][x], stage2_second[y][x]);
+          stage3_diff_q[y][x] <= (current > predicted) ? current - predicted : predicted - current;
         end
       end
     end
@@ -302,8 +307,8 @@ module wme_fme_sad
           logic [StripSumWidth-1:0] sum;
           sum = '0;
           for (int y = 4 * strip_y; y < 4 * strip_y + 4; y++) begin
-            for (int pair = 4 * strip_x; pair < 4 * strip_x + 4; pair++) begin
-              sum += StripSumWidth'(stage3_pair_q[y][pair]);
+            for (int x = 8 * strip_x; x < 8 * strip_x + 8; x++) begin
+              sum += StripSumWidth'(stage3_diff_q[y][x]);
             end
           end
           stage4_strip_q[strip_y][strip_x] <= sum;
@@ -487,6 +492,19 @@ module wme_fme_sad
       pred_valid_i[quad] |-> pred_view_i[quad][pred_buffer_i].active &&
         !pred_view_i[quad][!pred_buffer_i].active);
   end
+
+  // Each source holds zero outside its own level, which the OR of stage 3 needs
+  level0_zero_elsewhere :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage2_valid_q && stage2_level_q != 2'd0 |-> level0_first_q == '0 && level0_second_q == '0);
+
+  level1_view_zero_elsewhere :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage2_valid_q && stage2_level_q != 2'd1 |-> views_first[0] == '0 && views_second[0] == '0);
+
+  levels23_view_zero_elsewhere :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage2_valid_q && stage2_level_q < 2'd2 |-> views_first[1] == '0 && views_second[1] == '0);
 
   stage2_buffer_copies :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

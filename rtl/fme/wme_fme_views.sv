@@ -1,8 +1,10 @@
 // Planes and lane samples of the partition levels FirstLevel to LastLevel. wme_fme_sad
-// keeps level 0, whose planes the prediction also reads, and ORs in the samples that
-// two of these give for levels 1 to 3, so each one holds about a third of the planes
-// and can be laid out on its own. A lane's sample is the OR of its views because an
-// inactive view gives zero, so the samples leave here in the cycle of the selects.
+// keeps level 0, whose planes the prediction also reads, and two of these hold levels
+// 1 to 3, so each one holds about a third of the planes and can be laid out on its
+// own. A lane's sample is the OR of its views, because an inactive view gives zero.
+// The samples are registered here at the end of the lane stage and are zero while
+// the candidate is of another level, so sad ORs them with its own level-0 registers
+// at the head of the next stage and the outputs leave from flops.
 module wme_fme_views
   import wme_pkg::*;
   import wme_fme_pkg::*;
@@ -36,10 +38,13 @@ module wme_fme_views
     input  row_index_t [FetchRows-1:0]                dia_index_i,
     input  pixel_t     [FetchRows-1:0][StripHalf-1:0] dia_rows_i,
 
-    // Selects of every view; only those of our levels are read
+    // Candidate; only the selects of our levels' views are read
+    input  logic                                       lane_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  view_sel_t  [ Quadrants-1:0][QuadViews-1:0] lane_view_i,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Lane samples, one cycle after the candidate
     output block_t                                     first_o,
     output block_t                                     second_o
 );
@@ -48,6 +53,9 @@ module wme_fme_views
   hor_plane_t hor_plane[2][NumPartitions];
   ver_plane_t ver_plane[2][NumPartitions];
   dia_plane_t dia_plane[2][NumPartitions];
+
+  block_t first_q;
+  block_t second_q;
 
   function automatic bit own_level(logic [1:0] level);
     return int'(level) >= int'(FirstLevel) && int'(level) <= int'(LastLevel);
@@ -156,9 +164,16 @@ module wme_fme_views
         end
       end
 
-      assign first_o[y][x]  = first;
-      assign second_o[y][x] = second;
+      always_ff @(posedge clk_i) begin
+        if (lane_valid_i) begin
+          first_q[y][x]  <= first;
+          second_q[y][x] <= second;
+        end
+      end
     end
   end
+
+  assign first_o  = first_q;
+  assign second_o = second_q;
 
 endmodule

@@ -22,6 +22,7 @@ module wme_fme_views_levels23
     input  logic [FetchRows-1:0] dia_enable_i,
     input  row_index_t [FetchRows-1:0] dia_index_i,
     input  pixel_t [FetchRows-1:0][StripHalf-1:0] dia_rows_i,
+    input  logic lane_valid_i,
     input  view_sel_t [Quadrants-1:0][QuadViews-1:0] lane_view_i,
     output block_t first_o,
     output block_t second_o
@@ -50,6 +51,7 @@ module wme_fme_views_levels23
       .dia_enable_i (dia_enable_i),
       .dia_index_i  (dia_index_i),
       .dia_rows_i   (dia_rows_i),
+      .lane_valid_i (lane_valid_i),
       .lane_view_i  (lane_view_i),
       .first_o      (first_o),
       .second_o     (second_o)
