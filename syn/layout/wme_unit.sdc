@@ -182,15 +182,12 @@ set fme_links {
 }
 
 # The views inside sad take sad's inputs of the same names, straight from filter
-# and select. Their samples follow the lane selects through the plane reads, most
-# of the lanes' stage, and sad only ORs them into its stage-2 registers, so the
-# cycle is split where that logic lies. At 1150 ps synthesis put the views 109 ps
-# short, and at 1450 ps placement and timing repair left them 196.6 ps short. At
-# 1750 ps the views met with 64.0 and 95.8 ps to spare at the slow corner and sad's
-# piece missed by 17.7 ps on the OR into those registers, so sad gets 50 ps of it.
+# and select. They register their lane samples at the end of the lanes' stage, as
+# sad does for level 0, and sad ORs the three registers in its next stage, so the
+# samples are a link straight from a register at both ends.
 set fme_views {u_views_level1 u_views_levels23}
 set fme_view_outputs {first_o second_o}
-set fme_view_time 1700
+set fme_view_time $direct_time
 
 # Budgets of one piece from the links. In a top the ports of a submodule's pins
 # are named after the pin, whichever side drives them.
