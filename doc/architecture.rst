@@ -664,8 +664,16 @@ whole unit. So every such signal now comes from a register placed near its loads
   and simulated about three times more slowly.
 - Each lane registers the two even positions of its candidate, and the average is
   formed in the difference stage, so the path from a select copy holds only the
-  multiplexers. The prediction registers its two positions in the same way and
-  averages them a cycle later, two cycles after the request.
+  multiplexers. The planes of levels 1 to 3 sit in two view modules inside sad
+  (``wme_fme_views_level1`` and ``wme_fme_views_levels23``), which are laid out apart
+  from it. Each of the three sources registers its own samples and holds zero while
+  the candidate is of another level, and the difference stage ORs the three
+  registers ahead of the average. A select copy thus reaches only the multiplexers
+  of one source, and the views send their samples from flops. The difference stage
+  registers the absolute difference of every lane, and the strip stage adds the 32
+  of each 8x4 strip, so the SADs still come four cycles after the candidate. The
+  prediction registers its two positions in the same way and averages them a cycle
+  later, two cycles after the request.
 - While the input ready is high, the held search registers at the write pointer load
   whatever ime offers in every cycle and keep the one accepted. ime's valid arrives
   late in the cycle, and this way it drives none of their enables.

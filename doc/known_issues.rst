@@ -56,10 +56,13 @@ Targets and checks not met
   their link budget, through an OR and an AND-OR into sad's stage-2 registers, or, in
   the second attempt, a lane select of select through a chain of buffers to sad's own
   level-0 samples. Moving 50 ps of the views' link to sad, and aiming sad's timing
-  repair 60 ps past zero, did not close it. A fix in the RTL would register the
-  views' samples ahead of the OR, which adds a cycle to the fractional search, or
-  split the lane selects per quadrant in select; neither was made. The other five
-  pieces meet both corners, and all six are proved against the RTL.
+  repair 60 ps past zero, did not close it. The RTL has since been changed: sad and
+  each view register their own samples at the end of the lanes' stage, the
+  difference stage ORs the three registers, and the views' samples are a 400 ps
+  register-output link. The fractional search keeps its cycles. Neither sad's piece
+  nor the views have been laid out or proved on this RTL, so the miss stays listed
+  until they are. Filter, select and fme's top meet both corners, and all six pieces
+  were proved against the RTL they were laid out from.
 - The whole design is timed with routed wires unit by unit only. Ten of the eleven
   units meet 2080 ps at both corners (``syn/layout``) against port budgets that leave
   100 ps between units for the chip's own wires, which no run has checked. The whole

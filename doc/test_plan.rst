@@ -806,6 +806,9 @@ wme_fme_sad_top         proved       59 s and 206 s in two steps (58 s and 186 s
                                      on its second layout)
 ======================  ===========  =========================================
 
+The views and sad's piece were proved on the RTL before their lane samples were
+registered in each piece, and have not been laid out or proved since.
+
 sad's piece is proved through its synthesized netlist, as wme_fme was: the routed
 netlist against the synthesized one register by register, then the synthesized one
 against the RTL. Its routed netlist set against the RTL at once had given no answer
