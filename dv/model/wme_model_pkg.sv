@@ -16,6 +16,16 @@ package wme_model_pkg;
   localparam bit [7:0] ProducerNone = 8'h80;
   localparam int TableJobs = 4;
 
+  // Search table: searches are numbered k = 4 i + s for reference index i of list s
+  localparam int MoreRefsMax = 3;
+  localparam int Searches = 16;
+  localparam int TableEntryBytes = 32;
+  localparam int PassSearches = 8;
+  localparam int PassSearchesAggregate = 4;
+  localparam int PassWindows = 4;
+  localparam int PassWindowsMerged = 2;
+  localparam bit [15:0] SumStrobe = 16'h0FF0;
+
   // Reciprocals of the temporal distances 1 to 16
   // verilog_format: off
   localparam int Recip[17] = '{
@@ -172,6 +182,8 @@ package wme_model_pkg;
     bit [31:0] record[4];
     bit [31:0] spatial[4];
     bit [31:0] temporal[4];
+    bit [31:0] search_table;
+    int more_refs[4];
     bit [31:0] cookie;
 
     function new();
@@ -231,8 +243,10 @@ package wme_model_pkg;
         spatial[s] = w[21+s];
         temporal[s] = w[25+s];
       end
-      cur_a  = w[11];
-      cur_b  = w[12];
+      for (int s = 0; s < 4; s++) more_refs[s] = int'(w[30][2*s+:2]);
+      cur_a = w[11];
+      cur_b = w[12];
+      search_table = w[29];
       cookie = w[31];
     endfunction
 
@@ -276,14 +290,38 @@ package wme_model_pkg;
         w[21+s] = spatial[s];
         w[25+s] = temporal[s];
       end
+      for (int s = 0; s < 4; s++) w[30][2*s+:2] = more_refs[s][1:0];
       w[11] = cur_a;
       w[12] = cur_b;
+      w[29] = search_table;
       w[31] = cookie;
     endfunction
 
     function bit present(int s);
       if (s < 2) return (s % 2) < refs_a;
       return pair && ((s % 2) < refs_b);
+    endfunction
+
+    // Search (s, i): index 0 is the descriptor's, the others come from the table
+    function bit present_at(int s, int i);
+      return present(s) && i <= more_refs[s];
+    endfunction
+
+    function bit further();
+      return more_refs[0] + more_refs[1] + more_refs[2] + more_refs[3] > 0;
+    endfunction
+
+    function int table_entries();
+      return more_refs[0] + more_refs[1] + more_refs[2] + more_refs[3];
+    endfunction
+
+    // Entries go by index, then by list
+    function int entry_of(int s, int i);
+      int e;
+      e = 0;
+      for (int j = 1; j < i; j++) for (int t = 0; t < 4; t++) if (j <= more_refs[t]) e++;
+      for (int t = 0; t < s; t++) if (i <= more_refs[t]) e++;
+      return e;
     endfunction
 
     function bit spatial_on();
@@ -312,6 +350,64 @@ package wme_model_pkg;
 
     function int region_vectors();
       return (2 * refine_x + 1) * (2 * refine_y + 1);
+    endfunction
+  endclass
+
+  // One entry of a search table
+  class wme_table_entry;
+    bit [31:0] ref_pic;
+    bit [31:0] record;
+    bit [31:0] spatial;
+    bit [31:0] temporal;
+    bit [7:0] spatial_prod;
+    bit [7:0] temporal_prod;
+    int dist_cur;
+    int dist_src;
+
+    function new();
+      spatial_prod = ProducerNone;
+      temporal_prod = ProducerNone;
+      dist_cur = 1;
+      dist_src = 1;
+    endfunction
+
+    // Words 0 to 4; the sums and the reserved word are left to the caller
+    function void unpack(bit [31:0] w[5]);
+      ref_pic = w[0];
+      record = w[1];
+      spatial = w[2];
+      temporal = w[3];
+      spatial_prod = w[4][7:0];
+      temporal_prod = w[4][15:8];
+      dist_cur = sext6(w[4][21:16]);
+      dist_src = sext6(w[4][29:24]);
+    endfunction
+
+    function void pack(output bit [31:0] w[5]);
+      w[0] = ref_pic;
+      w[1] = record;
+      w[2] = spatial;
+      w[3] = temporal;
+      w[4] = '0;
+      w[4][7:0] = spatial_prod;
+      w[4][15:8] = temporal_prod;
+      w[4][21:16] = dist_cur[5:0];
+      w[4][29:24] = dist_src[5:0];
+    endfunction
+
+    // The job's descriptor with the fields of list s taken from this entry
+    function wme_desc view(wme_desc d, int s);
+      wme_desc v;
+      v = new d;
+      v.ref_pic[s] = ref_pic;
+      v.record[s] = record;
+      v.spatial[s] = spatial;
+      v.temporal[s] = temporal;
+      v.spatial_prod[s] = spatial_prod;
+      v.temporal_prod[s] = temporal_prod;
+      v.dist_cur[s] = dist_cur;
+      v.dist_src[s] = dist_src;
+      return v;
     endfunction
   endclass
 
@@ -433,9 +529,18 @@ package wme_model_pkg;
   // Result of one search of a job
   class wme_search_result;
     bit present;
+    int list;
+    int index;
+    // Table entry, -1 for the descriptor's own search
+    int entry;
+    int pass;
+    // Descriptor whose fields of this list are those of the search
+    wme_desc view;
     bit [511:0] rec[];
     bit [511:0] area[];
     longint unsigned cost_sum;
+    longint unsigned bi_sum;
+    // Window centre of each block row
     int cx[];
     int cy[];
 
@@ -453,6 +558,37 @@ package wme_model_pkg;
     int list_length[];
   endclass
 
+  // Passes, windows and sum writes are structs rather than classes: every object a
+  // simulator creates draws on the calling thread's random numbers, and the stimulus
+  // of the existing tests must stay as it was.
+
+  // Searches that share one window of a pass, on one reference
+  typedef struct {
+    bit [31:0] ref_pic;
+    int searches[$];
+    longint unsigned ref_bytes;
+  } wme_window_t;
+
+  // One walk over the stripes of its pictures; bit 0 of pictures is A, bit 1 is B
+  typedef struct {
+    int groups[$];
+    int searches[$];
+    bit [1:0] pictures;
+    wme_window_t windows[$];
+    longint unsigned ref_bytes;
+    longint unsigned cur_bytes;
+  } wme_pass_t;
+
+  // Sum write of one table search: one beat with strobes on bytes 4 to 11
+  typedef struct {
+    maddr_t addr;
+    bit [127:0] data;
+    bit [15:0] strobe;
+    int entry;
+    int search;
+    int pass;
+  } wme_sum_write_t;
+
   // Result of one job
   class wme_job_result;
     int index;
@@ -465,7 +601,11 @@ package wme_model_pkg;
     bit resolved;
     bit started;
     bit completed;
-    wme_search_result search[4];
+    wme_search_result search[Searches];
+    wme_table_entry entries[$];
+    bit table_read;
+    wme_pass_t passes[$];
+    wme_sum_write_t sum_writes[$];
     longint unsigned bi_sum[2];
     int bw;
     int bh;
@@ -476,11 +616,18 @@ package wme_model_pkg;
     longint unsigned pred_bytes;
     longint unsigned pred_bytes_min;
     longint unsigned write_bytes;
+    longint unsigned table_bytes;
     int producers[$];
 
+    // Table searches are created with the table, so that a job without one creates
+    // as many objects as before
     function new();
       desc = new();
-      for (int s = 0; s < 4; s++) search[s] = new();
+      for (int k = 0; k < 4; k++) search[k] = new();
+    endfunction
+
+    function bit present(int k);
+      return search[k] != null && search[k].present;
     endfunction
 
     function bit [255:0] completion();
@@ -498,13 +645,28 @@ package wme_model_pkg;
       return entry;
     endfunction
 
-    function maddr_t record_addr(int s, int block);
-      return (maddr_t'(desc.record[s]) << 6) + maddr_t'(block) * 64;
+    // Fields of search k, index 0 from the descriptor
+    function wme_desc view(int k);
+      if (search[k] == null || search[k].view == null) return desc;
+      return search[k].view;
+    endfunction
+
+    function bit [31:0] ref_addr(int k);
+      return view(k).ref_pic[k%4];
+    endfunction
+
+    function maddr_t record_addr(int k, int block);
+      return (maddr_t'(view(k).record[k%4]) << 6) + maddr_t'(block) * 64;
     endfunction
 
     // Area records follow the block records of the field
-    function maddr_t area_addr(int s, int area);
-      return record_addr(s, bw * bh + area);
+    function maddr_t area_addr(int k, int area);
+      return record_addr(k, bw * bh + area);
+    endfunction
+
+    // Table entry e, as a byte address
+    function maddr_t entry_addr(int e);
+      return (maddr_t'(desc.search_table) << 6) + maddr_t'(TableEntryBytes * e);
     endfunction
   endclass
 
@@ -609,69 +771,74 @@ package wme_model_pkg;
       return 0;
     endfunction
 
-    // Validation reason, zero for a valid job and -1 while a later producer is not fetched
-    function int validate(int index);
-      wme_desc d;
-      bit seen;
-      bit pending;
-      int verdict;
-      d = desc_at(index);
+    // Rules 1, 2, 3 and 15, which come before any read of the search table
+    function int early_reason(wme_desc d);
       if (d.width < 16 || d.width > 4096 || d.height < 16 || d.height > 2304) return 1;
       if (d.stride < d.blocks_x()) return 2;
       if (!(d.refs_a == 1 || d.refs_a == 2)) return 3;
       if (d.pair && !(d.refs_b == 1 || d.refs_b == 2)) return 3;
       if (!d.pair && d.refs_b != 0) return 3;
+      if (d.more_refs[1] > 0 && d.refs_a != 2) return 15;
+      if ((d.more_refs[2] > 0 || d.more_refs[3] > 0) && !d.pair) return 15;
+      if (d.more_refs[3] > 0 && d.refs_b != 2) return 15;
+      return 0;
+    endfunction
+
+    // Validation reason, zero for a valid job and -1 while a later producer is not fetched
+    function int validate(int index);
+      wme_job_result r;
+      wme_desc d;
+      wme_desc v;
+      bit pending;
+      int verdict;
+      int members[$];
+      r = results[index];
+      d = r.desc;
+      verdict = early_reason(d);
+      if (verdict != 0) return verdict;
       if (d.range_y > 24 || d.range_x > (d.merged ? 96 : 48)) return 4;
       if (d.refine_x > d.range_x || d.refine_y > d.range_y) return 5;
-      // Windows under the sharing rule: one per search of A, one per unshared search of B
       if (d.merged && d.pairing && d.pair) begin
-        int windows;
-        bit taken[2];
-        windows = d.refs_a;
-        taken = '{0, 0};
-        for (int b = 2; b < 4; b++) begin
-          if (!d.present(b)) continue;
-          seen = 0;
-          for (int a = 0; a < 2; a++) begin
-            if (!seen && d.present(a) && !taken[a] && d.ref_pic[a] == d.ref_pic[b]) begin
-              taken[a] = 1;
-              seen = 1;
-            end
-          end
-          if (!seen) windows++;
+        for (int i = 0; i <= MoreRefsMax; i++) begin
+          group_members(r, i, 3, members);
+          if (window_count(r, members) > 2) return 6;
         end
-        if (windows > 2) return 6;
       end
       if (d.gop_log2 > 4 || d.gop_level > d.gop_log2) return 7;
       if (d.layer == 0 && d.spatial_on()) return 8;
       if (d.spatial_on() && (d.src_blocks_x < 1 || d.src_blocks_x > 256 ||
                              d.src_blocks_y < 1 || d.src_blocks_y > 144))
         return 9;
-      for (int s = 0; s < 4; s++) begin
-        if (!d.present(s)) continue;
-        for (int o = 0; o < 4; o++) begin
-          if (!d.present(o)) continue;
-          if (d.spatial_on() && d.spatial[s] == d.record[o]) return 10;
-          if (d.temporal_on() && d.temporal[s] == d.record[o]) return 10;
+
+      // Rules over every present search, table searches included
+      for (int k = 0; k < Searches; k++) begin
+        if (!r.present(k)) continue;
+        v = r.view(k);
+        for (int o = 0; o < Searches; o++) begin
+          if (!r.present(o)) continue;
+          if (d.spatial_on() && v.spatial[k%4] == r.view(o).record[o%4]) return 10;
+          if (d.temporal_on() && v.temporal[k%4] == r.view(o).record[o%4]) return 10;
         end
       end
       if (d.temporal_on()) begin
-        for (int s = 0; s < 4; s++) begin
-          if (!d.present(s)) continue;
-          if (d.dist_cur[s] == 0 || abs64(d.dist_cur[s]) > 16) return 11;
-          if (d.dist_src[s] == 0 || abs64(d.dist_src[s]) > 16) return 11;
+        for (int k = 0; k < Searches; k++) begin
+          if (!r.present(k)) continue;
+          v = r.view(k);
+          if (v.dist_cur[k%4] == 0 || abs64(v.dist_cur[k%4]) > 16) return 11;
+          if (v.dist_src[k%4] == 0 || abs64(v.dist_src[k%4]) > 16) return 11;
         end
       end
       pending = 0;
-      for (int s = 0; s < 4; s++) begin
-        if (!d.present(s)) continue;
+      for (int k = 0; k < Searches; k++) begin
+        if (!r.present(k)) continue;
+        v = r.view(k);
         if (d.spatial_on()) begin
-          verdict = check_producer(index, d.spatial_prod[s]);
+          verdict = check_producer(index, v.spatial_prod[k%4]);
           if (verdict > 0) return 12;
           if (verdict < 0) pending = 1;
         end
         if (d.temporal_on()) begin
-          verdict = check_producer(index, d.temporal_prod[s]);
+          verdict = check_producer(index, v.temporal_prod[k%4]);
           if (verdict > 0) return 12;
           if (verdict < 0) pending = 1;
         end
@@ -685,17 +852,21 @@ package wme_model_pkg;
     // Ring indices of the producers of a valid job
     function void find_producers(wme_job_result r);
       wme_desc d;
+      wme_desc v;
+      bit [7:0] raw;
       int q;
       bit dup;
       d = r.desc;
       r.producers.delete();
-      for (int s = 0; s < 4; s++) begin
-        if (!d.present(s)) continue;
+      for (int k = 0; k < Searches; k++) begin
+        if (!r.present(k)) continue;
+        v = r.view(k);
         for (int kind = 0; kind < 2; kind++) begin
           if (kind == 0 && !d.spatial_on()) continue;
           if (kind == 1 && !d.temporal_on()) continue;
-          if ((kind == 0 ? d.spatial_prod[s] : d.temporal_prod[s]) == ProducerNone) continue;
-          q   = ring(r.index + sext8(kind == 0 ? d.spatial_prod[s] : d.temporal_prod[s]));
+          raw = (kind == 0) ? v.spatial_prod[k%4] : v.temporal_prod[k%4];
+          if (raw == ProducerNone) continue;
+          q   = ring(r.index + sext8(raw));
           dup = 0;
           foreach (r.producers[i]) if (r.producers[i] == q) dup = 1;
           if (!dup) r.producers.push_back(q);
@@ -738,7 +909,8 @@ package wme_model_pkg;
         r.bh = r.desc.blocks_y();
         r.aw = r.desc.aggregate ? r.desc.areas_x() : 0;
         r.ah = r.desc.aggregate ? r.desc.areas_y() : 0;
-        for (int s = 0; s < 4; s++) r.search[s].present = r.desc.present(s);
+        read_table(r);
+        setup_searches(r);
         results[index] = r;
       end
       walk_end += count;
@@ -788,6 +960,7 @@ package wme_model_pkg;
           r.computed = 1;
         end else begin
           find_producers(r);
+          plan_passes(r);
         end
       end
     endfunction
@@ -1299,6 +1472,175 @@ package wme_model_pkg;
       end
     endfunction
 
+    // More references per list
+
+    // Entries of the search table, read only when the early rules pass
+    function void read_table(wme_job_result r);
+      wme_table_entry entry;
+      bit [31:0] w[5];
+      int count;
+      r.entries.delete();
+      r.table_read  = 0;
+      r.table_bytes = 0;
+      if (!r.desc.further() || early_reason(r.desc) != 0) return;
+      count = r.desc.table_entries();
+      for (int e = 0; e < count; e++) begin
+        for (int j = 0; j < 5; j++) w[j] = mem.read32(r.entry_addr(e) + maddr_t'(4 * j));
+        entry = new();
+        entry.unpack(w);
+        r.entries.push_back(entry);
+      end
+      r.table_read  = 1;
+      r.table_bytes = 64 * ((count + 1) / 2);
+    endfunction
+
+    function void setup_searches(wme_job_result r);
+      wme_search_result sr;
+      wme_desc d;
+      d = r.desc;
+      foreach (r.search[k]) begin
+        if (k >= 4 && !(r.table_read && d.present_at(k % 4, k / 4))) continue;
+        if (r.search[k] == null) r.search[k] = new();
+        sr = r.search[k];
+        sr.list = k % 4;
+        sr.index = k / 4;
+        sr.pass = -1;
+        sr.entry = -1;
+        sr.view = d;
+        sr.present = d.present(sr.list);
+        if (sr.index > 0) begin
+          sr.entry = d.entry_of(sr.list, sr.index);
+          sr.view  = r.entries[sr.entry].view(d, sr.list);
+        end
+      end
+    endfunction
+
+    // Present searches of index group i on the pictures of a mask (bit 0 A, bit 1 B)
+    function void group_members(wme_job_result r, int i, bit [1:0] pictures, output int members[$]);
+      members.delete();
+      for (int s = 0; s < 4; s++)
+      if (pictures[s/2] && r.present(4 * i + s)) members.push_back(4 * i + s);
+    endfunction
+
+    // Windows of a set of searches in search order. With further references every
+    // search on one reference shares; without them only a search of picture B joins
+    // the first lone search of picture A on its reference, as in release 1.2.
+    function void make_windows(wme_job_result r, int members[$], output wme_window_t windows[$]);
+      wme_window_t w;
+      int target;
+      bit [31:0] ref_pic;
+      windows.delete();
+      foreach (members[m]) begin
+        ref_pic = r.ref_addr(members[m]);
+        target = -1;
+        foreach (windows[j]) begin
+          if (target >= 0 || windows[j].ref_pic != ref_pic) continue;
+          if (r.desc.further()) target = j;
+          else if (r.desc.pair && r.desc.pairing && members[m] % 4 >= 2 &&
+                   windows[j].searches.size() == 1 && windows[j].searches[0] % 4 < 2)
+            target = j;
+        end
+        if (target < 0) begin
+          w.ref_pic = ref_pic;
+          w.searches.delete();
+          w.ref_bytes = 0;
+          windows.push_back(w);
+          target = windows.size() - 1;
+        end
+        windows[target].searches.push_back(members[m]);
+      end
+    endfunction
+
+    function int window_count(wme_job_result r, int members[$]);
+      wme_window_t windows[$];
+      make_windows(r, members, windows);
+      return windows.size();
+    endfunction
+
+    function bit pass_fits(wme_job_result r, int members[$]);
+      if (members.size() > (r.desc.aggregate ? PassSearchesAggregate : PassSearches)) return 0;
+      return window_count(r, members) <= (r.desc.merged ? PassWindowsMerged : PassWindows);
+    endfunction
+
+    // First fit of whole index groups, picture A apart from B when pairing is clear
+    function void plan_passes(wme_job_result r);
+      bit [1:0] units[$];
+      int left[$];
+      int members[$];
+      int trial[$];
+      int slot;
+      wme_pass_t p;
+      r.passes.delete();
+      if (r.desc.pair && !r.desc.pairing) units = '{2'b01, 2'b10};
+      else units = '{2'b11};
+      foreach (units[u]) begin
+        left.delete();
+        for (int i = 0; i <= MoreRefsMax; i++) begin
+          group_members(r, i, units[u], members);
+          if (members.size() > 0) left.push_back(i);
+        end
+        while (left.size() > 0) begin
+          p.groups.delete();
+          p.pictures = '0;
+          p.ref_bytes = 0;
+          p.cur_bytes = 0;
+          p.groups.push_back(left.pop_front());
+          group_members(r, p.groups[0], units[u], members);
+          p.searches = members;
+          slot = 0;
+          while (slot < left.size()) begin
+            group_members(r, left[slot], units[u], members);
+            trial = {p.searches, members};
+            if (pass_fits(r, trial)) begin
+              p.groups.push_back(left[slot]);
+              p.searches = trial;
+              left.delete(slot);
+            end else begin
+              slot++;
+            end
+          end
+          foreach (p.searches[m]) begin
+            p.pictures[p.searches[m]%4/2] = 1'b1;
+            r.search[p.searches[m]].pass = r.passes.size();
+          end
+          make_windows(r, p.searches, p.windows);
+          r.passes.push_back(p);
+        end
+      end
+    endfunction
+
+    // Centre of a window shared by n searches, from the sums of their clamped centres
+    function void shared_centre(longint sum_x, longint sum_y, int n, output longint cx,
+                                output longint cy);
+      cx = 16 * floor_div(sum_x, 16 * n);
+      cy = 4 * floor_div(sum_y, 4 * n);
+    endfunction
+
+    // Sum writes of the table searches, pass by pass, also into the model's memory
+    function void table_sums(wme_job_result r);
+      wme_sum_write_t sw;
+      wme_search_result sr;
+      r.sum_writes.delete();
+      foreach (r.passes[p]) begin
+        foreach (r.passes[p].searches[m]) begin
+          sr = r.search[r.passes[p].searches[m]];
+          if (sr.index == 0) continue;
+          sw.addr = r.entry_addr(sr.entry) + 16;
+          sw.data = '0;
+          sw.data[32+:32] = sr.cost_sum[31:0];
+          sw.data[64+:32] = sr.bi_sum[31:0];
+          sw.strobe = SumStrobe;
+          sw.entry = sr.entry;
+          sw.search = r.passes[p].searches[m];
+          sw.pass = p;
+          r.sum_writes.push_back(sw);
+          mem.write32(sw.addr + 4, sr.cost_sum[31:0]);
+          mem.write32(sw.addr + 8, sr.bi_sum[31:0]);
+          r.write_bytes += 16;
+        end
+      end
+    endfunction
+
     // Bytes of the tiles of a window that lie in the picture, with rows of tile_rows pixels
     function longint tile_bytes(int w, int h, longint col_lo, longint col_hi, longint row_lo,
                             longint row_hi, int tile_rows = 4);
@@ -1312,8 +1654,11 @@ package wme_model_pkg;
 
     function void compute(wme_job_result r);
       wme_desc d;
+      wme_desc v;
+      wme_search_result sr;
       wme_plane cur[2];
-      wme_plane refs[4];
+      wme_plane planes[bit [31:0]];
+      wme_plane refs[Searches];
       int bw;
       int bh;
       int rows_per_stripe;
@@ -1322,9 +1667,10 @@ package wme_model_pkg;
       int n;
       int h;
       int y0;
-      int partner[4];
-      longint cx[4];
-      longint cy[4];
+      int k;
+      int k0;
+      longint cx[Searches];
+      longint cy[Searches];
       longint sx;
       longint sy;
       longint ax;
@@ -1333,23 +1679,26 @@ package wme_model_pkg;
       longint px;
       longint py;
       longint pq[8][2];
-      longint pred_x[4][];
-      longint pred_y[4][];
+      longint pred_x[Searches][];
+      longint pred_y[Searches][];
       longint shared_x;
       longint shared_y;
+      longint col_lo;
+      longint col_hi;
+      longint row_first;
+      longint row_last;
+      longint bytes;
       int block;
       int picture;
       bit [511:0] rec;
       bit [31:0] sources[longint];
-      bit [31:0] job_sources[4][longint];
+      bit [31:0] job_sources[Searches][longint];
       longint q0x;
       longint q0y;
       longint q1x;
       longint q1y;
       longint bisad;
       longint bicost;
-      int p0;
-      int p1;
 
       d = r.desc;
       bw = d.blocks_x();
@@ -1358,26 +1707,34 @@ package wme_model_pkg;
       r.bh = bh;
       r.aw = d.aggregate ? d.areas_x() : 0;
       r.ah = d.aggregate ? d.areas_y() : 0;
-      for (int s = 0; s < 4; s++) begin
-        r.search[s].present  = d.present(s);
-        r.search[s].cost_sum = 0;
-        if (d.present(s)) begin
-          r.search[s].rec = new[bw * bh];
-          r.search[s].cx = new[bh];
-          r.search[s].cy = new[bh];
-          if (d.aggregate) begin
-            r.search[s].region_x = new[bw * bh];
-            r.search[s].region_y = new[bw * bh];
-            r.search[s].sad16 = new[bw * bh * d.region_vectors()];
-          end
-          refs[s] = new();
-          refs[s].taps = taps;
-          refs[s].shift = filter_shift;
-          refs[s].length = filter_length;
-          refs[s].load(mem, d.ref_pic[s], d.stride, d.width, d.height, d.depth10);
-          pred_x[s] = new[bw * bh];
-          pred_y[s] = new[bw * bh];
+      if (r.passes.size() == 0) plan_passes(r);
+
+      // Pictures, one plane per search as in release 1.2, or per reference address
+      for (int j = 0; j < Searches; j++) begin
+        sr = r.search[j];
+        if (sr == null) continue;
+        sr.cost_sum = 0;
+        sr.bi_sum = 0;
+        if (!sr.present) continue;
+        sr.rec = new[bw * bh];
+        sr.cx = new[bh];
+        sr.cy = new[bh];
+        if (d.aggregate) begin
+          sr.region_x = new[bw * bh];
+          sr.region_y = new[bw * bh];
+          sr.sad16 = new[bw * bh * d.region_vectors()];
         end
+        if (!d.further() || !planes.exists(r.ref_addr(j))) begin
+          refs[j] = new();
+          refs[j].taps = taps;
+          refs[j].shift = filter_shift;
+          refs[j].length = filter_length;
+          refs[j].load(mem, r.ref_addr(j), d.stride, d.width, d.height, d.depth10);
+          planes[r.ref_addr(j)] = refs[j];
+        end
+        refs[j] = planes[r.ref_addr(j)];
+        pred_x[j] = new[bw * bh];
+        pred_y[j] = new[bw * bh];
       end
       r.bi_sum[0] = 0;
       r.bi_sum[1] = 0;
@@ -1385,210 +1742,193 @@ package wme_model_pkg;
         if (pic == 1 && !d.pair) continue;
         cur[pic] = new();
         cur[pic].load(mem, pic == 0 ? d.cur_a : d.cur_b, d.stride, d.width, d.height, d.depth10);
-        // Tile addresses are clamped, so every block reads four, and a 10-bit block one more
-        r.cur_bytes += (d.depth10 ? 5 : 4) * 64 * bw * bh;
       end
 
       // Primary predictors read before any record of this job is written
-      for (int s = 0; s < 4; s++) begin
-        if (!d.present(s)) continue;
+      for (int j = 0; j < Searches; j++) begin
+        if (!r.present(j)) continue;
         for (int by = 0; by < bh; by++)
         for (int bx = 0; bx < bw; bx++) begin
-          primary(d, s, bx, by, px, py);
-          pred_x[s][by*bw+bx] = px;
-          pred_y[s][by*bw+bx] = py;
-        end
-      end
-
-      // Partners sharing a window
-      for (int s = 0; s < 4; s++) partner[s] = -1;
-      if (d.pair && d.pairing) begin
-        for (int a = 0; a < 2; a++) begin
-          if (!d.present(a)) continue;
-          for (int b = 2; b < 4; b++) begin
-            if (!d.present(b) || partner[b] >= 0 || partner[a] >= 0) continue;
-            if (d.ref_pic[a] == d.ref_pic[b]) begin
-              partner[a] = b;
-              partner[b] = a;
-            end
-          end
+          primary(r.view(j), j % 4, bx, by, px, py);
+          pred_x[j][by*bw+bx] = px;
+          pred_y[j][by*bw+bx] = py;
         end
       end
 
       rows_per_stripe = d.level_cplus ? 2 : 1;
-      for (int row = 0; row < bh; row += rows_per_stripe) begin
-        r0 = row;
-        nrows = int'(min2(rows_per_stripe, bh - r0));
-        n = bw * nrows;
-        h = 16 * nrows;
-        y0 = 16 * r0;
-        recip = (longint'(1) << 24) / n;
+      foreach (r.passes[p]) begin
 
-        // Window centres
-        for (int s = 0; s < 4; s++) begin
-          if (!d.present(s)) continue;
-          sx = 0;
-          sy = 0;
-          for (int by = r0; by < r0 + nrows; by++)
-          for (int bx = 0; bx < bw; bx++) begin
-            sx += pred_x[s][by*bw+bx];
-            sy += pred_y[s][by*bw+bx];
-          end
-          ax = (sx * recip) >>> 24;
-          ay = (sy * recip) >>> 24;
-          cx[s] = 16 * ((ax + 32) >>> 6);
-          cy[s] = 4 * ((ay + 8) >>> 4);
-          cx[s] = clamp(
-              cx[s],
-              16 * ceil_div(
-                  -d.range_x - 15, 16
-              ),
-              16 * floor_div(
-                  d.width - 1 - 16 * (bw - 1) + d.range_x, 16)
-          );
-          cy[s] = clamp(
-              cy[s],
-              4 * ceil_div(
-                  -(y0 + h + d.range_y - 1), 4
-              ),
-              4 * floor_div(
-                  d.height - 1 - y0 + d.range_y, 4)
-          );
-        end
-        for (int a = 0; a < 2; a++) begin
-          if (partner[a] < 0) continue;
-          shared_x = 16 * floor_div(cx[a] + cx[partner[a]], 32);
-          shared_y = 4 * floor_div(cy[a] + cy[partner[a]], 8);
-          cx[a] = shared_x;
-          cy[a] = shared_y;
-          cx[partner[a]] = shared_x;
-          cy[partner[a]] = shared_y;
-        end
+        // Tile addresses are clamped, so every block reads four, and a 10-bit block one more
+        for (int pic = 0; pic < 2; pic++)
+        if (r.passes[p].pictures[pic]) r.passes[p].cur_bytes += (d.depth10 ? 5 : 4) * 64 * bw * bh;
+        r.cur_bytes += r.passes[p].cur_bytes;
 
-        // Reference tiles of each window
-        for (int s = 0; s < 4; s++) begin
-          if (!d.present(s)) continue;
-          if (s >= 2 && partner[s] >= 0) continue;
-          begin
-            longint col_lo;
-            longint col_hi;
-            longint row_first;
-            longint row_last;
-            col_lo = cx[s] / 16 - ceil_div(d.range_x, 16);
-            col_hi = bw - 1 + cx[s] / 16 + ceil_div(d.range_x, 16);
-            row_first = y0 + cy[s] - d.range_y;
-            row_last = y0 + h + cy[s] + d.range_y - 1;
-            r.ref_bytes += tile_bytes(d.width, d.height, col_lo, col_hi, floor_div(row_first, 4),
-                                      floor_div(row_last, 4));
-            if (d.depth10)
-              r.ref_bytes += tile_bytes(d.width, d.height, col_lo, col_hi,
-                                        floor_div(row_first, 16), floor_div(row_last, 16), 16);
-          end
-        end
+        for (int row = 0; row < bh; row += rows_per_stripe) begin
+          r0 = row;
+          nrows = int'(min2(rows_per_stripe, bh - r0));
+          n = bw * nrows;
+          h = 16 * nrows;
+          y0 = 16 * r0;
+          recip = (longint'(1) << 24) / n;
 
-        // Source records of each search
-        for (int s = 0; s < 4; s++) begin
-          if (!d.present(s)) continue;
-          sources.delete();
-          for (int by = r0; by < r0 + nrows; by++)
-          for (int bx = 0; bx < bw; bx++) begin
-            for (int i = 2; i <= 6; i++)
-            if (d.pred_enable[i])
-              sources[(longint'(d.spatial[s])<<6)+64*spatial_block(d, bx, by, i, 0)] = 1;
-            if (d.pred_enable[7]) sources[(longint'(d.temporal[s])<<6)+64*(by*bw+bx)] = 1;
-          end
-          r.pred_bytes += 64 * sources.num();
-          foreach (sources[a]) job_sources[s][a] = 1;
-        end
-
-        // Searches of the stripe
-        for (int by = r0; by < r0 + nrows; by++)
-        for (int bx = 0; bx < bw; bx++) begin
-          block = by * bw + bx;
-          for (int s = 0; s < 4; s++) begin
-            if (!d.present(s)) continue;
-            picture = s / 2;
-            r.search[s].cx[by] = int'(cx[s]);
-            r.search[s].cy[by] = int'(cy[s]);
-            for (int i = 0; i < 8; i++) begin
-              if (i == 1) begin
-                pq[i][0] = 4 * cx[s];
-                pq[i][1] = 4 * cy[s];
-              end else begin
-                predictor(d, s, bx, by, i, pq[i][0], pq[i][1]);
-              end
+          // Clamped centre of each search
+          foreach (r.passes[p].searches[m]) begin
+            k  = r.passes[p].searches[m];
+            sx = 0;
+            sy = 0;
+            for (int by = r0; by < r0 + nrows; by++)
+            for (int bx = 0; bx < bw; bx++) begin
+              sx += pred_x[k][by*bw+bx];
+              sy += pred_y[k][by*bw+bx];
             end
-            rec = search_block(
-                d,
-                cur[picture],
-                refs[s],
-                bx,
-                by,
-                cx[s],
-                cy[s],
-                pq,
-                pred_x[s][block],
-                pred_y[s][block],
-                d.aggregate ? r.search[s] : null,
-                block
-            );
-            r.search[s].rec[block] = rec;
+            ax = (sx * recip) >>> 24;
+            ay = (sy * recip) >>> 24;
+            cx[k] = 16 * ((ax + 32) >>> 6);
+            cy[k] = 4 * ((ay + 8) >>> 4);
+            cx[k] = clamp(cx[k], 16 * ceil_div(-d.range_x - 15, 16),
+                          16 * floor_div(d.width - 1 - 16 * (bw - 1) + d.range_x, 16));
+            cy[k] = clamp(cy[k], 4 * ceil_div(-(y0 + h + d.range_y - 1), 4),
+                          4 * floor_div(d.height - 1 - y0 + d.range_y, 4));
           end
 
-          // Bi-prediction of each picture with two references
-          for (int pic = 0; pic < 2; pic++) begin
-            p0 = 2 * pic;
-            p1 = 2 * pic + 1;
-            if (!d.present(p0) || !d.present(p1)) continue;
-            q0x   = sext16(r.search[p0].rec[block][15:0]);
-            q0y   = sext16(r.search[p0].rec[block][31:16]);
-            q1x   = sext16(r.search[p1].rec[block][15:0]);
-            q1y   = sext16(r.search[p1].rec[block][31:16]);
-            bisad = 0;
-            for (int w = 0; w < 16; w++)
-            for (int u = 0; u < 16; u++)
-            bisad += abs64(
-                cur[pic].cur_at(
-                    16 * bx + u, 16 * by + w
-                ) - ((refs[p0].sample(
-                    4 * (16 * bx + u) + q0x, 4 * (16 * by + w) + q0y
-                ) + refs[p1].sample(
-                    4 * (16 * bx + u) + q1x, 4 * (16 * by + w) + q1y) + 1) >> 1)
-            );
-            bicost = bisad + mvcost(d.lambda, q0x, q0y, pred_x[p0][block], pred_y[p0][block]) +
-                mvcost(d.lambda, q1x, q1y, pred_x[p1][block], pred_y[p1][block]);
-            r.search[p1].rec[block][468+:20] = bicost[19:0];
-            r.search[p1].rec[block][488] = 1'b1;
-            r.bi_sum[pic] = min2(r.bi_sum[pic] + bicost, 64'hFFFF_FFFF);
+          // One centre per window, and the window's reference tiles
+          foreach (r.passes[p].windows[w]) begin
+            sx = 0;
+            sy = 0;
+            foreach (r.passes[p].windows[w].searches[m]) begin
+              sx += cx[r.passes[p].windows[w].searches[m]];
+              sy += cy[r.passes[p].windows[w].searches[m]];
+            end
+            shared_centre(sx, sy, r.passes[p].windows[w].searches.size(), shared_x, shared_y);
+            foreach (r.passes[p].windows[w].searches[m]) begin
+              cx[r.passes[p].windows[w].searches[m]] = shared_x;
+              cy[r.passes[p].windows[w].searches[m]] = shared_y;
+            end
+            col_lo = shared_x / 16 - ceil_div(d.range_x, 16);
+            col_hi = bw - 1 + shared_x / 16 + ceil_div(d.range_x, 16);
+            row_first = y0 + shared_y - d.range_y;
+            row_last = y0 + h + shared_y + d.range_y - 1;
+            bytes = tile_bytes(d.width, d.height, col_lo, col_hi, floor_div(row_first, 4),
+                               floor_div(row_last, 4));
+            if (d.depth10)
+              bytes += tile_bytes(d.width, d.height, col_lo, col_hi, floor_div(row_first, 16),
+                                  floor_div(row_last, 16), 16);
+            r.passes[p].windows[w].ref_bytes += bytes;
+            r.passes[p].ref_bytes += bytes;
+            r.ref_bytes += bytes;
+          end
+
+          // Source records of each search
+          foreach (r.passes[p].searches[m]) begin
+            k = r.passes[p].searches[m];
+            v = r.view(k);
+            sources.delete();
+            for (int by = r0; by < r0 + nrows; by++)
+            for (int bx = 0; bx < bw; bx++) begin
+              for (int i = 2; i <= 6; i++)
+              if (d.pred_enable[i])
+                sources[(longint'(v.spatial[k%4])<<6)+64*spatial_block(d, bx, by, i, 0)] = 1;
+              if (d.pred_enable[7]) sources[(longint'(v.temporal[k%4])<<6)+64*(by*bw+bx)] = 1;
+            end
+            r.pred_bytes += 64 * sources.num();
+            foreach (sources[a]) job_sources[k][a] = 1;
+          end
+
+          // Searches of the stripe
+          for (int by = r0; by < r0 + nrows; by++)
+          for (int bx = 0; bx < bw; bx++) begin
+            block = by * bw + bx;
+            foreach (r.passes[p].searches[m]) begin
+              k = r.passes[p].searches[m];
+              v = r.view(k);
+              picture = (k % 4) / 2;
+              r.search[k].cx[by] = int'(cx[k]);
+              r.search[k].cy[by] = int'(cy[k]);
+              for (int i = 0; i < 8; i++) begin
+                if (i == 1) begin
+                  pq[i][0] = 4 * cx[k];
+                  pq[i][1] = 4 * cy[k];
+                end else begin
+                  predictor(v, k % 4, bx, by, i, pq[i][0], pq[i][1]);
+                end
+              end
+              rec = search_block(
+                  d,
+                  cur[picture],
+                  refs[k],
+                  bx,
+                  by,
+                  cx[k],
+                  cy[k],
+                  pq,
+                  pred_x[k][block],
+                  pred_y[k][block],
+                  d.aggregate ? r.search[k] : null,
+                  block
+              );
+              r.search[k].rec[block] = rec;
+            end
+
+            // Bi-prediction of each picture and index with both lists
+            foreach (r.passes[p].searches[m]) begin
+              k = r.passes[p].searches[m];
+              k0 = k - 1;
+              if (k % 2 == 0 || !r.present(k0)) continue;
+              picture = (k % 4) / 2;
+              q0x = sext16(r.search[k0].rec[block][15:0]);
+              q0y = sext16(r.search[k0].rec[block][31:16]);
+              q1x = sext16(r.search[k].rec[block][15:0]);
+              q1y = sext16(r.search[k].rec[block][31:16]);
+              bisad = 0;
+              for (int w = 0; w < 16; w++)
+              for (int u = 0; u < 16; u++)
+              bisad += abs64(
+                  cur[picture].cur_at(
+                      16 * bx + u, 16 * by + w
+                  ) - ((refs[k0].sample(
+                      4 * (16 * bx + u) + q0x, 4 * (16 * by + w) + q0y
+                  ) + refs[k].sample(
+                      4 * (16 * bx + u) + q1x, 4 * (16 * by + w) + q1y) + 1) >> 1)
+              );
+              bicost = bisad + mvcost(d.lambda, q0x, q0y, pred_x[k0][block], pred_y[k0][block]) +
+                  mvcost(d.lambda, q1x, q1y, pred_x[k][block], pred_y[k][block]);
+              r.search[k].rec[block][468+:20] = bicost[19:0];
+              r.search[k].rec[block][488] = 1'b1;
+              r.search[k].bi_sum = min2(r.search[k].bi_sum + bicost, 64'hFFFF_FFFF);
+            end
           end
         end
       end
 
       // Sums, traffic and the records in memory
-      for (int s = 0; s < 4; s++) begin
-        if (!d.present(s)) continue;
-        r.pred_bytes_min += 64 * job_sources[s].num();
+      for (int j = 0; j < Searches; j++) begin
+        if (!r.present(j)) continue;
+        sr = r.search[j];
+        r.pred_bytes_min += 64 * job_sources[j].num();
         for (int b = 0; b < bw * bh; b++) begin
-          r.search[s].cost_sum =
-              min2(r.search[s].cost_sum + r.search[s].rec[b][288+:20], 64'hFFFF_FFFF);
-          mem.write512(r.record_addr(s, b), r.search[s].rec[b]);
+          sr.cost_sum = min2(sr.cost_sum + sr.rec[b][288+:20], 64'hFFFF_FFFF);
+          mem.write512(r.record_addr(j, b), sr.rec[b]);
         end
         r.write_bytes += 64 * bw * bh;
 
         // Area records after the block records
         if (d.aggregate) begin
-          r.search[s].pred_x = pred_x[s];
-          r.search[s].pred_y = pred_y[s];
-          aggregate_search(r, s);
-          foreach (r.search[s].area[a]) mem.write512(r.area_addr(s, a), r.search[s].area[a]);
+          sr.pred_x = pred_x[j];
+          sr.pred_y = pred_y[j];
+          aggregate_search(r, j);
+          foreach (sr.area[a]) mem.write512(r.area_addr(j, a), sr.area[a]);
           r.write_bytes += 64 * r.aw * r.ah;
         end
       end
+      r.bi_sum[0] = r.search[1].bi_sum;
+      r.bi_sum[1] = r.search[3].bi_sum;
+      table_sums(r);
       if (verbose)
         $display(
-            "model: job %0d status %02x bytes ref %0d cur %0d pred %0d",
+            "model: job %0d status %02x passes %0d bytes ref %0d cur %0d pred %0d",
             r.index,
             r.status,
+            r.passes.size(),
             r.ref_bytes,
             r.cur_bytes,
             r.pred_bytes
