@@ -2,7 +2,9 @@
 """Independent motion search for the model self-test.
 
 Generates crosscheck_expected.txt: the block and area records of small jobs whose
-pictures are defined by formulas, computed straight from the interface specification.
+pictures are defined by formulas, computed straight from the interface specification,
+and for jobs with further references also their passes, windows, centres, traffic and
+sums.
 """
 import functools
 import os
@@ -20,7 +22,10 @@ AREA_PARTS = [(range(4), range(4)), (range(4), range(2)), (range(4), range(2, 4)
 def ref_formula(kind, x, y):
     if kind == 0:
         return (x * 37 + y * 91 + ((x * y) % 13) * 7) & 255
-    return (x * 23 + y * 59 + ((x + 3 * y) % 11) * 13) & 255
+    if kind == 1:
+        return (x * 23 + y * 59 + ((x + 3 * y) % 11) * 13) & 255
+    # Further references are the first two moved by (3 kind, kind)
+    return ref_formula(kind % 2, x + 3 * kind, y + kind)
 
 
 # Ten-bit pictures wrap around often, so the 8-tap filter overshoots at both ends
@@ -45,7 +50,7 @@ def ceil_div(a, b):
 class Job:
     def __init__(self, w, h, cplus, frac, refs, taps, shift, length, rx, ry, srx, sry,
                  lam, table, pred, temporal, aggregate=False, blocks=True, split=False,
-                 scene=None):
+                 scene=None, picture=0):
         self.w, self.h, self.cplus, self.frac, self.refs = w, h, cplus, frac, refs
         self.taps, self.shift, self.length = taps, shift, length
         self.rx, self.ry, self.srx, self.sry = rx, ry, srx, sry
@@ -53,6 +58,8 @@ class Job:
         self.aggregate, self.blocks, self.split = aggregate, blocks, split
         # None for 8-bit pictures, "wrap" or "bright" for the two 10-bit scenes
         self.scene = scene
+        # Picture B of a pair job, 8-bit only
+        self.picture = picture
         self.top = 255 if scene is None else 1023
         self.clipped = set()
 
@@ -66,6 +73,9 @@ class Job:
 
     def cur(self, x, y):
         x, y = min(x, self.w - 1), min(y, self.h - 1)
+        if self.picture == 1:
+            return (ref_formula(0, max(x - 1, 0), min(y + 1, self.h - 1)) +
+                    ((x + 2 * y) & 3)) & 255
         if self.scene == "wrap":
             return (ref_formula10(0, min(x + 1, self.w - 1), max(y - 2, 0)) +
                     ((3 * x ^ y) & 7)) & 1023
@@ -327,6 +337,267 @@ def mixed_vector(bx, by):
     return [(16, 8), (0, 0), (-30, 14), (6, -10)][(bx + 3 * by) % 4]
 
 
+# Jobs with further references
+
+
+class Multi:
+    """A job with up to four references per list.
+
+    lists maps the search s of the descriptor to its list, one tuple per reference
+    index: (reference picture, temporal vector or function of the block, dist_cur,
+    dist_src).
+    """
+
+    def __init__(self, w, h, cplus, frac, rx, ry, srx, sry, lam, table, lists, pair=False,
+                 pairing=False, merged=False, aggregate=False):
+        h264 = [0, 1, -5, 20, 20, -5, 1, 0]
+        self.pics = [Job(w, h, cplus, frac, 1, h264, 5, 6, rx, ry, srx, sry, lam, table, 0x83,
+                         (0, 0), aggregate=aggregate, picture=p) for p in range(2)]
+        self.w, self.h, self.cplus, self.rx, self.ry = w, h, cplus, rx, ry
+        self.lists, self.pair, self.pairing = lists, pair, pairing
+        self.merged, self.aggregate = merged, aggregate
+        self.bw, self.bh = (w + 15) // 16, (h + 15) // 16
+
+    def searches(self):
+        """Present searches (s, i) in walk order: index first, then list."""
+        return sorted(((s, i) for s, refs in self.lists.items() for i in range(len(refs))),
+                      key=lambda si: (si[1], si[0]))
+
+    def entries(self):
+        """Table entries in memory order."""
+        return [(s, i) for (s, i) in self.searches() if i > 0]
+
+    def kind(self, si):
+        return self.lists[si[0]][si[1]][0]
+
+    def predictor(self, si, bx, by):
+        _, vec, dist_cur, dist_src = self.lists[si[0]][si[1]]
+        v = vec(bx, by) if callable(vec) else vec
+        return (scale_t(v[0], dist_cur, dist_src), scale_t(v[1], dist_cur, dist_src))
+
+
+def windows_of(job, searches):
+    """Searches of a pass grouped by reference, in walk order."""
+    groups = {}
+    for si in sorted(searches, key=lambda si: (si[1], si[0])):
+        groups.setdefault(job.kind(si), []).append(si)
+    return list(groups.values())
+
+
+def plan(job):
+    """Passes as lists of index groups, each group a list of searches."""
+    most_searches = 4 if job.aggregate else 8
+    most_windows = 2 if job.merged else 4
+    pictures = [(0, 1), (2, 3)] if job.pair and not job.pairing else [(0, 1, 2, 3)]
+    passes = []
+    for lists in pictures:
+        left = []
+        for i in range(4):
+            group = [si for si in job.searches() if si[1] == i and si[0] in lists]
+            if group:
+                left.append((i, group))
+        while left:
+            taken = [left.pop(0)]
+            for candidate in list(left):
+                trial = [si for _, group in taken for si in group] + candidate[1]
+                if len(trial) <= most_searches and \
+                        len(windows_of(job, trial)) <= most_windows:
+                    taken.append(candidate)
+                    left.remove(candidate)
+            passes.append(taken)
+    return passes
+
+
+def clamped_centre(job, si, r0, nrows):
+    n, hgt, y0 = job.bw * nrows, 16 * nrows, 16 * r0
+    R = (1 << 24) // n
+    blocks = [(bx, by) for by in range(r0, r0 + nrows) for bx in range(job.bw)]
+    ax = (sum(job.predictor(si, bx, by)[0] for bx, by in blocks) * R) >> 24
+    ay = (sum(job.predictor(si, bx, by)[1] for bx, by in blocks) * R) >> 24
+    cx = clampv(16 * ((ax + 32) >> 6), 16 * ceil_div(-job.rx - 15, 16),
+                16 * floor_div(job.w - 1 - 16 * (job.bw - 1) + job.rx, 16))
+    cy = clampv(4 * ((ay + 8) >> 4), 4 * ceil_div(-(y0 + hgt + job.ry - 1), 4),
+                4 * floor_div(job.h - 1 - y0 + job.ry, 4))
+    return cx, cy
+
+
+def window_tiles(job, cx, cy, r0, nrows):
+    """Tiles of one window fill that lie in the picture."""
+    y0, hgt = 16 * r0, 16 * nrows
+    cols = range(cx // 16 - ceil_div(job.rx, 16), job.bw + cx // 16 + ceil_div(job.rx, 16))
+    rows = range(floor_div(y0 + cy - job.ry, 4), floor_div(y0 + hgt + cy + job.ry - 1, 4) + 1)
+    return sum(1 for c in cols for t in rows
+               if 0 <= c < job.bw and 0 <= t < (job.h + 3) // 4)
+
+
+def run_multi(job):
+    rows = 2 if job.cplus else 1
+    records, centres, regions, traffic = {}, {}, {}, []
+    passes = plan(job)
+    for groups in passes:
+        searches = [si for _, group in groups for si in group]
+        windows = windows_of(job, searches)
+        pictures = sorted({si[0] // 2 for si in searches})
+        ref_bytes = 0
+        for r0 in range(0, job.bh, rows):
+            nrows = min(rows, job.bh - r0)
+            centre = {}
+            for window in windows:
+                own = [clamped_centre(job, si, r0, nrows) for si in window]
+                n = len(window)
+                shared = (16 * (sum(c[0] for c in own) // (16 * n)),
+                          4 * (sum(c[1] for c in own) // (4 * n)))
+                for si in window:
+                    centre[si] = shared
+                ref_bytes += 64 * window_tiles(job, shared[0], shared[1], r0, nrows)
+            for si in searches:
+                centres[(si, r0)] = centre[si]
+            for by in range(r0, r0 + nrows):
+                for bx in range(job.bw):
+                    X0, Y0 = 16 * bx, 16 * by
+                    for si in searches:
+                        pic = job.pics[si[0] // 2]
+                        cx, cy = centre[si]
+                        P = job.predictor(si, bx, by)
+                        regions[(si, bx, by)] = region(pic, job.kind(si), X0, Y0, cx, cy, P)
+                        records[(si, bx, by)] = [search(pic, job.kind(si), X0, Y0, cx, cy, P),
+                                                 None]
+                    # Bi-prediction of each picture and index with both lists
+                    for s0, i in searches:
+                        if s0 % 2 or (s0 + 1, i) not in searches:
+                            continue
+                        pic = job.pics[s0 // 2]
+                        l0, l1 = (s0, i), (s0 + 1, i)
+                        q0 = records[(l0, bx, by)][0][0][0]
+                        q1 = records[(l1, bx, by)][0][0][0]
+                        sad = 0
+                        for w in range(16):
+                            for u in range(16):
+                                p0 = pic.sample(job.kind(l0), 4 * (X0 + u) + q0[0],
+                                                4 * (Y0 + w) + q0[1])
+                                p1 = pic.sample(job.kind(l1), 4 * (X0 + u) + q1[0],
+                                                4 * (Y0 + w) + q1[1])
+                                sad += abs(pic.cur(X0 + u, Y0 + w) - ((p0 + p1 + 1) >> 1))
+                        records[(l1, bx, by)][1] = sad + \
+                            pic.mvcost(q0, job.predictor(l0, bx, by)) + \
+                            pic.mvcost(q1, job.predictor(l1, bx, by))
+        traffic.append((ref_bytes, 4 * 64 * job.bw * job.bh * len(pictures)))
+    return passes, records, centres, regions, traffic
+
+
+def multi_lines(j, job):
+    top = (1 << 32) - 1
+    passes, records, centres, regions, traffic = run_multi(job)
+    flags = [job.cplus, job.pics[0].frac, job.pair, job.pairing, job.merged, job.aggregate]
+    lines = [f"job {j} {job.w} {job.h} {job.rx} {job.ry} {job.pics[0].srx} {job.pics[0].sry} "
+             f"{job.pics[0].lam} " + " ".join(str(int(f)) for f in flags)]
+    for s, i in job.searches():
+        kind, vec, dist_cur, dist_src = job.lists[s][i]
+        vectors = [vec(bx, by) if callable(vec) else vec
+                   for by in range(job.bh) for bx in range(job.bw)]
+        entry = job.entries().index((s, i)) if i > 0 else -1
+        lines.append(f"search {j} {4 * i + s} {kind} {dist_cur} {dist_src} {entry} " +
+                     " ".join(f"{v[0]} {v[1]}" for v in vectors))
+    for p, groups in enumerate(passes):
+        searches = [si for _, group in groups for si in group]
+        windows = windows_of(job, searches)
+        fields = [len(groups)] + [i for i, _ in groups] + [len(windows)]
+        for window in windows:
+            fields += [len(window)] + [4 * i + s for s, i in window]
+        lines.append(f"pass {j} {p} " + " ".join(str(f) for f in fields))
+        lines.append(f"traffic {j} {p} {traffic[p][0]} {traffic[p][1]}")
+    cost_sum, bi_sum = {}, {}
+    for s, i in job.searches():
+        k = 4 * i + s
+        cost_sum[(s, i)], bi_sum[(s, i)] = 0, 0
+        for by in range(job.bh):
+            for bx in range(job.bw):
+                rec, bi = records[((s, i), bx, by)]
+                fields = " ".join(f"{q[0]} {q[1]} {c}" for q, c in rec)
+                lines.append(f"{j} {by * job.bw + bx} {k} {fields} {bi if bi is not None else -1}")
+                cost_sum[(s, i)] = min(cost_sum[(s, i)] + rec[0][1], top)
+                bi_sum[(s, i)] = min(bi_sum[(s, i)] + (bi or 0), top)
+        for r0 in range(0, job.bh, 2 if job.cplus else 1):
+            cx, cy = centres[((s, i), r0)]
+            lines.append(f"centre {j} {k} {r0} {cx} {cy}")
+        if job.aggregate:
+            own = {(job.kind((s, i)), bx, by): regions[((s, i), bx, by)]
+                   for by in range(job.bh) for bx in range(job.bw)}
+            preds = {(bx, by): job.predictor((s, i), bx, by)
+                     for by in range(job.bh) for bx in range(job.bw)}
+            areas = area_records(job.pics[s // 2], job.kind((s, i)), own, preds)
+            for (a, r), parts in sorted(areas.items(), key=lambda item: (item[0][1], item[0][0])):
+                fields = " ".join(" ".join(str(x) for x in part) for part in parts)
+                lines.append(f"area {j} {k} {a} {r} {fields}")
+    sums = [cost_sum.get((s, 0), 0) for s in range(4)] + \
+        [bi_sum.get((1, 0), 0), bi_sum.get((3, 0), 0)]
+    lines.append(f"sums {j} " + " ".join(str(x) for x in sums))
+    for e, si in enumerate(job.entries()):
+        lines.append(f"table {j} {e} {cost_sum[si]} {bi_sum[si]}")
+    return lines, passes
+
+
+def multi_jobs(table):
+    """The jobs of the self-test's further-reference cases, from job 8 on."""
+    def drift(x0, y0, step_x, step_y):
+        return lambda bx, by: (x0 + step_x * bx, y0 + step_y * by)
+
+    # Centres (16, 8), (48, -4) and (-32, 4) in the upper stripe; (-16, -4), (16, 0) and
+    # (-32, 0) in the lower, whose negative sums take floor below the truncated quotient
+    def third(a, b):
+        return lambda bx, by: a if by == 0 else b
+
+    return [
+        # P picture with four references, each search on a predictor of its own
+        Multi(32, 32, 0, 1, 8, 6, 2, 2, 14, table,
+              {0: [(0, (9, -5), 1, 1), (2, drift(-20, 4, 6, -3), 1, 1),
+                   (4, (-40, -16), 2, 1), (6, (12, 30), -1, 2)]}),
+        # B picture with two references per list
+        Multi(40, 24, 0, 1, 6, 4, 2, 2, 20, table,
+              {0: [(0, (9, -5), 1, 1), (2, (-14, -6), 1, 1)],
+               1: [(1, (-30, 14), 1, 1), (3, (20, 8), 3, -2)]}),
+        # The example of the specification: P0, P-8, P8 and P16 as pictures 0, 2, 1 and 3
+        Multi(48, 32, 1, 1, 8, 4, 2, 1, 12, table,
+              {0: [(0, (9, -5), 1, 1), (2, (-20, 6), 1, 1), (1, (40, -8), 1, 1),
+                   (3, drift(-8, 2, 10, -6), 1, 1)],
+               1: [(1, (-30, 14), 1, 1), (3, (6, -10), 1, 1), (0, (-40, -12), 1, 1),
+                   (2, (28, 20), 1, 1)]}),
+        # The first-fit example: index group 3 joins pass 0, index group 2 takes pass 1
+        Multi(32, 32, 0, 0, 10, 6, 3, 2, 16, table,
+              {0: [(0, (9, -5), 1, 1), (2, (-14, 6), 1, 1), (4, (-44, -20), 1, 1),
+                   (1, (36, 4), 1, 1)],
+               1: [(1, (-30, 14), 1, 1), (3, (22, -8), 1, 1), (5, (8, 40), 1, 1),
+                   (0, (-6, -18), 1, 1)]}),
+        # More references on list 1 than on list 0
+        Multi(32, 32, 0, 1, 8, 4, 2, 2, 18, table,
+              {0: [(0, (9, -5), 1, 1), (2, (-14, -6), 1, 1)],
+               1: [(1, (-30, 14), 1, 1), (3, (20, 8), 1, 1), (5, (-4, 12), 1, 1),
+                   (0, (30, -20), 1, 1)]}),
+        # Pair with pairing: picture 0 is shared by (0, 0), (2, 0) and (3, 1)
+        Multi(48, 32, 0, 1, 40, 8, 2, 2, 10, table,
+              {0: [(0, third((64, 32), (-64, -16)), 1, 1)],
+               1: [(1, (100, 20), 1, 1)],
+               2: [(0, third((192, -16), (64, 0)), 1, 1), (2, (-60, 8), 1, 1)],
+               3: [(1, (-20, -12), 1, 1), (0, third((-128, 16), (-128, 0)), 1, 1)]},
+              pair=True, pairing=True),
+        # The example of the specification with aggregation: two passes on four pictures
+        Multi(64, 64, 1, 0, 8, 4, 2, 2, 12, table,
+              {0: [(0, (9, -5), 1, 1), (2, (-20, 6), 1, 1), (1, (40, -8), 1, 1),
+                   (3, drift(-8, 2, 10, -6), 1, 1)],
+               1: [(1, (-30, 14), 1, 1), (3, (6, -10), 1, 1), (0, (-40, -12), 1, 1),
+                   (2, (28, 20), 1, 1)]},
+              aggregate=True),
+        # Merged pair with pairing clear: two passes of picture A, then one of B, whose
+        # lists name pictures 0 and 1 in turn and so share two windows
+        Multi(32, 32, 0, 0, 12, 4, 2, 2, 15, table,
+              {0: [(0, (9, -5), 1, 1), (2, (-14, 6), 1, 1)],
+               1: [(1, (-30, 14), 1, 1), (3, (22, -8), 1, 1)],
+               2: [(0, (-12, 10), 1, 1), (1, (40, -4), 1, 1)],
+               3: [(1, (4, 24), 1, 1), (0, (-36, -8), 1, 1)]},
+              pair=True, merged=True),
+    ]
+
+
 def main():
     table = [(i * 3) & 255 for i in range(64)]
     h264 = [0, 1, -5, 20, 20, -5, 1, 0]
@@ -353,8 +624,19 @@ def main():
             aggregate=True, scene="bright"),
     ]
     lines = ["# Generated by crosscheck.py, do not edit",
-             "# job block list vx vy cost per partition, then bi cost or -1",
-             "# area job list a r, then valid vx vy cost per area partition"]
+             "# job block search vx vy cost per partition, then bi cost or -1",
+             "# area job search a r, then valid vx vy cost per area partition",
+             "# search is 4 i + s for reference index i of list s",
+             "# pass job pass, index groups (count, indices), windows (count, then for each",
+             "#   the count and searches sharing it)",
+             "# traffic job pass reference bytes current bytes",
+             "# centre job search first block row of the stripe cx cy",
+             "# sums job cost_sum[0..3] bi_sum_a bi_sum_b",
+             "# table job entry cost_sum bi_sum",
+             "# job job width height Rx Ry rx ry lambda level_cplus frac_enable pair pairing",
+             "#   merged aggregate",
+             "# search job search picture dist_cur dist_src table entry (-1 for none), then",
+             "#   the temporal vector of each block"]
     areas = {}
     for j, job in enumerate(jobs):
         out, blocks, regions, preds = run(job)
@@ -375,6 +657,18 @@ def main():
     assert jobs[5].clipped == {"low", "high"}, jobs[5].clipped
     wide = [parts[0] for parts in areas[(7, 0)].values() if parts[0][0]]
     assert wide and all(part[3] >= 1 << 21 for part in wide), wide
+
+    # Jobs with further references, and the pass plans they were chosen for
+    shapes = {}
+    for j, job in enumerate(multi_jobs(table), start=len(jobs)):
+        more, passes = multi_lines(j, job)
+        lines += more
+        shapes[j] = [[i for i, _ in groups] for groups in passes]
+    assert shapes == {8: [[0, 1, 2, 3]], 9: [[0, 1]], 10: [[0, 1, 2, 3]],
+                      11: [[0, 1, 3], [2]], 12: [[0, 1, 3], [2]], 13: [[0, 1]],
+                      14: [[0, 1], [2, 3]], 15: [[0], [1], [0, 1]]}, shapes
+    assert "pass 13 0 2 0 1 3 3 0 2 7 2 1 3 1 6" in lines
+    assert "centre 13 0 0 0 0" in lines and "centre 13 0 1 -16 -4" in lines
     path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "crosscheck_expected.txt")
     with open(path, "w") as f:
         f.write("\n".join(lines) + "\n")

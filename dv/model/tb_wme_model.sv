@@ -1072,7 +1072,8 @@ module tb_wme_model;
   // Pictures defined by formulas, shared with the Python cross-check
   function automatic int ref_formula(int kind, int x, int y);
     if (kind == 0) return (x * 37 + y * 91 + ((x * y) % 13) * 7) & 255;
-    return (x * 23 + y * 59 + ((x + 3 * y) % 11) * 13) & 255;
+    if (kind == 1) return (x * 23 + y * 59 + ((x + 3 * y) % 11) * 13) & 255;
+    return ref_formula(kind % 2, x + 3 * kind, y + kind);
   endfunction
 
   function automatic int ref_formula10(int kind, int x, int y);
@@ -1092,6 +1093,222 @@ module tb_wme_model;
     return (moved + (((3 * x) ^ y) & 7)) & 1023;
   endfunction
 
+  // Jobs with further references from the job and search lines of the cross-check:
+  // pictures of stride 4, record, temporal and table areas of their own per job
+  function automatic bit [31:0] multi_record(int j, int k);
+    return 32'h12000 + 32'h200 * (j - 8) + 32'h20 * k;
+  endfunction
+
+  function automatic bit [31:0] multi_table(int j);
+    return 32'h16000 + 32'h10 * (j - 8);
+  endfunction
+
+  task automatic load_multi_jobs(output int first, output int count);
+    int fd;
+    string line;
+    string word;
+    int values[$];
+    int j;
+    int k;
+    int s;
+    int e;
+    int b;
+    bit [31:0] words[5];
+    wme_desc d[int];
+    wme_table_entry entry;
+    first = -1;
+    count = 0;
+    fd = $fopen("dv/model/crosscheck_expected.txt", "r");
+    if (fd == 0) return;
+    for (int kind = 0; kind < 8; kind++)
+      for (int y = 0; y < 64; y++)
+        for (int x = 0; x < 64; x++)
+          model.mem.write8(pixel_addr(32'h10000 + 32'h40 * kind, 4, x, y),
+                           byte'(ref_formula(kind, x, y)));
+    while ($fgets(line, fd) > 0) begin
+      void'($sscanf(line, "%s", word));
+      if (word == "job") begin
+        line_values(line.substr(3, line.len() - 1), values);
+        j = values[0];
+        if (first < 0) first = j;
+        count++;
+        d[j] = base_desc(values[1], values[2]);
+        d[j].stride = 4;
+        d[j].range_x = values[3];
+        d[j].range_y = values[4];
+        d[j].refine_x = values[5];
+        d[j].refine_y = values[6];
+        d[j].lambda = values[7];
+        d[j].level_cplus = values[8][0];
+        d[j].frac_enable = values[9][0];
+        d[j].pair = values[10][0];
+        d[j].pairing = values[11][0];
+        d[j].merged = values[12][0];
+        d[j].aggregate = values[13][0];
+        d[j].pred_enable = 8'h83;
+        d[j].refs_a = 0;
+        d[j].refs_b = 0;
+        d[j].cur_a = 32'h10400 + 32'h80 * (j - 8);
+        d[j].cur_b = d[j].cur_a + 32'h40;
+        d[j].search_table = multi_table(j);
+        d[j].cookie = 32'hC0DE0000 + 32'(j);
+        for (int y = 0; y < d[j].height; y++)
+        for (int x = 0; x < d[j].width; x++) begin
+          model.mem.write8(pixel_addr(d[j].cur_a, 4, x, y), byte'((ref_formula(
+                           0, x + 2 < d[j].width ? x + 2 : d[j].width - 1, y > 0 ? y - 1 : 0
+                           ) + ((x ^ y) & 3)) & 255));
+          model.mem.write8(pixel_addr(d[j].cur_b, 4, x, y), byte'((ref_formula(
+                           0, x > 0 ? x - 1 : 0, y + 1 < d[j].height ? y + 1 : d[j].height - 1
+                           ) + ((x + 2 * y) & 3)) & 255));
+        end
+      end else if (word == "search") begin
+        line_values(line.substr(6, line.len() - 1), values);
+        j = values[0];
+        k = values[1];
+        s = k % 4;
+        for (b = 0; 6 + 2 * b + 1 < values.size(); b++)
+          write_vector(32'h14000 + 32'h100 * (j - 8) + 32'h10 * k, b, values[6+2*b],
+                       values[7+2*b]);
+        if (k < 4) begin
+          if (s < 2) d[j].refs_a = s + 1;
+          else d[j].refs_b = s - 1;
+          d[j].ref_pic[s] = 32'h10000 + 32'h40 * values[2];
+          d[j].record[s] = multi_record(j, k);
+          d[j].temporal[s] = 32'h14000 + 32'h100 * (j - 8) + 32'h10 * k;
+          d[j].dist_cur[s] = values[3];
+          d[j].dist_src[s] = values[4];
+        end else begin
+          d[j].more_refs[s] = k / 4;
+        end
+      end
+    end
+
+    // Table entries where the cross-check places them, with a pattern in the words the
+    // block must leave alone or overwrite
+    foreach (d[j]) begin
+      for (int t = 0; t < 8 * 12; t++) model.mem.write32((maddr_t'(d[j].search_table) << 6) + 4 * t,
+                                                     32'h5A5A_0000 + 32'(t));
+      $rewind(fd);
+      while ($fgets(line, fd) > 0) begin
+        void'($sscanf(line, "%s", word));
+        if (word != "search") continue;
+        line_values(line.substr(6, line.len() - 1), values);
+        if (values[0] != j || values[1] < 4) continue;
+        k = values[1];
+        entry = new();
+        entry.ref_pic = 32'h10000 + 32'h40 * values[2];
+        entry.record = multi_record(j, k);
+        entry.temporal = 32'h14000 + 32'h100 * (j - 8) + 32'h10 * k;
+        entry.spatial = 32'h0BAD_0000 + 32'(k);
+        entry.dist_cur = values[3];
+        entry.dist_src = values[4];
+        entry.pack(words);
+        e = values[5];
+        for (int w = 0; w < 5; w++)
+        model.mem.write32((maddr_t'(d[j].search_table) << 6) + 32 * e + 4 * w, words[w]);
+      end
+      put_desc(j, d[j]);
+    end
+    $fclose(fd);
+  endtask
+
+  // Pass, traffic, centre, sums and table lines of a job with further references
+  function automatic void check_multi_line(string word, int values[$]);
+    wme_job_result r;
+    bit [255:0] entry;
+    string tag;
+    int at;
+    int found;
+    bit [31:0] words[5];
+    r = model.results[values[0]];
+    tag = $sformatf("crosscheck job %0d", values[0]);
+    case (word)
+      "pass": begin
+        if (values[1] >= r.passes.size()) begin
+          check({tag, " pass present"}, values[1], r.passes.size() - 1);
+          return;
+        end
+        at = 2;
+        check($sformatf("%s pass %0d groups", tag, values[1]), r.passes[values[1]].groups.size(),
+              values[at]);
+        for (int g = 0; g < values[at]; g++)
+          if (g < r.passes[values[1]].groups.size())
+            check($sformatf("%s pass %0d group %0d", tag, values[1], g),
+                  r.passes[values[1]].groups[g], values[at+1+g]);
+        at += values[at] + 1;
+        check($sformatf("%s pass %0d windows", tag, values[1]), r.passes[values[1]].windows.size(),
+              values[at]);
+        at++;
+        foreach (r.passes[values[1]].windows[w]) begin
+          if (at >= values.size()) break;
+          check($sformatf("%s pass %0d window %0d sharing", tag, values[1], w),
+                r.passes[values[1]].windows[w].searches.size(), values[at]);
+          foreach (r.passes[values[1]].windows[w].searches[m])
+            if (m < values[at])
+              check($sformatf("%s pass %0d window %0d search %0d", tag, values[1], w, m),
+                    r.passes[values[1]].windows[w].searches[m], values[at+1+m]);
+          check($sformatf("%s pass %0d window %0d reference", tag, values[1], w),
+                r.passes[values[1]].windows[w].ref_pic, r.ref_addr(values[at+1]));
+          for (int m = 0; m < values[at]; m++)
+            check($sformatf("%s search %0d pass", tag, values[at+1+m]),
+                  r.search[values[at+1+m]].pass, values[1]);
+          at += values[at] + 1;
+        end
+      end
+      "traffic": begin
+        if (values[1] >= r.passes.size()) return;
+        check($sformatf("%s pass %0d reference bytes", tag, values[1]),
+              r.passes[values[1]].ref_bytes, values[2]);
+        check($sformatf("%s pass %0d current bytes", tag, values[1]),
+              r.passes[values[1]].cur_bytes, values[3]);
+      end
+      "centre": begin
+        check($sformatf("%s search %0d row %0d cx", tag, values[1], values[2]),
+              r.search[values[1]].cx[values[2]], values[3]);
+        check($sformatf("%s search %0d row %0d cy", tag, values[1], values[2]),
+              r.search[values[1]].cy[values[2]], values[4]);
+      end
+      "sums": begin
+        entry = r.completion();
+        check({tag, " completion status"}, entry[23:16], StatusValid);
+        for (int i = 0; i < 6; i++)
+          check($sformatf("%s completion word %0d", tag, i + 2), entry[64+32*i+:32], values[1+i]);
+      end
+      "table": begin
+        found = 0;
+        foreach (r.sum_writes[i]) begin
+          if (r.sum_writes[i].entry != values[1]) continue;
+          found++;
+          check($sformatf("%s entry %0d sum address", tag, values[1]), r.sum_writes[i].addr,
+                (maddr_t'(multi_table(values[0])) << 6) + 32 * values[1] + 16);
+          check($sformatf("%s entry %0d sum strobes", tag, values[1]), r.sum_writes[i].strobe,
+                16'h0FF0);
+          check($sformatf("%s entry %0d cost sum", tag, values[1]), r.sum_writes[i].data[32+:32],
+                values[2]);
+          check($sformatf("%s entry %0d bi sum", tag, values[1]), r.sum_writes[i].data[64+:32],
+                values[3]);
+          check($sformatf("%s entry %0d sum pass", tag, values[1]), r.sum_writes[i].pass,
+                r.search[r.sum_writes[i].search].pass);
+        end
+        check($sformatf("%s entry %0d sum writes", tag, values[1]), found, 1);
+        at = values[1];
+        check($sformatf("%s entry %0d word 5", tag, at), model.mem.read32(r.entry_addr(at) + 20),
+              values[2]);
+        check($sformatf("%s entry %0d word 6", tag, at), model.mem.read32(r.entry_addr(at) + 24),
+              values[3]);
+        check($sformatf("%s entry %0d word 7", tag, at), model.mem.read32(r.entry_addr(at) + 28),
+              32'h5A5A_0000 + 32'(8 * at + 7));
+        if (at < r.entries.size()) begin
+          r.entries[at].pack(words);
+          for (int w = 0; w < 5; w++)
+            check($sformatf("%s entry %0d word %0d", tag, at, w),
+                  model.mem.read32(r.entry_addr(at) + 4 * w), words[w]);
+        end
+      end
+      default: check({tag, " line kind ", word}, 0, 1);
+    endcase
+  endfunction
+
   // Jobs of crosscheck.py against its records in crosscheck_expected.txt
   task automatic case_crosscheck();
     wme_desc d[8];
@@ -1099,6 +1316,10 @@ module tb_wme_model;
     int bi;
     int lines;
     int area_lines;
+    int multi_first;
+    int multi_count;
+    int kinds[string];
+    string word;
     int empty_sets;
     int area_values[$];
     string line;
@@ -1280,7 +1501,12 @@ module tb_wme_model;
     model.set_filter('{0, 1, -5, 20, 20, -5, 1, 0}, 5, 6);
     model.run(6, 2);
 
-    for (int j = 0; j < 8; j++)
+    // Jobs with further references, each with its search table
+    load_multi_jobs(multi_first, multi_count);
+    check("crosscheck further-reference jobs", multi_first == 8 && multi_count == 8, 1);
+    model.run(multi_first, multi_count);
+
+    for (int j = 0; j < 8 + multi_count; j++)
       check($sformatf("crosscheck job %0d reason", j), model.results[j].reason, 0);
     fd = $fopen("dv/model/crosscheck_expected.txt", "r");
     if (fd == 0) begin
@@ -1293,7 +1519,17 @@ module tb_wme_model;
         line, fd
     ) > 0) begin
       int values[31];
+      int fields[$];
       if (line[0] == "#") continue;
+      void'($sscanf(line, "%s", word));
+      kinds[word]++;
+      if (word == "job" || word == "search") continue;
+      if (word == "pass" || word == "traffic" || word == "centre" || word == "sums" ||
+          word == "table") begin
+        line_values(line.substr(word.len(), line.len() - 1), fields);
+        check_multi_line(word, fields);
+        continue;
+      end
 
       // Area line: job, list, area column and row, then valid, x, y and cost per partition
       if (line.substr(0, 3) == "area") begin
@@ -1352,22 +1588,44 @@ module tb_wme_model;
           values[29],
           values[30]
       ));
-      rec = model.results[values[0]].search[values[2]].rec[values[1]];
+      r = model.results[values[0]];
+      rec = r.search[values[2]].rec[values[1]];
+      if (values[0] >= 8)
+        check($sformatf(
+              "crosscheck job %0d block %0d search %0d in memory", values[0], values[1], values[2]),
+              model.mem.read512(r.record_addr(values[2], values[1])) == rec, 1);
       for (int p = 0; p < 9; p++)
       check_partition($sformatf(
-                      "crosscheck job %0d block %0d list %0d", values[0], values[1], values[2]),
+                      "crosscheck job %0d block %0d search %0d", values[0], values[1], values[2]),
                       rec, p, values[3+3*p], values[4+3*p], values[5+3*p]);
       bi = values[30];
       check($sformatf(
-            "crosscheck job %0d block %0d list %0d bi valid", values[0], values[1], values[2]),
+            "crosscheck job %0d block %0d search %0d bi valid", values[0], values[1], values[2]),
             rec[488], bi >= 0);
       if (bi >= 0)
         check($sformatf("crosscheck job %0d block %0d bi cost", values[0], values[1]), rec[468+:20],
               bi);
     end
     $fclose(fd);
-    check("crosscheck lines", lines, 29 + 2 * 42 + 9 + 2 * 6 + 16);
-    check("crosscheck area lines", area_lines, 10);
+    check("crosscheck lines", lines, 29 + 2 * 42 + 9 + 2 * 6 + 16 + 340);
+    check("crosscheck area lines", area_lines, 10 + 8);
+    check("crosscheck pass lines", kinds["pass"], 13);
+    check("crosscheck traffic lines", kinds["traffic"], 13);
+    check("crosscheck centre lines", kinds["centre"], 96);
+    check("crosscheck sums lines", kinds["sums"], 8);
+    check("crosscheck table lines", kinds["table"], 33);
+    for (int j = 8; j < 16; j++) begin
+      check($sformatf("crosscheck job %0d passes", j), model.results[j].passes.size(),
+            (j == 11 || j == 12 || j == 14) ? 2 : (j == 15) ? 3 : 1);
+      check($sformatf("crosscheck job %0d sum writes", j), model.results[j].sum_writes.size(),
+            model.results[j].desc.table_entries());
+      check($sformatf("crosscheck job %0d table bytes", j), model.results[j].table_bytes,
+            64 * ((model.results[j].desc.table_entries() + 1) / 2));
+    end
+    // Three entries of job 8 take two bursts; job 14 writes 8 by 17 records and 6 sums
+    check("crosscheck job 8 table bytes", model.results[8].table_bytes, 128);
+    check("crosscheck job 14 write bytes", model.results[14].write_bytes,
+          32 + 8 * 17 * 64 + 6 * 16);
 
     // The jobs must reach the cases they were chosen for
     empty_sets = 0;
