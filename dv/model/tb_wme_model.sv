@@ -1069,6 +1069,275 @@ module tb_wme_model;
     check_partition("wide cost10 block", r.search[0].rec[5], 0, 80, 0, 256 * 1023 + 130528);
   endtask
 
+  // Entry e of the search table at base
+  function automatic void put_entry(bit [31:0] base, int e, wme_table_entry entry);
+    bit [31:0] w[5];
+    entry.pack(w);
+    for (int i = 0; i < 5; i++) model.mem.write32((maddr_t'(base) << 6) + 32 * e + 4 * i, w[i]);
+  endfunction
+
+  function automatic wme_table_entry table_search(bit [31:0] ref_pic, bit [31:0] record);
+    wme_table_entry entry;
+    entry = new();
+    entry.ref_pic = ref_pic;
+    entry.record = record;
+    entry.temporal = 32'h5200;
+    return entry;
+  endfunction
+
+  // Reason 15 and the early rules complete without a table read; later rules read it
+  task automatic case_further_early();
+    wme_desc d[8];
+    int reasons[8] = '{15, 15, 15, 3, 2, 15, 4, 0};
+    bit reads[8] = '{0, 0, 0, 0, 0, 0, 1, 0};
+    wme_job_result r;
+    fresh_model();
+    for (int i = 0; i < 8; i++) begin
+      d[i] = base_desc(64, 32);
+      d[i].search_table = 32'h9000;
+    end
+    d[0].more_refs[1] = 1;
+    d[1].more_refs[2] = 2;
+    d[2].pair = 1;
+    d[2].refs_b = 1;
+    d[2].cur_b = 32'h1100;
+    d[2].more_refs[3] = 1;
+    // Rule 3 comes before 15 and rule 15 before 4
+    d[3].refs_a = 3;
+    d[3].more_refs[1] = 1;
+    d[4].stride = 3;
+    d[4].more_refs[0] = 3;
+    d[5].more_refs[1] = 1;
+    d[5].range_x = 49;
+    d[6].more_refs[0] = 3;
+    d[6].range_x = 49;
+    // A table address with no further references is never read
+    d[7].search_table = 32'h9100;
+    for (int i = 0; i < 8; i++) begin
+      put_entry(32'h9000, i, table_search(32'h2000, 32'h4400 + 32'h10 * i));
+      put_desc(i, d[i]);
+    end
+    model.run(0, 8);
+    for (int i = 0; i < 8; i++) begin
+      r = model.results[i];
+      check($sformatf("further early %0d reason", i), r.reason, reasons[i]);
+      check($sformatf("further early %0d table read", i), r.table_read, reads[i]);
+      check($sformatf("further early %0d table bytes", i), r.table_bytes, reads[i] ? 128 : 0);
+      check($sformatf("further early %0d entries", i), r.entries.size(), reads[i] ? 3 : 0);
+      check($sformatf("further early %0d sum writes", i), r.sum_writes.size(), 0);
+      check($sformatf("further early %0d write bytes", i), r.write_bytes,
+            i == 7 ? 32 + 8 * 64 : 32);
+    end
+  endtask
+
+  // Reason 6 counts the windows of each index group: with further references every search
+  // on one picture shares, without them only a search of B joins one of A
+  task automatic case_further_merged();
+    wme_desc d[5];
+    int reasons[5] = '{6, 0, 6, 0, 6};
+    int passes[5] = '{0, 2, 0, 1, 0};
+    fresh_model();
+    for (int i = 0; i < 5; i++) begin
+      d[i] = base_desc(32, 32);
+      d[i].pair = 1;
+      d[i].pairing = 1;
+      d[i].merged = 1;
+      d[i].refs_a = 2;
+      d[i].refs_b = 1;
+      d[i].cur_b = 32'h1100;
+      d[i].ref_pic[0] = 32'h2000;
+      d[i].ref_pic[1] = 32'h3000;
+      d[i].ref_pic[2] = 32'h2000;
+      d[i].search_table = 32'h9000 + 32'h10 * i;
+    end
+    // Index group 1 on three pictures, then on two
+    for (int i = 0; i < 2; i++) begin
+      d[i].more_refs = '{1, 1, 1, 0};
+      put_entry(d[i].search_table, 0, table_search(32'h2100, 32'h4400));
+      put_entry(d[i].search_table, 1, table_search(32'h2200, 32'h4410));
+      put_entry(d[i].search_table, 2, table_search(i == 0 ? 32'h2300 : 32'h2100, 32'h4420));
+    end
+    // A and B both lists on one picture, B list 1 on another: three windows in release
+    // 1.2, two once a further reference makes every search on the picture share
+    for (int i = 2; i < 5; i++) begin
+      d[i].refs_b = 2;
+      d[i].ref_pic[1] = 32'h2000;
+      d[i].ref_pic[3] = 32'h3000;
+    end
+    d[3].more_refs[0] = 1;
+    put_entry(d[3].search_table, 0, table_search(32'h2000, 32'h4400));
+    // Index group 0 passes, group 1 names three pictures
+    d[4].more_refs = '{1, 1, 1, 0};
+    put_entry(d[4].search_table, 0, table_search(32'h2000, 32'h4400));
+    put_entry(d[4].search_table, 1, table_search(32'h2100, 32'h4410));
+    put_entry(d[4].search_table, 2, table_search(32'h2200, 32'h4420));
+    for (int i = 0; i < 5; i++) put_desc(i, d[i]);
+    model.run(0, 5);
+    for (int i = 0; i < 5; i++) begin
+      check($sformatf("further merged %0d reason", i), model.results[i].reason, reasons[i]);
+      check($sformatf("further merged %0d passes", i), model.results[i].passes.size(), passes[i]);
+    end
+    check("further merged 1 pass 0 windows", model.results[1].passes[0].windows.size(), 2);
+    check("further merged 1 pass 1 windows", model.results[1].passes[1].windows.size(), 2);
+    check("further merged 1 shared search", model.results[1].passes[1].windows[0].searches.size(),
+          2);
+    check("further merged 3 windows", model.results[3].passes[0].windows.size(), 2);
+    check("further merged 3 sharing", model.results[3].passes[0].windows[0].searches.size(), 4);
+  endtask
+
+  // Own-field, distance and producer rules fail on a table search alone
+  task automatic case_further_rules();
+    wme_desc d[9];
+    wme_table_entry entry[9];
+    int reasons[9] = '{0, 10, 10, 10, 11, 11, 12, 12, 0};
+    fresh_model();
+    for (int i = 0; i < 9; i++) begin
+      d[i] = base_desc(32, 32);
+      d[i].pred_enable = 8'h80;
+      d[i].group = 3;
+      d[i].layer = 1;
+      d[i].refs_a = 2;
+      d[i].more_refs = '{1, 1, 0, 0};
+      d[i].search_table = 32'h9000 + 32'h10 * i;
+      d[i].record[0] = 32'h4000 + 32'h40 * i;
+      d[i].record[1] = 32'h4008 + 32'h40 * i;
+      d[i].temporal[0] = 32'h5000;
+      d[i].temporal[1] = 32'h5000;
+      put_entry(d[i].search_table, 0, table_search(32'h2100, 32'h4010 + 32'h40 * i));
+      entry[i] = table_search(32'h2200, 32'h4018 + 32'h40 * i);
+    end
+    entry[1].temporal = d[1].record[0];
+    entry[2].temporal = 32'h4010 + 32'h40 * 2;
+    d[3].temporal[1] = entry[3].record;
+    entry[4].dist_src = 0;
+    entry[5].dist_cur = -17;
+    entry[6].temporal_prod = 8'h10;
+    entry[7].temporal_prod = 8'hF0;
+    // The spatial fields are ignored without a spatial predictor
+    entry[8].spatial = d[8].record[0];
+    for (int i = 0; i < 9; i++) begin
+      put_entry(d[i].search_table, 1, entry[i]);
+      put_desc(i, d[i]);
+    end
+    model.run(0, 9);
+    for (int i = 0; i < 9; i++)
+      check($sformatf("further rule %0d reason", i), model.results[i].reason, reasons[i]);
+    // The -16 of entry 7 is out of range; -1 names the job before, of the same group
+    // and layer
+    entry[7].temporal_prod = 8'hFF;
+    put_entry(d[7].search_table, 1, entry[7]);
+    model.results.delete();
+    model.run(6, 2);
+    check("further rule producer of same layer", model.results[7].reason, 12);
+    d[6].layer = 0;
+    d[6].more_refs = '{0, 0, 0, 0};
+    d[6].pred_enable = 8'h01;
+    put_desc(6, d[6]);
+    model.results.delete();
+    model.run(6, 2);
+    check("further rule producer of lower layer", model.results[7].reason, 0);
+    check("further rule producer found", model.results[7].producers.size(), 1);
+  endtask
+
+  // Centres of windows shared by three and four searches, from the clamped centres
+  task automatic case_shared_centre();
+    longint cx;
+    longint cy;
+    // Examples of the specification, then negative sums where floor and truncation differ
+    int sums[7][4] = '{
+        '{32, 8, 3, 0},
+        '{-48, 16, 4, -16},
+        '{-32, -4, 3, -16},
+        '{-16, -8, 4, -16},
+        '{-16, -4, 2, -16},
+        '{-32, -8, 1, -32},
+        '{-112, 28, 8, -16}
+    };
+    int cys[7] = '{0, 4, -4, -4, -4, -8, 0};
+    fresh_model();
+    foreach (sums[i]) begin
+      model.shared_centre(sums[i][0], sums[i][1], sums[i][2], cx, cy);
+      check($sformatf("shared centre %0d x", i), cx, sums[i][3]);
+      check($sformatf("shared centre %0d y", i), cy, cys[i]);
+    end
+  endtask
+
+  // The same examples walked by jobs: one stripe, constant temporal vectors four times
+  // the clamped centres wanted
+  task automatic case_shared_job(int n, bit further);
+    int vx[4];
+    int vy[4];
+    int expected_x;
+    int expected_y;
+    wme_desc d;
+    wme_job_result r;
+    fresh_model();
+    write_flat(32'h1000, 3, 48, 16, 50);
+    write_flat(32'h1100, 3, 48, 16, 50);
+    write_flat(32'h2000, 3, 48, 16, 50);
+    write_flat(32'h2100, 3, 48, 16, 50);
+    if (n == 3) begin
+      vx = '{64, 0, 192, -128};
+      vy = '{32, 0, -16, 16};
+    end else begin
+      vx = '{-64, -64, 64, -128};
+      vy = '{16, 32, -32, 48};
+    end
+    d = base_desc(48, 16);
+    d.pred_enable = 8'h80;
+    d.range_x = 40;
+    d.refine_x = 1;
+    d.refine_y = 1;
+    d.pair = 1;
+    d.pairing = 1;
+    d.refs_a = 2;
+    d.refs_b = 2;
+    d.cur_b = 32'h1100;
+    for (int s = 0; s < 4; s++) begin
+      d.ref_pic[s] = 32'h2000;
+      d.temporal[s] = 32'h5000 + 32'h10 * s;
+      d.record[s] = 32'h4000 + 32'h10 * s;
+      for (int b = 0; b < 3; b++) write_vector(d.temporal[s], b, vx[s], vy[s]);
+    end
+    // With three, list 1 of A is on a picture of its own
+    if (n == 3) d.ref_pic[1] = 32'h2100;
+    if (further) begin
+      d.more_refs[0] = 1;
+      d.search_table = 32'h9000;
+      put_entry(32'h9000, 0, table_search(32'h2100, 32'h4100));
+    end
+    r = run_one(d);
+    check($sformatf("shared job %0d reason", n), r.reason, 0);
+    // Release 1.2 pairs B list 0 with A list 0 and, with four, B list 1 with A list 1
+    if (n == 3) begin
+      expected_x = further ? 0 : 32;
+      expected_y = 0;
+      check("shared job 3 A list 1 x", r.search[1].cx[0], 0);
+      check("shared job 3 B list 1 x", r.search[3].cx[0], further ? 0 : -32);
+      check("shared job 3 B list 1 y", r.search[3].cy[0], further ? 0 : 4);
+    end else begin
+      expected_x = further ? -16 : 0;
+      expected_y = further ? 4 : -4;
+      check("shared job 4 A list 1 x", r.search[1].cx[0], further ? -16 : -32);
+      check("shared job 4 A list 1 y", r.search[1].cy[0], further ? 4 : 8);
+      check("shared job 4 B list 1 x", r.search[3].cx[0], further ? -16 : -32);
+      check("shared job 4 B list 1 y", r.search[3].cy[0], further ? 4 : 8);
+    end
+    check($sformatf("shared job %0d A x", n), r.search[0].cx[0], expected_x);
+    check($sformatf("shared job %0d A y", n), r.search[0].cy[0], expected_y);
+    check($sformatf("shared job %0d B x", n), r.search[2].cx[0], expected_x);
+    check($sformatf("shared job %0d B y", n), r.search[2].cy[0], expected_y);
+    check($sformatf("shared job %0d windows", n), r.passes[0].windows.size(),
+          (n == 3 && !further) ? 3 : 2);
+    check($sformatf("shared job %0d passes", n), r.passes.size(), 1);
+    if (further) begin
+      check($sformatf("shared job %0d table search x", n), r.search[4].cx[0], 0);
+      check($sformatf("shared job %0d sum writes", n), r.sum_writes.size(), 1);
+      check($sformatf("shared job %0d sum address", n), r.sum_writes[0].addr,
+            (maddr_t'(32'h9000) << 6) + 16);
+    end
+  endtask
+
   // Pictures defined by formulas, shared with the Python cross-check
   function automatic int ref_formula(int kind, int x, int y);
     if (kind == 0) return (x * 37 + y * 91 + ((x * y) % 13) * 7) & 255;
@@ -1669,6 +1938,14 @@ module tb_wme_model;
     case_pairing(0);
     case_pairing(1);
     case_crosscheck();
+    case_further_early();
+    case_further_merged();
+    case_further_rules();
+    case_shared_centre();
+    case_shared_job(3, 0);
+    case_shared_job(3, 1);
+    case_shared_job(4, 0);
+    case_shared_job(4, 1);
     case_groups();
     case_full_table();
     case_wait();
