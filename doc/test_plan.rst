@@ -20,6 +20,36 @@ region, and each partition is then refined in the half and quarter passes with t
 filter taken from the registers. Records of a job are written back into the model's
 memory, so a consumer later in the run reads what its producer wrote.
 
+Jobs with further references (More references per list in the interface
+specification) go through the same code search by search. The model reads the search
+table only when a ``more_refs`` field is set and rules 1, 2, 3 and 15 pass, checks the
+table searches like the descriptor's own, and plans the passes by first fit over the
+index groups. In each pass the searches on one reference share a window and its
+centre, bi-prediction pairs the two lists of each reference index, and the sums of
+the table searches are written back into the table. Each job result carries its pass
+plan (index groups, windows with the searches that share them, and the reference and
+current bytes of each pass) and the sum writes it expects (address, data and
+strobes), ready for the scoreboard and the traffic tests. A job whose ``more_refs``
+fields are all zero keeps the release 1.2 rules. It also creates exactly as many
+objects in the model as before, because every new object draws on the calling
+thread's random numbers, so the stimulus of the existing tests does not move.
+
+No top-level test runs a job with further references yet, because the RTL of this
+release does not implement them, and the scoreboard still checks the searches of
+index 0 only.
+
+The Python script ``crosscheck.py`` next to the model is a second, independent
+implementation. It computes small jobs straight from the specification and writes
+its results to ``crosscheck_expected.txt``, which the self-test compares field by
+field. Eight of its jobs have further references: a P picture with four, a B picture
+with two per list, the one-pass example of Traffic with passes, the first-fit
+example of Passes, a B picture with more references on list 1 than on list 0, a pair
+in which three searches share one window, the one-pass example again with
+``aggregate`` (two passes), and a merged pair with pairing clear (three passes). For
+these the self-test also compares the pass plan and windows, the centre of every
+stripe, the bytes of every pass, the completion sums, the sum writes and the table
+words around them.
+
 The model has its own self-test (``tb_wme_model``) with cases worked out by hand:
 
 ==================================  ====================================================
@@ -47,6 +77,17 @@ Pictures apart in low bits only     SAD 512 per block at 10 bits and 0 at 8 bits
                                     limits, the largest diagonal sum giving 1023
 10-bit bi-prediction                (400 + 403 + 1) >> 1 = 402 against 404
 Area costs 4,320,736 and 2,225,632  cost bits 22 and 21 of the area record
+Further references, early rules     reasons 15, 3 and 2 without a table read; reason 4
+                                    after reading three entries in two bursts
+Merged pair with further            reason 6 for an index group on three pictures;
+references                          both lists of A and list 0 of B on one picture and
+                                    list 1 of B on another need three windows by the
+                                    release 1.2 rule (reason 6) and two once a further
+                                    reference makes the job share by reference
+Rules on a table search             reasons 10, 11 and 12 from a table search alone
+Shared centre                       (0, 0) and (-16, 4) for the examples with three and
+                                    four searches; sums -32 over 48 and -16 over 64
+                                    give -16, where truncation would give 0
 ==================================  ====================================================
 
 Testbench
