@@ -88,6 +88,9 @@ Rules on a table search             reasons 10, 11 and 12 from a table search al
 Shared centre                       (0, 0) and (-16, 4) for the examples with three and
                                     four searches; sums -32 over 48 and -16 over 64
                                     give -16, where truncation would give 0
+Examples of Traffic with passes     the pass plans and windows of the specification's
+                                    tables, 7 window reads for the pair with pairing
+                                    and 8 without, each current block read twice or once
 ==================================  ====================================================
 
 Testbench

@@ -1338,6 +1338,116 @@ module tb_wme_model;
     end
   endtask
 
+  // Window of a pass: its searches in walk order
+  function automatic void check_window(string tag, wme_job_result r, int p, int w,
+                                       int searches[$]);
+    if (p >= r.passes.size() || w >= r.passes[p].windows.size()) begin
+      check({tag, " present"}, 0, 1);
+      return;
+    end
+    check({tag, " searches"}, r.passes[p].windows[w].searches.size(), searches.size());
+    foreach (searches[m])
+      if (m < r.passes[p].windows[w].searches.size())
+        check($sformatf("%s search %0d", tag, m), r.passes[p].windows[w].searches[m], searches[m]);
+  endfunction
+
+  // Pass plans of the examples in Traffic with passes, on one-block pictures
+  task automatic case_pass_examples();
+    // P0, P-8, P8, P16, B2, B4, P-16, P-24, P24, P32
+    bit [31:0] pic[10] = '{32'h2000, 32'h2100, 32'h2200, 32'h2300, 32'h2400, 32'h2500, 32'h2600,
+                           32'h2700, 32'h2800, 32'h2900};
+    int lists[3][4][4] = '{
+        '{'{0, 1, 2, 3}, '{2, 3, 0, 1}, '{0, 0, 0, 0}, '{0, 0, 0, 0}},
+        '{'{0, 1, 0, 0}, '{4, 5, 0, 0}, '{4, 0, 0, 0}, '{5, 2, 0, 0}},
+        '{'{0, 1, 6, 7}, '{2, 3, 8, 9}, '{0, 0, 0, 0}, '{0, 0, 0, 0}}
+    };
+    wme_desc d;
+    wme_job_result r;
+    for (int n = 0; n < 6; n++) begin
+      int ex;
+      ex = n / 2;
+      fresh_model();
+      d = base_desc(16, 16);
+      d.refs_a = 2;
+      d.search_table = 32'h9000;
+      if (ex == 1) begin
+        d.pair = 1;
+        d.pairing = (n == 2);
+        d.refs_b = 2;
+        d.cur_b = 32'h1100;
+        d.more_refs = '{1, 1, 1, 1};
+      end else begin
+        d.more_refs = '{3, 3, 0, 0};
+        d.level_cplus = n % 2;
+        d.aggregate = n % 2;
+      end
+      for (int s = 0; s < 4; s++) begin
+        if (!d.present(s)) continue;
+        d.ref_pic[s] = pic[lists[ex][s][0]];
+        for (int i = 1; i <= d.more_refs[s]; i++)
+          put_entry(32'h9000, d.entry_of(s, i), table_search(pic[lists[ex][s][i]],
+                                                             32'h4400 + 32'h10 * (4 * i + s)));
+      end
+      r = run_one(d);
+      check($sformatf("example %0d reason", n), r.reason, 0);
+      case (n)
+        0: begin
+          check("example 0 passes", r.passes.size(), 1);
+          check("example 0 windows", r.passes[0].windows.size(), 4);
+          check_window("example 0 P0", r, 0, 0, '{0, 9});
+          check_window("example 0 P8", r, 0, 1, '{1, 8});
+          check_window("example 0 P-8", r, 0, 2, '{4, 13});
+          check_window("example 0 P16", r, 0, 3, '{5, 12});
+          check("example 0 table bytes", r.table_bytes, 192);
+          check("example 0 current bytes", r.cur_bytes, 256);
+        end
+        1: begin
+          check("example 1 passes", r.passes.size(), 2);
+          check("example 1 pass 1 group", r.passes[1].groups[0], 2);
+          check("example 1 windows", r.passes[0].windows.size() + r.passes[1].windows.size(), 8);
+          check_window("example 1 P8", r, 1, 0, '{8});
+          check("example 1 current bytes", r.cur_bytes, 512);
+        end
+        2: begin
+          check("example 2 passes", r.passes.size(), 2);
+          check_window("example 2 P0", r, 0, 0, '{0});
+          check_window("example 2 B2", r, 0, 1, '{1, 2});
+          check_window("example 2 B4", r, 0, 2, '{3});
+          check_window("example 2 P-8", r, 1, 0, '{4});
+          check_window("example 2 B4 again", r, 1, 1, '{5});
+          check_window("example 2 P0 again", r, 1, 2, '{6});
+          check_window("example 2 P8", r, 1, 3, '{7});
+          check("example 2 pictures", r.passes[1].pictures, 3);
+          check("example 2 current bytes", r.cur_bytes, 4 * 256);
+          check("example 2 entry of (3, 1)", r.search[7].entry, 3);
+        end
+        3: begin
+          check("example 3 passes", r.passes.size(), 2);
+          check("example 3 pictures", {r.passes[1].pictures, r.passes[0].pictures}, 4'b1001);
+          check_window("example 3 B2 of A", r, 0, 1, '{1});
+          check_window("example 3 P-8", r, 0, 2, '{4});
+          check_window("example 3 B2 of B", r, 1, 0, '{2});
+          check_window("example 3 P8", r, 1, 3, '{7});
+          check("example 3 current bytes", r.cur_bytes, 2 * 256);
+        end
+        default: begin
+          check($sformatf("example %0d passes", n), r.passes.size(), 2);
+          check($sformatf("example %0d groups", n), r.passes[0].groups.size() * 10 +
+                r.passes[1].groups.size(), 22);
+          check($sformatf("example %0d pass 1 first group", n), r.passes[1].groups[0], 2);
+          check($sformatf("example %0d windows", n), r.passes[0].windows.size() +
+                r.passes[1].windows.size(), 8);
+          check_window($sformatf("example %0d P-16", n), r, 1, 0, '{8});
+          check_window($sformatf("example %0d P32", n), r, 1, 3, '{13});
+        end
+      endcase
+      // One window read per window and stripe: a one-block window is all the picture's tiles
+      check($sformatf("example %0d reference bytes", n), r.ref_bytes,
+            256 * (r.passes[0].windows.size() +
+                   (r.passes.size() > 1 ? r.passes[1].windows.size() : 0)));
+    end
+  endtask
+
   // Pictures defined by formulas, shared with the Python cross-check
   function automatic int ref_formula(int kind, int x, int y);
     if (kind == 0) return (x * 37 + y * 91 + ((x * y) % 13) * 7) & 255;
@@ -1946,6 +2056,7 @@ module tb_wme_model;
     case_shared_job(3, 1);
     case_shared_job(4, 0);
     case_shared_job(4, 1);
+    case_pass_examples();
     case_groups();
     case_full_table();
     case_wait();
