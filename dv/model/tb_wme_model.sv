@@ -1069,10 +1069,390 @@ module tb_wme_model;
     check_partition("wide cost10 block", r.search[0].rec[5], 0, 80, 0, 256 * 1023 + 130528);
   endtask
 
+  // Entry e of the search table at base
+  function automatic void put_entry(bit [31:0] base, int e, wme_table_entry entry);
+    bit [31:0] w[5];
+    entry.pack(w);
+    for (int i = 0; i < 5; i++) model.mem.write32((maddr_t'(base) << 6) + 32 * e + 4 * i, w[i]);
+  endfunction
+
+  function automatic wme_table_entry table_search(bit [31:0] ref_pic, bit [31:0] record);
+    wme_table_entry entry;
+    entry = new();
+    entry.ref_pic = ref_pic;
+    entry.record = record;
+    entry.temporal = 32'h5200;
+    return entry;
+  endfunction
+
+  // Reason 15 and the early rules complete without a table read; later rules read it
+  task automatic case_further_early();
+    wme_desc d[8];
+    int reasons[8] = '{15, 15, 15, 3, 2, 15, 4, 0};
+    bit reads[8] = '{0, 0, 0, 0, 0, 0, 1, 0};
+    wme_job_result r;
+    fresh_model();
+    for (int i = 0; i < 8; i++) begin
+      d[i] = base_desc(64, 32);
+      d[i].search_table = 32'h9000;
+    end
+    d[0].more_refs[1] = 1;
+    d[1].more_refs[2] = 2;
+    d[2].pair = 1;
+    d[2].refs_b = 1;
+    d[2].cur_b = 32'h1100;
+    d[2].more_refs[3] = 1;
+    // Rule 3 comes before 15 and rule 15 before 4
+    d[3].refs_a = 3;
+    d[3].more_refs[1] = 1;
+    d[4].stride = 3;
+    d[4].more_refs[0] = 3;
+    d[5].more_refs[1] = 1;
+    d[5].range_x = 49;
+    d[6].more_refs[0] = 3;
+    d[6].range_x = 49;
+    // A table address with no further references is never read
+    d[7].search_table = 32'h9100;
+    for (int i = 0; i < 8; i++) begin
+      put_entry(32'h9000, i, table_search(32'h2000, 32'h4400 + 32'h10 * i));
+      put_desc(i, d[i]);
+    end
+    model.run(0, 8);
+    for (int i = 0; i < 8; i++) begin
+      r = model.results[i];
+      check($sformatf("further early %0d reason", i), r.reason, reasons[i]);
+      check($sformatf("further early %0d table read", i), r.table_read, reads[i]);
+      check($sformatf("further early %0d table bytes", i), r.table_bytes, reads[i] ? 128 : 0);
+      check($sformatf("further early %0d entries", i), r.entries.size(), reads[i] ? 3 : 0);
+      check($sformatf("further early %0d sum writes", i), r.sum_writes.size(), 0);
+      check($sformatf("further early %0d write bytes", i), r.write_bytes,
+            i == 7 ? 32 + 8 * 64 : 32);
+    end
+  endtask
+
+  // Reason 6 counts the windows of each index group: with further references every search
+  // on one picture shares, without them only a search of B joins one of A
+  task automatic case_further_merged();
+    wme_desc d[5];
+    int reasons[5] = '{6, 0, 6, 0, 6};
+    int passes[5] = '{0, 2, 0, 1, 0};
+    fresh_model();
+    for (int i = 0; i < 5; i++) begin
+      d[i] = base_desc(32, 32);
+      d[i].pair = 1;
+      d[i].pairing = 1;
+      d[i].merged = 1;
+      d[i].refs_a = 2;
+      d[i].refs_b = 1;
+      d[i].cur_b = 32'h1100;
+      d[i].ref_pic[0] = 32'h2000;
+      d[i].ref_pic[1] = 32'h3000;
+      d[i].ref_pic[2] = 32'h2000;
+      d[i].search_table = 32'h9000 + 32'h10 * i;
+    end
+    // Index group 1 on three pictures, then on two
+    for (int i = 0; i < 2; i++) begin
+      d[i].more_refs = '{1, 1, 1, 0};
+      put_entry(d[i].search_table, 0, table_search(32'h2100, 32'h4400));
+      put_entry(d[i].search_table, 1, table_search(32'h2200, 32'h4410));
+      put_entry(d[i].search_table, 2, table_search(i == 0 ? 32'h2300 : 32'h2100, 32'h4420));
+    end
+    // A and B both lists on one picture, B list 1 on another: three windows in release
+    // 1.2, two once a further reference makes every search on the picture share
+    for (int i = 2; i < 5; i++) begin
+      d[i].refs_b = 2;
+      d[i].ref_pic[1] = 32'h2000;
+      d[i].ref_pic[3] = 32'h3000;
+    end
+    d[3].more_refs[0] = 1;
+    put_entry(d[3].search_table, 0, table_search(32'h2000, 32'h4400));
+    // Index group 0 passes, group 1 names three pictures
+    d[4].more_refs = '{1, 1, 1, 0};
+    put_entry(d[4].search_table, 0, table_search(32'h2000, 32'h4400));
+    put_entry(d[4].search_table, 1, table_search(32'h2100, 32'h4410));
+    put_entry(d[4].search_table, 2, table_search(32'h2200, 32'h4420));
+    for (int i = 0; i < 5; i++) put_desc(i, d[i]);
+    model.run(0, 5);
+    for (int i = 0; i < 5; i++) begin
+      check($sformatf("further merged %0d reason", i), model.results[i].reason, reasons[i]);
+      check($sformatf("further merged %0d passes", i), model.results[i].passes.size(), passes[i]);
+    end
+    check("further merged 1 pass 0 windows", model.results[1].passes[0].windows.size(), 2);
+    check("further merged 1 pass 1 windows", model.results[1].passes[1].windows.size(), 2);
+    check("further merged 1 shared search", model.results[1].passes[1].windows[0].searches.size(),
+          2);
+    check("further merged 3 windows", model.results[3].passes[0].windows.size(), 2);
+    check("further merged 3 sharing", model.results[3].passes[0].windows[0].searches.size(), 4);
+  endtask
+
+  // Own-field, distance and producer rules fail on a table search alone
+  task automatic case_further_rules();
+    wme_desc d[9];
+    wme_table_entry entry[9];
+    int reasons[9] = '{0, 10, 10, 10, 11, 11, 12, 12, 0};
+    fresh_model();
+    for (int i = 0; i < 9; i++) begin
+      d[i] = base_desc(32, 32);
+      d[i].pred_enable = 8'h80;
+      d[i].group = 3;
+      d[i].layer = 1;
+      d[i].refs_a = 2;
+      d[i].more_refs = '{1, 1, 0, 0};
+      d[i].search_table = 32'h9000 + 32'h10 * i;
+      d[i].record[0] = 32'h4000 + 32'h40 * i;
+      d[i].record[1] = 32'h4008 + 32'h40 * i;
+      d[i].temporal[0] = 32'h5000;
+      d[i].temporal[1] = 32'h5000;
+      put_entry(d[i].search_table, 0, table_search(32'h2100, 32'h4010 + 32'h40 * i));
+      entry[i] = table_search(32'h2200, 32'h4018 + 32'h40 * i);
+    end
+    entry[1].temporal = d[1].record[0];
+    entry[2].temporal = 32'h4010 + 32'h40 * 2;
+    d[3].temporal[1] = entry[3].record;
+    entry[4].dist_src = 0;
+    entry[5].dist_cur = -17;
+    entry[6].temporal_prod = 8'h10;
+    entry[7].temporal_prod = 8'hF0;
+    // The spatial fields are ignored without a spatial predictor
+    entry[8].spatial = d[8].record[0];
+    for (int i = 0; i < 9; i++) begin
+      put_entry(d[i].search_table, 1, entry[i]);
+      put_desc(i, d[i]);
+    end
+    model.run(0, 9);
+    for (int i = 0; i < 9; i++)
+      check($sformatf("further rule %0d reason", i), model.results[i].reason, reasons[i]);
+    // The -16 of entry 7 is out of range; -1 names the job before, of the same group
+    // and layer
+    entry[7].temporal_prod = 8'hFF;
+    put_entry(d[7].search_table, 1, entry[7]);
+    model.results.delete();
+    model.run(6, 2);
+    check("further rule producer of same layer", model.results[7].reason, 12);
+    d[6].layer = 0;
+    d[6].more_refs = '{0, 0, 0, 0};
+    d[6].pred_enable = 8'h01;
+    put_desc(6, d[6]);
+    model.results.delete();
+    model.run(6, 2);
+    check("further rule producer of lower layer", model.results[7].reason, 0);
+    check("further rule producer found", model.results[7].producers.size(), 1);
+  endtask
+
+  // Centres of windows shared by three and four searches, from the clamped centres
+  task automatic case_shared_centre();
+    longint cx;
+    longint cy;
+    // Examples of the specification, then negative sums where floor and truncation differ
+    int sums[7][4] = '{
+        '{32, 8, 3, 0},
+        '{-48, 16, 4, -16},
+        '{-32, -4, 3, -16},
+        '{-16, -8, 4, -16},
+        '{-16, -4, 2, -16},
+        '{-32, -8, 1, -32},
+        '{-112, 28, 8, -16}
+    };
+    int cys[7] = '{0, 4, -4, -4, -4, -8, 0};
+    fresh_model();
+    foreach (sums[i]) begin
+      model.shared_centre(sums[i][0], sums[i][1], sums[i][2], cx, cy);
+      check($sformatf("shared centre %0d x", i), cx, sums[i][3]);
+      check($sformatf("shared centre %0d y", i), cy, cys[i]);
+    end
+  endtask
+
+  // The same examples walked by jobs: one stripe, constant temporal vectors four times
+  // the clamped centres wanted
+  task automatic case_shared_job(int n, bit further);
+    int vx[4];
+    int vy[4];
+    int expected_x;
+    int expected_y;
+    wme_desc d;
+    wme_job_result r;
+    fresh_model();
+    write_flat(32'h1000, 3, 48, 16, 50);
+    write_flat(32'h1100, 3, 48, 16, 50);
+    write_flat(32'h2000, 3, 48, 16, 50);
+    write_flat(32'h2100, 3, 48, 16, 50);
+    if (n == 3) begin
+      vx = '{64, 0, 192, -128};
+      vy = '{32, 0, -16, 16};
+    end else begin
+      vx = '{-64, -64, 64, -128};
+      vy = '{16, 32, -32, 48};
+    end
+    d = base_desc(48, 16);
+    d.pred_enable = 8'h80;
+    d.range_x = 40;
+    d.refine_x = 1;
+    d.refine_y = 1;
+    d.pair = 1;
+    d.pairing = 1;
+    d.refs_a = 2;
+    d.refs_b = 2;
+    d.cur_b = 32'h1100;
+    for (int s = 0; s < 4; s++) begin
+      d.ref_pic[s] = 32'h2000;
+      d.temporal[s] = 32'h5000 + 32'h10 * s;
+      d.record[s] = 32'h4000 + 32'h10 * s;
+      for (int b = 0; b < 3; b++) write_vector(d.temporal[s], b, vx[s], vy[s]);
+    end
+    // With three, list 1 of A is on a picture of its own
+    if (n == 3) d.ref_pic[1] = 32'h2100;
+    if (further) begin
+      d.more_refs[0] = 1;
+      d.search_table = 32'h9000;
+      put_entry(32'h9000, 0, table_search(32'h2100, 32'h4100));
+    end
+    r = run_one(d);
+    check($sformatf("shared job %0d reason", n), r.reason, 0);
+    // Release 1.2 pairs B list 0 with A list 0 and, with four, B list 1 with A list 1
+    if (n == 3) begin
+      expected_x = further ? 0 : 32;
+      expected_y = 0;
+      check("shared job 3 A list 1 x", r.search[1].cx[0], 0);
+      check("shared job 3 B list 1 x", r.search[3].cx[0], further ? 0 : -32);
+      check("shared job 3 B list 1 y", r.search[3].cy[0], further ? 0 : 4);
+    end else begin
+      expected_x = further ? -16 : 0;
+      expected_y = further ? 4 : -4;
+      check("shared job 4 A list 1 x", r.search[1].cx[0], further ? -16 : -32);
+      check("shared job 4 A list 1 y", r.search[1].cy[0], further ? 4 : 8);
+      check("shared job 4 B list 1 x", r.search[3].cx[0], further ? -16 : -32);
+      check("shared job 4 B list 1 y", r.search[3].cy[0], further ? 4 : 8);
+    end
+    check($sformatf("shared job %0d A x", n), r.search[0].cx[0], expected_x);
+    check($sformatf("shared job %0d A y", n), r.search[0].cy[0], expected_y);
+    check($sformatf("shared job %0d B x", n), r.search[2].cx[0], expected_x);
+    check($sformatf("shared job %0d B y", n), r.search[2].cy[0], expected_y);
+    check($sformatf("shared job %0d windows", n), r.passes[0].windows.size(),
+          (n == 3 && !further) ? 3 : 2);
+    check($sformatf("shared job %0d passes", n), r.passes.size(), 1);
+    if (further) begin
+      check($sformatf("shared job %0d table search x", n), r.search[4].cx[0], 0);
+      check($sformatf("shared job %0d sum writes", n), r.sum_writes.size(), 1);
+      check($sformatf("shared job %0d sum address", n), r.sum_writes[0].addr,
+            (maddr_t'(32'h9000) << 6) + 16);
+    end
+  endtask
+
+  // Window of a pass: its searches in walk order
+  function automatic void check_window(string tag, wme_job_result r, int p, int w,
+                                       int searches[$]);
+    if (p >= r.passes.size() || w >= r.passes[p].windows.size()) begin
+      check({tag, " present"}, 0, 1);
+      return;
+    end
+    check({tag, " searches"}, r.passes[p].windows[w].searches.size(), searches.size());
+    foreach (searches[m])
+      if (m < r.passes[p].windows[w].searches.size())
+        check($sformatf("%s search %0d", tag, m), r.passes[p].windows[w].searches[m], searches[m]);
+  endfunction
+
+  // Pass plans of the examples in Traffic with passes, on one-block pictures
+  task automatic case_pass_examples();
+    // P0, P-8, P8, P16, B2, B4, P-16, P-24, P24, P32
+    bit [31:0] pic[10] = '{32'h2000, 32'h2100, 32'h2200, 32'h2300, 32'h2400, 32'h2500, 32'h2600,
+                           32'h2700, 32'h2800, 32'h2900};
+    int lists[3][4][4] = '{
+        '{'{0, 1, 2, 3}, '{2, 3, 0, 1}, '{0, 0, 0, 0}, '{0, 0, 0, 0}},
+        '{'{0, 1, 0, 0}, '{4, 5, 0, 0}, '{4, 0, 0, 0}, '{5, 2, 0, 0}},
+        '{'{0, 1, 6, 7}, '{2, 3, 8, 9}, '{0, 0, 0, 0}, '{0, 0, 0, 0}}
+    };
+    wme_desc d;
+    wme_job_result r;
+    for (int n = 0; n < 6; n++) begin
+      int ex;
+      ex = n / 2;
+      fresh_model();
+      d = base_desc(16, 16);
+      d.refs_a = 2;
+      d.search_table = 32'h9000;
+      if (ex == 1) begin
+        d.pair = 1;
+        d.pairing = (n == 2);
+        d.refs_b = 2;
+        d.cur_b = 32'h1100;
+        d.more_refs = '{1, 1, 1, 1};
+      end else begin
+        d.more_refs = '{3, 3, 0, 0};
+        d.level_cplus = n % 2;
+        d.aggregate = n % 2;
+      end
+      for (int s = 0; s < 4; s++) begin
+        if (!d.present(s)) continue;
+        d.ref_pic[s] = pic[lists[ex][s][0]];
+        for (int i = 1; i <= d.more_refs[s]; i++)
+          put_entry(32'h9000, d.entry_of(s, i), table_search(pic[lists[ex][s][i]],
+                                                             32'h4400 + 32'h10 * (4 * i + s)));
+      end
+      r = run_one(d);
+      check($sformatf("example %0d reason", n), r.reason, 0);
+      case (n)
+        0: begin
+          check("example 0 passes", r.passes.size(), 1);
+          check("example 0 windows", r.passes[0].windows.size(), 4);
+          check_window("example 0 P0", r, 0, 0, '{0, 9});
+          check_window("example 0 P8", r, 0, 1, '{1, 8});
+          check_window("example 0 P-8", r, 0, 2, '{4, 13});
+          check_window("example 0 P16", r, 0, 3, '{5, 12});
+          check("example 0 table bytes", r.table_bytes, 192);
+          check("example 0 current bytes", r.cur_bytes, 256);
+        end
+        1: begin
+          check("example 1 passes", r.passes.size(), 2);
+          check("example 1 pass 1 group", r.passes[1].groups[0], 2);
+          check("example 1 windows", r.passes[0].windows.size() + r.passes[1].windows.size(), 8);
+          check_window("example 1 P8", r, 1, 0, '{8});
+          check("example 1 current bytes", r.cur_bytes, 512);
+        end
+        2: begin
+          check("example 2 passes", r.passes.size(), 2);
+          check_window("example 2 P0", r, 0, 0, '{0});
+          check_window("example 2 B2", r, 0, 1, '{1, 2});
+          check_window("example 2 B4", r, 0, 2, '{3});
+          check_window("example 2 P-8", r, 1, 0, '{4});
+          check_window("example 2 B4 again", r, 1, 1, '{5});
+          check_window("example 2 P0 again", r, 1, 2, '{6});
+          check_window("example 2 P8", r, 1, 3, '{7});
+          check("example 2 pictures", r.passes[1].pictures, 3);
+          check("example 2 current bytes", r.cur_bytes, 4 * 256);
+          check("example 2 entry of (3, 1)", r.search[7].entry, 3);
+        end
+        3: begin
+          check("example 3 passes", r.passes.size(), 2);
+          check("example 3 pictures", {r.passes[1].pictures, r.passes[0].pictures}, 4'b1001);
+          check_window("example 3 B2 of A", r, 0, 1, '{1});
+          check_window("example 3 P-8", r, 0, 2, '{4});
+          check_window("example 3 B2 of B", r, 1, 0, '{2});
+          check_window("example 3 P8", r, 1, 3, '{7});
+          check("example 3 current bytes", r.cur_bytes, 2 * 256);
+        end
+        default: begin
+          check($sformatf("example %0d passes", n), r.passes.size(), 2);
+          check($sformatf("example %0d groups", n), r.passes[0].groups.size() * 10 +
+                r.passes[1].groups.size(), 22);
+          check($sformatf("example %0d pass 1 first group", n), r.passes[1].groups[0], 2);
+          check($sformatf("example %0d windows", n), r.passes[0].windows.size() +
+                r.passes[1].windows.size(), 8);
+          check_window($sformatf("example %0d P-16", n), r, 1, 0, '{8});
+          check_window($sformatf("example %0d P32", n), r, 1, 3, '{13});
+        end
+      endcase
+      // One window read per window and stripe: a one-block window is all the picture's tiles
+      check($sformatf("example %0d reference bytes", n), r.ref_bytes,
+            256 * (r.passes[0].windows.size() +
+                   (r.passes.size() > 1 ? r.passes[1].windows.size() : 0)));
+    end
+  endtask
+
   // Pictures defined by formulas, shared with the Python cross-check
   function automatic int ref_formula(int kind, int x, int y);
     if (kind == 0) return (x * 37 + y * 91 + ((x * y) % 13) * 7) & 255;
-    return (x * 23 + y * 59 + ((x + 3 * y) % 11) * 13) & 255;
+    if (kind == 1) return (x * 23 + y * 59 + ((x + 3 * y) % 11) * 13) & 255;
+    return ref_formula(kind % 2, x + 3 * kind, y + kind);
   endfunction
 
   function automatic int ref_formula10(int kind, int x, int y);
@@ -1092,6 +1472,222 @@ module tb_wme_model;
     return (moved + (((3 * x) ^ y) & 7)) & 1023;
   endfunction
 
+  // Jobs with further references from the job and search lines of the cross-check:
+  // pictures of stride 4, record, temporal and table areas of their own per job
+  function automatic bit [31:0] multi_record(int j, int k);
+    return 32'h12000 + 32'h200 * (j - 8) + 32'h20 * k;
+  endfunction
+
+  function automatic bit [31:0] multi_table(int j);
+    return 32'h16000 + 32'h10 * (j - 8);
+  endfunction
+
+  task automatic load_multi_jobs(output int first, output int count);
+    int fd;
+    string line;
+    string word;
+    int values[$];
+    int j;
+    int k;
+    int s;
+    int e;
+    int b;
+    bit [31:0] words[5];
+    wme_desc d[int];
+    wme_table_entry entry;
+    first = -1;
+    count = 0;
+    fd = $fopen("dv/model/crosscheck_expected.txt", "r");
+    if (fd == 0) return;
+    for (int kind = 0; kind < 8; kind++)
+      for (int y = 0; y < 64; y++)
+        for (int x = 0; x < 64; x++)
+          model.mem.write8(pixel_addr(32'h10000 + 32'h40 * kind, 4, x, y),
+                           byte'(ref_formula(kind, x, y)));
+    while ($fgets(line, fd) > 0) begin
+      void'($sscanf(line, "%s", word));
+      if (word == "job") begin
+        line_values(line.substr(3, line.len() - 1), values);
+        j = values[0];
+        if (first < 0) first = j;
+        count++;
+        d[j] = base_desc(values[1], values[2]);
+        d[j].stride = 4;
+        d[j].range_x = values[3];
+        d[j].range_y = values[4];
+        d[j].refine_x = values[5];
+        d[j].refine_y = values[6];
+        d[j].lambda = values[7];
+        d[j].level_cplus = values[8][0];
+        d[j].frac_enable = values[9][0];
+        d[j].pair = values[10][0];
+        d[j].pairing = values[11][0];
+        d[j].merged = values[12][0];
+        d[j].aggregate = values[13][0];
+        d[j].pred_enable = 8'h83;
+        d[j].refs_a = 0;
+        d[j].refs_b = 0;
+        d[j].cur_a = 32'h10400 + 32'h80 * (j - 8);
+        d[j].cur_b = d[j].cur_a + 32'h40;
+        d[j].search_table = multi_table(j);
+        d[j].cookie = 32'hC0DE0000 + 32'(j);
+        for (int y = 0; y < d[j].height; y++)
+        for (int x = 0; x < d[j].width; x++) begin
+          model.mem.write8(pixel_addr(d[j].cur_a, 4, x, y), byte'((ref_formula(
+                           0, x + 2 < d[j].width ? x + 2 : d[j].width - 1, y > 0 ? y - 1 : 0
+                           ) + ((x ^ y) & 3)) & 255));
+          model.mem.write8(pixel_addr(d[j].cur_b, 4, x, y), byte'((ref_formula(
+                           0, x > 0 ? x - 1 : 0, y + 1 < d[j].height ? y + 1 : d[j].height - 1
+                           ) + ((x + 2 * y) & 3)) & 255));
+        end
+      end else if (word == "search") begin
+        line_values(line.substr(6, line.len() - 1), values);
+        j = values[0];
+        k = values[1];
+        s = k % 4;
+        for (b = 0; 6 + 2 * b + 1 < values.size(); b++)
+          write_vector(32'h14000 + 32'h100 * (j - 8) + 32'h10 * k, b, values[6+2*b],
+                       values[7+2*b]);
+        if (k < 4) begin
+          if (s < 2) d[j].refs_a = s + 1;
+          else d[j].refs_b = s - 1;
+          d[j].ref_pic[s] = 32'h10000 + 32'h40 * values[2];
+          d[j].record[s] = multi_record(j, k);
+          d[j].temporal[s] = 32'h14000 + 32'h100 * (j - 8) + 32'h10 * k;
+          d[j].dist_cur[s] = values[3];
+          d[j].dist_src[s] = values[4];
+        end else begin
+          d[j].more_refs[s] = k / 4;
+        end
+      end
+    end
+
+    // Table entries where the cross-check places them, with a pattern in the words the
+    // block must leave alone or overwrite
+    foreach (d[j]) begin
+      for (int t = 0; t < 8 * 12; t++) model.mem.write32((maddr_t'(d[j].search_table) << 6) + 4 * t,
+                                                     32'h5A5A_0000 + 32'(t));
+      $rewind(fd);
+      while ($fgets(line, fd) > 0) begin
+        void'($sscanf(line, "%s", word));
+        if (word != "search") continue;
+        line_values(line.substr(6, line.len() - 1), values);
+        if (values[0] != j || values[1] < 4) continue;
+        k = values[1];
+        entry = new();
+        entry.ref_pic = 32'h10000 + 32'h40 * values[2];
+        entry.record = multi_record(j, k);
+        entry.temporal = 32'h14000 + 32'h100 * (j - 8) + 32'h10 * k;
+        entry.spatial = 32'h0BAD_0000 + 32'(k);
+        entry.dist_cur = values[3];
+        entry.dist_src = values[4];
+        entry.pack(words);
+        e = values[5];
+        for (int w = 0; w < 5; w++)
+        model.mem.write32((maddr_t'(d[j].search_table) << 6) + 32 * e + 4 * w, words[w]);
+      end
+      put_desc(j, d[j]);
+    end
+    $fclose(fd);
+  endtask
+
+  // Pass, traffic, centre, sums and table lines of a job with further references
+  function automatic void check_multi_line(string word, int values[$]);
+    wme_job_result r;
+    bit [255:0] entry;
+    string tag;
+    int at;
+    int found;
+    bit [31:0] words[5];
+    r = model.results[values[0]];
+    tag = $sformatf("crosscheck job %0d", values[0]);
+    case (word)
+      "pass": begin
+        if (values[1] >= r.passes.size()) begin
+          check({tag, " pass present"}, values[1], r.passes.size() - 1);
+          return;
+        end
+        at = 2;
+        check($sformatf("%s pass %0d groups", tag, values[1]), r.passes[values[1]].groups.size(),
+              values[at]);
+        for (int g = 0; g < values[at]; g++)
+          if (g < r.passes[values[1]].groups.size())
+            check($sformatf("%s pass %0d group %0d", tag, values[1], g),
+                  r.passes[values[1]].groups[g], values[at+1+g]);
+        at += values[at] + 1;
+        check($sformatf("%s pass %0d windows", tag, values[1]), r.passes[values[1]].windows.size(),
+              values[at]);
+        at++;
+        foreach (r.passes[values[1]].windows[w]) begin
+          if (at >= values.size()) break;
+          check($sformatf("%s pass %0d window %0d sharing", tag, values[1], w),
+                r.passes[values[1]].windows[w].searches.size(), values[at]);
+          foreach (r.passes[values[1]].windows[w].searches[m])
+            if (m < values[at])
+              check($sformatf("%s pass %0d window %0d search %0d", tag, values[1], w, m),
+                    r.passes[values[1]].windows[w].searches[m], values[at+1+m]);
+          check($sformatf("%s pass %0d window %0d reference", tag, values[1], w),
+                r.passes[values[1]].windows[w].ref_pic, r.ref_addr(values[at+1]));
+          for (int m = 0; m < values[at]; m++)
+            check($sformatf("%s search %0d pass", tag, values[at+1+m]),
+                  r.search[values[at+1+m]].pass, values[1]);
+          at += values[at] + 1;
+        end
+      end
+      "traffic": begin
+        if (values[1] >= r.passes.size()) return;
+        check($sformatf("%s pass %0d reference bytes", tag, values[1]),
+              r.passes[values[1]].ref_bytes, values[2]);
+        check($sformatf("%s pass %0d current bytes", tag, values[1]),
+              r.passes[values[1]].cur_bytes, values[3]);
+      end
+      "centre": begin
+        check($sformatf("%s search %0d row %0d cx", tag, values[1], values[2]),
+              r.search[values[1]].cx[values[2]], values[3]);
+        check($sformatf("%s search %0d row %0d cy", tag, values[1], values[2]),
+              r.search[values[1]].cy[values[2]], values[4]);
+      end
+      "sums": begin
+        entry = r.completion();
+        check({tag, " completion status"}, entry[23:16], StatusValid);
+        for (int i = 0; i < 6; i++)
+          check($sformatf("%s completion word %0d", tag, i + 2), entry[64+32*i+:32], values[1+i]);
+      end
+      "table": begin
+        found = 0;
+        foreach (r.sum_writes[i]) begin
+          if (r.sum_writes[i].entry != values[1]) continue;
+          found++;
+          check($sformatf("%s entry %0d sum address", tag, values[1]), r.sum_writes[i].addr,
+                (maddr_t'(multi_table(values[0])) << 6) + 32 * values[1] + 16);
+          check($sformatf("%s entry %0d sum strobes", tag, values[1]), r.sum_writes[i].strobe,
+                16'h0FF0);
+          check($sformatf("%s entry %0d cost sum", tag, values[1]), r.sum_writes[i].data[32+:32],
+                values[2]);
+          check($sformatf("%s entry %0d bi sum", tag, values[1]), r.sum_writes[i].data[64+:32],
+                values[3]);
+          check($sformatf("%s entry %0d sum pass", tag, values[1]), r.sum_writes[i].pass,
+                r.search[r.sum_writes[i].search].pass);
+        end
+        check($sformatf("%s entry %0d sum writes", tag, values[1]), found, 1);
+        at = values[1];
+        check($sformatf("%s entry %0d word 5", tag, at), model.mem.read32(r.entry_addr(at) + 20),
+              values[2]);
+        check($sformatf("%s entry %0d word 6", tag, at), model.mem.read32(r.entry_addr(at) + 24),
+              values[3]);
+        check($sformatf("%s entry %0d word 7", tag, at), model.mem.read32(r.entry_addr(at) + 28),
+              32'h5A5A_0000 + 32'(8 * at + 7));
+        if (at < r.entries.size()) begin
+          r.entries[at].pack(words);
+          for (int w = 0; w < 5; w++)
+            check($sformatf("%s entry %0d word %0d", tag, at, w),
+                  model.mem.read32(r.entry_addr(at) + 4 * w), words[w]);
+        end
+      end
+      default: check({tag, " line kind ", word}, 0, 1);
+    endcase
+  endfunction
+
   // Jobs of crosscheck.py against its records in crosscheck_expected.txt
   task automatic case_crosscheck();
     wme_desc d[8];
@@ -1099,6 +1695,10 @@ module tb_wme_model;
     int bi;
     int lines;
     int area_lines;
+    int multi_first;
+    int multi_count;
+    int kinds[string];
+    string word;
     int empty_sets;
     int area_values[$];
     string line;
@@ -1280,7 +1880,12 @@ module tb_wme_model;
     model.set_filter('{0, 1, -5, 20, 20, -5, 1, 0}, 5, 6);
     model.run(6, 2);
 
-    for (int j = 0; j < 8; j++)
+    // Jobs with further references, each with its search table
+    load_multi_jobs(multi_first, multi_count);
+    check("crosscheck further-reference jobs", multi_first == 8 && multi_count == 8, 1);
+    model.run(multi_first, multi_count);
+
+    for (int j = 0; j < 8 + multi_count; j++)
       check($sformatf("crosscheck job %0d reason", j), model.results[j].reason, 0);
     fd = $fopen("dv/model/crosscheck_expected.txt", "r");
     if (fd == 0) begin
@@ -1293,7 +1898,17 @@ module tb_wme_model;
         line, fd
     ) > 0) begin
       int values[31];
+      int fields[$];
       if (line[0] == "#") continue;
+      void'($sscanf(line, "%s", word));
+      kinds[word]++;
+      if (word == "job" || word == "search") continue;
+      if (word == "pass" || word == "traffic" || word == "centre" || word == "sums" ||
+          word == "table") begin
+        line_values(line.substr(word.len(), line.len() - 1), fields);
+        check_multi_line(word, fields);
+        continue;
+      end
 
       // Area line: job, list, area column and row, then valid, x, y and cost per partition
       if (line.substr(0, 3) == "area") begin
@@ -1352,22 +1967,44 @@ module tb_wme_model;
           values[29],
           values[30]
       ));
-      rec = model.results[values[0]].search[values[2]].rec[values[1]];
+      r = model.results[values[0]];
+      rec = r.search[values[2]].rec[values[1]];
+      if (values[0] >= 8)
+        check($sformatf(
+              "crosscheck job %0d block %0d search %0d in memory", values[0], values[1], values[2]),
+              model.mem.read512(r.record_addr(values[2], values[1])) == rec, 1);
       for (int p = 0; p < 9; p++)
       check_partition($sformatf(
-                      "crosscheck job %0d block %0d list %0d", values[0], values[1], values[2]),
+                      "crosscheck job %0d block %0d search %0d", values[0], values[1], values[2]),
                       rec, p, values[3+3*p], values[4+3*p], values[5+3*p]);
       bi = values[30];
       check($sformatf(
-            "crosscheck job %0d block %0d list %0d bi valid", values[0], values[1], values[2]),
+            "crosscheck job %0d block %0d search %0d bi valid", values[0], values[1], values[2]),
             rec[488], bi >= 0);
       if (bi >= 0)
         check($sformatf("crosscheck job %0d block %0d bi cost", values[0], values[1]), rec[468+:20],
               bi);
     end
     $fclose(fd);
-    check("crosscheck lines", lines, 29 + 2 * 42 + 9 + 2 * 6 + 16);
-    check("crosscheck area lines", area_lines, 10);
+    check("crosscheck lines", lines, 29 + 2 * 42 + 9 + 2 * 6 + 16 + 340);
+    check("crosscheck area lines", area_lines, 10 + 8);
+    check("crosscheck pass lines", kinds["pass"], 13);
+    check("crosscheck traffic lines", kinds["traffic"], 13);
+    check("crosscheck centre lines", kinds["centre"], 96);
+    check("crosscheck sums lines", kinds["sums"], 8);
+    check("crosscheck table lines", kinds["table"], 33);
+    for (int j = 8; j < 16; j++) begin
+      check($sformatf("crosscheck job %0d passes", j), model.results[j].passes.size(),
+            (j == 11 || j == 12 || j == 14) ? 2 : (j == 15) ? 3 : 1);
+      check($sformatf("crosscheck job %0d sum writes", j), model.results[j].sum_writes.size(),
+            model.results[j].desc.table_entries());
+      check($sformatf("crosscheck job %0d table bytes", j), model.results[j].table_bytes,
+            64 * ((model.results[j].desc.table_entries() + 1) / 2));
+    end
+    // Three entries of job 8 take two bursts; job 14 writes 8 by 17 records and 6 sums
+    check("crosscheck job 8 table bytes", model.results[8].table_bytes, 128);
+    check("crosscheck job 14 write bytes", model.results[14].write_bytes,
+          32 + 8 * 17 * 64 + 6 * 16);
 
     // The jobs must reach the cases they were chosen for
     empty_sets = 0;
@@ -1411,6 +2048,15 @@ module tb_wme_model;
     case_pairing(0);
     case_pairing(1);
     case_crosscheck();
+    case_further_early();
+    case_further_merged();
+    case_further_rules();
+    case_shared_centre();
+    case_shared_job(3, 0);
+    case_shared_job(3, 1);
+    case_shared_job(4, 0);
+    case_shared_job(4, 1);
+    case_pass_examples();
     case_groups();
     case_full_table();
     case_wait();
