@@ -786,8 +786,9 @@ limits. Each following pass starts with the lowest index group left over and tak
 the remaining ones in the same way. An index group is never split. In a pair job with
 ``pairing`` clear the two pictures are planned apart: picture A's index group i is
 (0, i) and (1, i), picture B's is (2, i) and (3, i), and all passes of picture A come
-before those of picture B. Passes are numbered from 0 in this order and walked one
-after the other.
+before those of picture B. An index group without a present search, such as
+picture A's index group 1 when only picture B has further references, takes no pass.
+Passes are numbered from 0 in this order and walked one after the other.
 
 A later index group can join a pass that an earlier one did not fit. For example, a
 B picture with list 0 {P0, P-8, P-16, P8} and list 1 {P8, P16, P24, P0} has index

@@ -816,21 +816,21 @@ wrapper parameter of 4a344de leaves as they were. wme_agg was laid out and check
 again on the RTL of 67acddd, with its order and data queues, and its earlier times on
 6e63809 and 4a344de are in parentheses.
 
-=========  ===========  ================
-Unit       Result       Checker time
-=========  ===========  ================
-wme_rdma   proved       6 s
-wme_wdma   proved       6 s (4 s on 4a344de)
-wme_cur    proved       16 s (14 s on 4a344de)
-wme_ctl    proved       21 s
-wme_sched  proved       22 s
-wme_bip    proved       23 s
-wme_mvp    proved       36 s
-wme_agg    proved       39 s (59 s, 46 s on 4a344de)
-wme_ime    proved       103 s
-wme_swm    proved       722 s
-wme_fme    inconclusive 32 s and 239 s; 42 s and 340 s
-=========  ===========  ================
+=========  ============  ================
+Unit       Result        Checker time
+=========  ============  ================
+wme_rdma   proved        6 s
+wme_wdma   proved        6 s (4 s on 4a344de)
+wme_cur    proved        16 s (14 s on 4a344de)
+wme_ctl    proved        21 s
+wme_sched  proved        22 s
+wme_bip    proved        23 s
+wme_mvp    proved        36 s
+wme_agg    proved        39 s (59 s, 46 s on 4a344de)
+wme_ime    proved        103 s
+wme_swm    proved        722 s
+wme_fme    inconclusive  32 s and 239 s; 42 s and 340 s
+=========  ============  ================
 
 These are the routed netlists of the RTL of this release, wme_swm's from its second
 layout, which missed the clock. wme_swm and wme_ime were laid out and proved again
