@@ -53,25 +53,11 @@ Targets and checks not met
   top-level tests run through it. A draw over the lines that 4a344de changed in the
   wrapper and in wme_swm_copy found none that takes a fault of the fixed operator list
   (see the mutant notes), so no row was added.
-- ``wme_fme_sad_top``, the piece of fme that holds sad without its two views, misses
-  2080 ps at the slow corner after three attempts (``make pnr UNIT=wme_fme``, see
-  ``syn/layout``). The best, the third, is 12.9 ps short (total -72.1 ps) and misses
-  hold at the fast corner by 0.1 ps; the first was 17.7 ps short and the second 51.0
-  ps. The worst paths take the views' samples, which arrive 1800 ps after the edge by
-  their link budget, through an OR and an AND-OR into sad's stage-2 registers, or, in
-  the second attempt, a lane select of select through a chain of buffers to sad's own
-  level-0 samples. Moving 50 ps of the views' link to sad, and aiming sad's timing
-  repair 60 ps past zero, did not close it. The RTL has since been changed: sad and
-  each view register their own samples at the end of the lanes' stage, the
-  difference stage ORs the three registers, and the views' samples are a 400 ps
-  register-output link. The fractional search keeps its cycles. Neither sad's piece
-  nor the views have been laid out or proved on this RTL, so the miss stays listed
-  until they are. Filter, select and fme's top meet both corners, and all six pieces
-  were proved against the RTL they were laid out from.
-- The whole design is timed with routed wires unit by unit only. Ten of the eleven
-  units meet 2080 ps at both corners (``syn/layout``) against port budgets that leave
-  100 ps between units for the chip's own wires, which no run has checked. The whole
-  design is timed only by the synthesis tool's estimate (``make synth``).
+- The whole design is timed with routed wires unit by unit only. Ten units, and the
+  six pieces of fme, meet 2080 ps at both corners (``syn/layout``) against port
+  budgets that leave 100 ps between units for the chip's own wires, which no run has
+  checked. The whole design is timed only by the synthesis tool's estimate (``make
+  synth``).
 - The 90% occupancy target is met on the ladder workload (``top_perf_occupancy_45``,
   93.6%) and on top-rung Level C+ and unpaired jobs, but not on the wide single-window
   ranges above, and not on top-rung Level C jobs (``top_perf_top_c_42``: 83.7% busy,
