@@ -109,7 +109,7 @@ plan and the specification and design description of release 1.1.
      - One carry-propagate add above about 16 bits per stage, carry-save SAD tree, lambda
        times table precomputed per job, pipelined reduction, multiplies in their own
        stage.
-     - ``make synth``: the full design meets 2080 ps at the slow corner with 36 ps to spare by the synthesis tool's layout estimate (release 1.2); ``make pnr``: at release 1.2 ten of the eleven units meet 2080 ps at both corners with extracted wires (least setup slack 20.6 ps, fme, slow corner), and swm misses it by 114.8 ps at the slow corner (known issues)
+     - ``make synth``: the full design meets 2080 ps at the slow corner with 36 ps to spare by the synthesis tool's layout estimate (release 1.2); ``make pnr``: at release 1.2 every unit meets 2080 ps at both corners with extracted wires, fme by its six pieces (least setup slack 24.4 ps, rdma, slow corner)
    * - 12
      - Ranges of ±33 to ±48 on one window: the region and the fme lag fill the ring, the
        new slot's fill is exposed and the array is about 29% busy.
@@ -373,7 +373,8 @@ plan and the specification and design description of release 1.1.
        ``top_depth_filter_clip_304``, ``model_self_test`` (the example of the
        specification); ``make pnr UNIT=wme_fme``: the 10-bit fme, laid out whole,
        met 2080 ps at both corners (20.6 ps to spare at the slow corner) at 22.6 GB
-       of router memory; it is now laid out by six pieces (``syn/layout``)
+       of router memory; it is now laid out by six pieces, which all meet both corners
+       (``syn/layout``)
    * - B4
      - Ten-bit 8-pixel words are 80 bits, so the IME copy's 64 one-macro banks become 96
        to 128 macros, not a quarter more, and the FME copy grows likewise.
