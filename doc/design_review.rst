@@ -109,7 +109,7 @@ plan and the specification and design description of release 1.1.
      - One carry-propagate add above about 16 bits per stage, carry-save SAD tree, lambda
        times table precomputed per job, pipelined reduction, multiplies in their own
        stage.
-     - ``make synth``: the full design meets 2080 ps at the slow corner with 36 ps to spare by the synthesis tool's layout estimate (release 1.2); ``make pnr``: at release 1.2 every unit meets 2080 ps at both corners with extracted wires, fme by its six pieces (least setup slack 24.4 ps, rdma, slow corner)
+     - ``make synth``: the full design meets 2080 ps at the slow corner with 64 ps to spare by the synthesis tool's layout estimate (release 1.2, 6665be1); ``make pnr``: at release 1.2 every unit meets 2080 ps at both corners with extracted wires, fme by its six pieces (least setup slack 24.4 ps, rdma, slow corner)
    * - 12
      - Ranges of ±33 to ±48 on one window: the region and the fme lag fill the ring, the
        new slot's fill is exposed and the array is about 29% busy.

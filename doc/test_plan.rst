@@ -792,11 +792,13 @@ and x on an enable or an enabled address spoils the read data or the whole memor
 a netlist that relies on either shows it.
 
 Measured by ``make gl`` on the netlist of ``make synth`` from the RTL of this release as
-last changed (fa67371, with fme's views split from sad; 1,963,739 cells, 325,541 of them
-registers): all six runs pass. gl_one_block_4 passed all 262 checks in 52 s of wall
-time with a peak of 3.9 GB, gl_agg_one_area_220 all 663 in 37 s, gl_depth_one_block_300
-all 290 in 37 s with 4.3 GB, gl_reset_x passed in 8 s with 2.5 GB, and rtl_reset_x and
-rtl_macros_one_block_4 passed. The netlist of the RTL before the views were split
+last changed (6665be1, with fme's lane samples registered in sad and in each view;
+2,005,092 cells, 336,933 of them registers): all six runs pass. gl_one_block_4 passed
+all 262 checks in 36 s of wall time with a peak of 4.7 GB, gl_agg_one_area_220 all
+663 in 29 s, gl_depth_one_block_300 all 290 in 32 s with 4.7 GB, gl_reset_x passed in
+7 s with 2.8 GB, and rtl_reset_x and rtl_macros_one_block_4 passed. On the netlist of
+fa67371 (views split from sad; 1,963,739 cells, 325,541 of them registers) all six
+runs passed as well, gl_one_block_4 in 52 s with a peak of 3.9 GB. The netlist of the RTL before the views were split
 (1,955,748 cells) passed all six as well, as did the netlist of the
 commit before the window memory's flop arrays registered their read address, and the netlists of earlier releases passed the runs they had.
 rtl_macros_one_block_4 failed at first. The record queue of wdma has eight entries
