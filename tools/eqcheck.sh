@@ -16,7 +16,7 @@ out=$3
 commit=${4:--}
 synth_netlist=${5:-}
 root=$(cd "$(dirname "$0")/.." && pwd -P)
-lib=$FLOW_HOME/platforms/asap7/lib/NLDM
+source "$root/tools/asap7_common.sh"
 sdc=${EQ_SDC:-$root/syn/layout/wme_unit.sdc}
 budget=${EQ_BUDGET_S:-3600}
 
@@ -92,14 +92,7 @@ fi
 # Synthesis again with the flags of synth.sh, for the inner stages that guide
 # the checker. The netlist that layout started from (SYNTH_NETLIST) should come
 # out byte for byte the same, which shows it was built from this RTL.
-libs=()
-for name in SIMPLE AO OA INVBUF; do
-  libs+=(--lib "$(ls "$lib"/asap7sc7p5t_${name}_RVT_SS_nldm_*.lib.gz)")
-done
-libs+=(--lib "$lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
-libs+=(--lib "$lib/fakeregfile_128x64.lib" --lib "$lib/fakeregfile_32x46.lib" --lib "$lib/fakeram7_256x32.lib")
-(cd "$out/src" && WME_UNIT=$piece gatesyn --top "$unit" "${libs[@]}" --sdc "$sdc" --same-polarity \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+(cd "$out/src" && WME_UNIT=$piece gatesyn --top "$unit" "${libs[@]}" --sdc "$sdc" "${cell_rules[@]}" \
   --threads "$threads" "${box_flags[@]}" -D WME_ASAP7_MACROS --stages "$out/in/st" \
   -o "$out/synth/$unit.v" -f rtl/wme.f) > "$out/synth/synth.log" 2>&1 || {
   echo "eqcheck.sh: synthesis of $unit for the stages failed, see $out/synth/synth.log" >&2
@@ -115,8 +108,7 @@ if [ -n "$synth_netlist" ]; then
 fi
 
 # Reference with the macros as boxes
-macros=(--lib "$lib/fakeregfile_128x64.lib" --lib "$lib/fakeregfile_32x46.lib" --lib "$lib/fakeram7_256x32.lib")
-(cd "$out/src" && gatesyn ref --top "$unit" "${macros[@]}" "${box_flags[@]}" -D WME_ASAP7_MACROS \
+(cd "$out/src" && gatesyn ref --top "$unit" "${macro_libs[@]}" "${box_flags[@]}" -D WME_ASAP7_MACROS \
   --findings "$out/in/ref.findings" -o "$out/in/ref.v" -f rtl/wme.f) > "$out/ref.log" 2>&1 || {
   echo "eqcheck.sh: no reference for $unit, see $out/ref.log" >&2
   exit 4
@@ -132,7 +124,7 @@ if [ "$commit" = "-" ] && [ -e "$out/rtl.diff" ]; then
   rm -rf "$out/head"
   mkdir -p "$out/head"
   git -C "$root" archive "$head" rtl | tar -x -C "$out/head"
-  (cd "$out/head" && gatesyn ref --top "$unit" "${macros[@]}" "${box_flags[@]}" -D WME_ASAP7_MACROS \
+  (cd "$out/head" && gatesyn ref --top "$unit" "${macro_libs[@]}" "${box_flags[@]}" -D WME_ASAP7_MACROS \
     -o "$out/head/ref.v" -f rtl/wme.f) > "$out/head/ref.log" 2>&1 || true
   if cmp -s "$out/in/ref.v" "$out/head/ref.v"; then
     described="$described, the unit itself as in that commit"
@@ -154,26 +146,7 @@ fi
   fi
 } > "$out/source.txt"
 
-# Values that the RTL leaves open (reads past an end, x) may take any value in
-# the netlist. The pass line of the checker then names dont_care.
-golden_x=free
-if grep -qE '^(x|undriven|full_case|parallel_case|z) ' "$out/in/ref.findings"; then
-  golden_x=dont_care
-fi
-quoted=()
-for ((index = 1; index < ${#libs[@]}; index += 2)); do
-  quoted+=("'${libs[index]}'")
-done
-liberty="[$(IFS=,; echo "${quoted[*]}" | sed 's/,/, /g')]"
-
-verdict_of() {
-  case $1 in
-    0) echo "proved" ;;
-    1) echo "failed: not equivalent" ;;
-    2) echo "failed: no answer" ;;
-    *) echo "failed: the checker could not run (exit $1)" ;;
-  esac
-}
+golden_x=$(golden_x_of "$out/in/ref.findings")
 
 # Runs one job in the output folder and sets rc and seconds
 run_job() {
@@ -199,7 +172,7 @@ if $two_step; then
     echo "  - ['in/net.v'$box_file]"
     echo "verilog_design1_top: '$unit'"
     echo "verilog_design2_top: '$unit'"
-    echo "liberty_files: $liberty"
+    echo "liberty_files: $(liberty_list)"
     echo "mode: strict"
     echo "clock: ['clk_i']"
     echo "budget_wall_s: $budget"
@@ -218,35 +191,7 @@ if $two_step; then
   steps="$steps; synthesized netlist against the RTL: "
 fi
 
-# One clock in every unit, and an asynchronous reset where the module has one (the
-# views of fme hold data registers only)
-reset_line=
-if grep -qE "^\s*input\b[^;]*\brst_ni\b" "$out/in/ref.v"; then
-  reset_line="reset: {rst_ni: 0}"
-fi
-{
-  echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['$rtl_candidate', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$unit'"
-  echo "verilog_design2_top: '$unit'"
-  echo "liberty_files: $liberty"
-  echo "mode: replace"
-  echo "golden_x: $golden_x"
-  echo "coarse_cells: true"
-  echo "clock: ['clk_i']"
-  if [ -n "$reset_line" ]; then
-    echo "$reset_line"
-    echo "reset_cycles: 2"
-  fi
-  echo "hints: ['in/st']"
-  echo "budget_wall_s: $budget"
-  echo "budget_rss_gb: $memory"
-  echo "max_size: $max_size"
-  echo "threads: $threads"
-  echo "report_json: 'report.json'"
-  echo "log_file: 'eqcheck.log'"
-} > "$out/job.yaml"
+rtl_job "$out" "$unit" "$rtl_candidate" "$golden_x" "$budget" "$memory" "$max_size" "$threads" > "$out/job.yaml"
 
 run_job job.yaml run.log
 echo "$piece: $steps$(verdict_of $rc) in $seconds s, golden_x $golden_x ($described; layout netlist $rebuilt)" |

@@ -1,26 +1,21 @@
 #!/usr/bin/env bash
 # Synthesis at the slow ASAP7 corner with the register-file and RAM macros.
 # Usage: synth.sh TOP FILELIST SDC OUTDIR [MODULE...]
-# Each MODULE named after OUTDIR stays a black box.
+# Each MODULE named after OUTDIR stays a black box. SYNTH_STAGES names a folder
+# for the inner stages that guide the equivalence checker.
 set -euo pipefail
 top=$1
 files=$2
 sdc=$3
 out=$4
-boxes=()
+source "$(dirname "$0")/asap7_common.sh"
+extra=()
 for module in "${@:5}"; do
-  boxes+=(--blackbox "$module")
+  extra+=(--blackbox "$module")
 done
-lib=$FLOW_HOME/platforms/asap7/lib/NLDM
+if [ -n "${SYNTH_STAGES:-}" ]; then
+  extra+=(--stages "$SYNTH_STAGES")
+fi
 mkdir -p "$out"
-libs=()
-for name in SIMPLE AO OA INVBUF; do
-  libs+=(--lib "$(ls $lib/asap7sc7p5t_${name}_RVT_SS_nldm_*.lib.gz)")
-done
-libs+=(--lib "$lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
-for macro in fakeregfile_128x64 fakeregfile_32x46 fakeram7_256x32; do
-  libs+=(--lib "$lib/$macro.lib")
-done
-gatesyn --top "$top" "${libs[@]}" --sdc "$sdc" --same-polarity \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --threads "${SYNTH_THREADS:-$(nproc)}" "${boxes[@]}" -D WME_ASAP7_MACROS -o "$out/$top.v" -f "$files" 2>&1 | tee "$out/synth.log"
+gatesyn --top "$top" "${libs[@]}" --sdc "$sdc" "${cell_rules[@]}" \
+  --threads "${SYNTH_THREADS:-$(nproc)}" "${extra[@]}" -D WME_ASAP7_MACROS -o "$out/$top.v" -f "$files" 2>&1 | tee "$out/synth.log"
