@@ -39,10 +39,6 @@ second attempts at these shapes, and the figures below are the best of them.
   the other window set ahead, but only about two of the 13 columns it needs arrive
   before the current stripe ends, because the current stripe's own reads already
   use the port.
-- ``mutant_m77``: the mutant of the absolute difference in wme_fme_sad is equal to
-  the original, so its unit test passes. It was proved equal through its synthesized
-  netlist (see the mutant notes), but the mutant run repeats only eqy proofs, and eqy
-  cannot read wme_fme_sad within the memory of the build machine.
 
 Targets and checks not met
 --------------------------

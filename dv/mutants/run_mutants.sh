@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
 # Applies each mutant of the table to a copy of the RTL and runs its test, or the
-# equivalence proof of an eqy row.
+# equivalence proof of a proved row.
 # Prints one line per mutant and the closing count; survivors not waived fail the run.
 # Under make -j the mutants take their slots from the calling make, alone JOBS run at once.
+# MUTANTS limits the run to the ids it lists.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${1:-$root/build/mutants}
 jobs=${JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-600}
+proof_limit=${PROOF_TIMEOUT:-2400}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 rm -rf "$out/verdicts"
@@ -36,6 +38,14 @@ run_mutant() {
       fi
       return
       ;;
+    equiv:*)
+      if prove_synthesized "$id" "${test#equiv:}" "$work" >"$work/run.log" 2>&1; then
+        echo "EQUIVALENT $id (${test#equiv:})"
+      else
+        echo "UNPROVED $id (${test#equiv:}, see $work/run.log)"
+      fi
+      return
+      ;;
   esac
   local spec
   spec=$(grep -E "^$test " "$root/dv/tests.list") || { echo "NOTEST $id $test"; return; }
@@ -54,6 +64,24 @@ run_mutant() {
   fi
 }
 
+# The mutant's module synthesized and proved equal to the original RTL by the
+# equivalence checker, with the module and boxes of its row in equivalence.tsv
+prove_synthesized() {
+  local id=$1 module=$2 work=$3 settings top sources boxes list
+  settings=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/equivalence.tsv")
+  [ -n "$settings" ] || { echo "no row for $id in equivalence.tsv"; return 1; }
+  IFS=$'\t' read -r _ top sources boxes _ <<<"$settings"
+  [ "$top" = "$module" ] || { echo "mutants.tsv names $module, equivalence.tsv $top"; return 1; }
+  [ "$boxes" = - ] && boxes=
+  list=rtl/wme.f
+  if [ "$sources" != - ]; then
+    list=$work/files.f
+    tr ' ' '\n' <<<"$sources" >"$list"
+  fi
+  # shellcheck disable=SC2086
+  timeout "$proof_limit" "$root/tools/mutant_equiv.sh" "$top" "$root" "$work" "$work/equiv" "$list" $boxes
+}
+
 # The row of the table with this id. Its fields are split at a byte that no field holds,
 # because an empty field between two tabs would vanish.
 run_row() {
@@ -63,11 +91,14 @@ run_row() {
     "$root/dv/mutants/mutants.tsv")
   run_mutant "$id" "$file" "$line" "$old" "$new" "$test" >"$out/verdicts/$id"
 }
-export -f run_mutant run_row
-export root out limit
+export -f run_mutant run_row prove_synthesized
+export root out limit proof_limit
 
 # One make rule per mutant
 ids=$(tail -n +2 "$root/dv/mutants/mutants.tsv" | cut -f1)
+if [ -n "${MUTANTS:-}" ]; then
+  ids=$(grep -xF -f <(tr ' ' '\n' <<<"$MUTANTS") <<<"$ids") || { echo "no mutant $MUTANTS in the table"; exit 1; }
+fi
 {
   echo "SHELL := /bin/bash"
   echo ".PHONY: all"
