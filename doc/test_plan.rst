@@ -844,17 +844,17 @@ with the same submodules as boxes on both sides:
 Piece                   Result       Checker time
 ======================  ===========  =========================================
 wme_fme_select          proved       14 s
-wme_fme_filter          proved       112 s (147 s on the first layout)
+wme_fme_filter          proved       121 s (112 s and 147 s before)
 wme_fme_views_level1    proved       109 s (116 s before the sample registers)
 wme_fme_views_levels23  proved       154 s (141 s before the sample registers)
-wme_fme_top             proved       387 s
+wme_fme_top             proved       401 s (387 s before)
 wme_fme_sad_top         proved       30 s and 141 s in two steps (59 s and 206 s
                                      before the sample registers)
 ======================  ===========  =========================================
 
 The views and sad's piece were laid out and proved again on 6665be1, in which each
-registers its own lane samples. Filter, select and fme's top are unchanged since
-their proofs on the RTL of release 1.2.
+registers its own lane samples, and filter, select and fme's top on fb488d1, whose
+fme RTL is the same. The table gives these runs.
 
 sad's piece is proved through its synthesized netlist, as wme_fme was: the routed
 netlist against the synthesized one register by register, then the synthesized one
