@@ -43,6 +43,14 @@ second attempts at these shapes, and the figures below are the best of them.
 Targets and checks not met
 --------------------------
 
+- ``.ci/run`` does not yet leave room for a machine twice as slow on 2 cores. On this
+  machine it took 75 minutes on 2 cores on fb488d1 (test plan, CI run time),
+  against the 50 minutes that would keep a machine of half the speed per core inside
+  the 120-minute limit. On another machine the simulator kept two threads busy in a
+  single test although each run asks for one, which doubled the CPU time of the test
+  target there. Where that second thread's time goes, and how much grouping the
+  compiles of a testbench by test would save, has been measured only on samples of
+  the suite, and no change to the runner has been made yet.
 - Up to four references per list (release 1.3) is specified in the interface
   document (More references per list) but not built. The RTL of this release ignores
   descriptor words 29 and 30, reads no search table and writes no table sums, so a

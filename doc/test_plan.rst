@@ -747,6 +747,16 @@ spare, and on 8 cores in 20 minutes 42 seconds with 9,808 CPU seconds. Its build
 (sampled every 20 s). The test target took 5,668 CPU seconds, and the coverage target
 ran its 42 tests and six builds, the last build done after 28 minutes.
 
+On commit fb488d1, with fme's lane samples registered and mutant m77 proved by the
+equivalence checker on every run, ``.ci/run`` passed every target on 2 cores in 74
+minutes 59 seconds, on cores of their own while layout and equivalence runs used four
+others. The test target counted 5,849 CPU seconds in its tests, the coverage target's
+last Verilator build ended after 1,682 s and its runs after 2,121 s, and the proof of
+m77 took 412 CPU seconds and 5.5 GB in a run of its own. On 6 cores, beside other
+work, aaab96a (the same RTL without m77's row) passed in 25 minutes 38 seconds with
+5,964 CPU seconds in the tests. The 2-core time stays above the 50 minutes that
+would leave room for a machine twice as slow per core, which the known issues list.
+
 The 960x540 performance runs (``perf_small``, ``perf_agg_small``, ``perf_small10``)
 stop after 188 rows, because their cycles per search are the same in every stripe.
 Run in full (540 rows) on the same commit, with the top-rung runs of the same ``make

@@ -12,13 +12,16 @@ memory; all picture, record and ring traffic goes through one AXI4 128-bit maste
 
 This is release 1.2, which adds 10-bit input to the features of release 1.1. Every
 test of the suite passes apart from the occupancy shapes listed in the known issues.
-Every unit was laid out again. wme_swm now meets the 480 MHz clock at both corners,
-with ime's window read request timed as a register output. wme_fme is laid out as six
-pieces, each below 20 GB of router memory, and all six are proved against their RTL;
-five meet the clock and the piece holding sad misses it by 12.9 ps at the slow corner
-at its best of three attempts. `.ci/run` passes in 71 minutes on 2 cores and in
-21 on 8 (see
-[Layout and netlists](#layout-and-netlists) and the known issues).
+Every unit was laid out again and meets the 480 MHz clock at both corners. wme_swm
+met it once ime's window read request was timed as a register output. wme_fme is
+laid out as six pieces, each below 10 GB of router memory, and met it once its lane
+samples were registered in sad and in each view, with no cycle added to a search.
+All units and all six pieces of fme are proved against their RTL. `.ci/run` passes
+on 6 cores in 26 minutes and on 2 cores in 75, longer than the 50 minutes that would
+leave room for a machine twice as slow (see
+[Layout and netlists](#layout-and-netlists) and the known issues). Support for up to
+four references per list is specified in the interface document and modelled in the
+testbench's reference model, but not built.
 
 ```
             +---------------------------------------------------------------+
@@ -159,22 +162,23 @@ the top rungs read about a quarter more, which still fits the read port on the
 paired Level C+ workload but leaves Level C and unpaired top-rung jobs port bound.
 
 `make coverage` measures 99.0% of the RTL's lines (1,225 of 1,237) and 98.1% of its
-branches (1,287 of 1,312), and every one of the test plan's 159 functional cover points
+branches (1,291 of 1,316), and every one of the test plan's 159 functional cover points
 is hit. It runs the 42 tests that reach every point that the whole list reaches; the
 other 172 run in the simulator in `make test` only (see the test plan).
 `make formal` proves the read engine's burst tracking and the bounded
 wait of each read client by k-induction at depth 4, proves that agg writes exactly
 one record per closed area and search by k-induction at depth 2 (pictures of up to 5
 by 5 blocks), and checks the window memory's slot reuse for 20 cycles (cover at
-depth 14). Of the 60 mutants of `dv/mutants`, 55 are killed by their tests, three are
-proved equivalent by eqy on every run and two are waived. These figures are from
-`.ci/run` on fresh clones of commit 7c275df with an empty HOME, which passed every
-target (226 tests passed and none failed, with the 7 known occupancy shapes reported):
-in 71 minutes 32 seconds on 2 cores (`taskset -c`, where `nproc` gives 2) and in
-20 minutes 42 seconds on 8 cores, all targets at once (`make -j`). The commits
-after it change documents, the equivalence script and `select_tests.py`, none of
-which `.ci/run` runs. The CI time per target, and what was cut to reach
-it, is in the test plan.
+depth 14). Of the 61 mutants of `dv/mutants`, 55 are killed by their tests, three are
+proved equivalent by eqy and one (m77, in sad) by the equivalence checker on every
+run, and two are waived. These figures are from `.ci/run` on a fresh clone of
+commit fb488d1 with an empty HOME on 2 cores (`taskset -c`, where `nproc` gives 2),
+which passed every target (226 tests passed and none failed, with the 7 known
+occupancy shapes reported) in 74 minutes 59 seconds, with 5,849 CPU seconds in the
+test target, while layout and equivalence runs used four other cores. On 6 cores a
+fresh clone of aaab96a, one commit before m77's proof, passed every target in 25
+minutes 38 seconds beside other work. The commits after fb488d1 change documents only.
+The CI time per target is in the test plan, and the 2-core time is a known issue.
 
 ## Layout and netlists
 
