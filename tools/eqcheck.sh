@@ -89,12 +89,11 @@ else
   described="commit $(git -C "$root" rev-parse "$commit")"
 fi
 
-# Synthesis again with the flags of synth.sh, for the inner stages that guide
-# the checker. The netlist that layout started from (SYNTH_NETLIST) should come
-# out byte for byte the same, which shows it was built from this RTL.
-(cd "$out/src" && WME_UNIT=$piece gatesyn --top "$unit" "${libs[@]}" --sdc "$sdc" "${cell_rules[@]}" \
-  --threads "$threads" "${box_flags[@]}" -D WME_ASAP7_MACROS --stages "$out/in/st" \
-  -o "$out/synth/$unit.v" -f rtl/wme.f) > "$out/synth/synth.log" 2>&1 || {
+# Synthesis again through synth.sh, for the inner stages that guide the checker.
+# The netlist that layout started from (SYNTH_NETLIST) should come out byte for
+# byte the same, which shows it was built from this RTL.
+(cd "$out/src" && WME_UNIT=$piece SYNTH_THREADS=$threads SYNTH_STAGES=$out/in/st \
+  "$root/tools/synth.sh" "$unit" rtl/wme.f "$sdc" "$out/synth" "${boxes[@]}") > /dev/null 2>&1 || {
   echo "eqcheck.sh: synthesis of $unit for the stages failed, see $out/synth/synth.log" >&2
   exit 5
 }
