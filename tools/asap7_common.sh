@@ -59,6 +59,23 @@ rtl_job() {
   echo "log_file: 'eqcheck.log'"
 }
 
+# Reference of TOP from the RTL tree in SOURCE into FOLDER/in/ref.v, with the macros
+# and the given box flags as boxes. Exits 4 when there is none or it was stopped.
+# Usage: write_reference SCRIPT SOURCE FOLDER TOP FILELIST [BOX_FLAGS...]
+write_reference() {
+  local script=$1 source=$2 folder=$3 top=$4 filelist=$5
+  shift 5
+  (cd "$source" && gatesyn ref --top "$top" "${macro_libs[@]}" "$@" -D WME_ASAP7_MACROS \
+    --findings "$folder/in/ref.findings" -o "$folder/in/ref.v" -f "$filelist") > "$folder/ref.log" 2>&1 || {
+    echo "$script: no reference for $top, see $folder/ref.log" >&2
+    exit 4
+  }
+  if grep -q '^stop' "$folder/in/ref.findings"; then
+    echo "$script: the reference of $top was stopped, see $folder/in/ref.findings" >&2
+    exit 4
+  fi
+}
+
 verdict_of() {
   case $1 in
     0) echo "proved" ;;

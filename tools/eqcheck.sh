@@ -107,15 +107,7 @@ if [ -n "$synth_netlist" ]; then
 fi
 
 # Reference with the macros as boxes
-(cd "$out/src" && gatesyn ref --top "$unit" "${macro_libs[@]}" "${box_flags[@]}" -D WME_ASAP7_MACROS \
-  --findings "$out/in/ref.findings" -o "$out/in/ref.v" -f rtl/wme.f) > "$out/ref.log" 2>&1 || {
-  echo "eqcheck.sh: no reference for $unit, see $out/ref.log" >&2
-  exit 4
-}
-if grep -q '^stop' "$out/in/ref.findings"; then
-  echo "eqcheck.sh: the reference of $unit was stopped, see $out/in/ref.findings" >&2
-  exit 4
-fi
+write_reference eqcheck.sh "$out/src" "$out" "$unit" rtl/wme.f "${box_flags[@]}"
 
 # Uncommitted edits elsewhere in rtl/ leave a unit as committed when its
 # reference comes out the same from HEAD.

@@ -47,15 +47,7 @@ cp "$out/synth/$top.v" "$out/in/net.v"
 echo "synthesis of the mutant: $(($(date +%s) - start)) s"
 
 # Reference of the original RTL
-(cd "$original" && gatesyn ref --top "$top" "${macro_libs[@]}" "${box_flags[@]}" -D WME_ASAP7_MACROS \
-  --findings "$out/in/ref.findings" -o "$out/in/ref.v" -f "$filelist") > "$out/ref.log" 2>&1 || {
-  echo "mutant_equiv.sh: no reference for $top, see $out/ref.log" >&2
-  exit 4
-}
-if grep -q '^stop' "$out/in/ref.findings"; then
-  echo "mutant_equiv.sh: the reference of $top was stopped, see $out/in/ref.findings" >&2
-  exit 4
-fi
+write_reference mutant_equiv.sh "$original" "$out" "$top" "$filelist" "${box_flags[@]}"
 
 golden_x=$(golden_x_of "$out/in/ref.findings")
 rtl_job "$out" "$top" in/net.v "$golden_x" "$budget" "$memory" "$max_size" "$threads" > "$out/job.yaml"
