@@ -21,6 +21,13 @@ package wme_pkg;
   localparam int unsigned JobSlots = 4;
   localparam int unsigned NumWindows = 4;
 
+  // Further references: search k = 4 * index + s of a job, up to eight of them in one pass
+  localparam int unsigned NumRefIndexes = 4;
+  localparam int unsigned NumJobSearches = NumSearches * NumRefIndexes;
+  localparam int unsigned PassSearches = 8;
+  localparam int unsigned MaxPasses = 8;
+  localparam int unsigned TableEntries = 12;
+
   // Widths
   localparam int unsigned SampleWidth = 10;
   localparam int unsigned MsbWidth = 8;
@@ -105,6 +112,11 @@ package wme_pkg;
   typedef logic [1:0] slot_t;
   typedef logic [1:0] search_id_t;
   typedef logic [1:0] window_id_t;
+  typedef logic [1:0] ref_index_t;
+  typedef logic [3:0] job_search_t;
+  typedef logic [2:0] member_t;
+  typedef logic [2:0] pass_id_t;
+  typedef logic [3:0] table_entry_t;
   typedef logic [SeqWidth-1:0] seq_t;
   typedef logic [StripeNumberWidth-1:0] stripe_number_t;
   typedef logic [BlockCoordWidth-1:0] block_coord_t;
@@ -190,12 +202,42 @@ package wme_pkg;
     ReasonDistance = 8'd11,
     ReasonProducer = 8'd12,
     ReasonAggregateLevel = 8'd13,
-    ReasonAggregateRegion = 8'd14
+    ReasonAggregateRegion = 8'd14,
+    ReasonFurtherRefs = 8'd15
   } reason_e;
+
+  // Fields of one search that differ between references. Index 0 comes from the
+  // descriptor, indices 1 to 3 from the search table.
+  typedef struct packed {
+    line_addr_t ref_addr;
+    line_addr_t record_addr;
+    line_addr_t spatial_addr;
+    line_addr_t temporal_addr;
+    logic [7:0] spatial_producer;
+    logic [7:0] temporal_producer;
+    logic [5:0] dist_cur;
+    logic [5:0] dist_src;
+  } search_param_t;
+
+  // Source fields of one search, for the predictor reads of a stripe
+  typedef struct packed {
+    line_addr_t spatial_addr;
+    line_addr_t temporal_addr;
+    logic [5:0] dist_cur;
+    logic [5:0] dist_src;
+  } search_source_t;
+
+  // Pass plan of a job, made at fetch: the searches k of each pass
+  typedef struct packed {
+    pass_id_t last_pass;
+    logic [MaxPasses-1:0][NumJobSearches-1:0] mask;
+  } pass_plan_t;
 
   // Decoded descriptor
   typedef struct packed {
     logic [31:0] cookie;
+    line_addr_t table_addr;
+    logic [NumSearches-1:0][1:0] more_refs;
     line_addr_t [NumSearches-1:0] temporal_addr;
     line_addr_t [NumSearches-1:0] spatial_addr;
     line_addr_t [NumSearches-1:0] record_addr;
@@ -243,8 +285,12 @@ package wme_pkg;
     logic done;
     logic failed;
     ring_index_t ring_index;
-    ring_index_t [NumSearches-1:0] spatial_source_index;
-    ring_index_t [NumSearches-1:0] temporal_source_index;
+    ring_index_t [NumJobSearches-1:0] spatial_source_index;
+    ring_index_t [NumJobSearches-1:0] temporal_source_index;
+    logic [NumJobSearches-1:0] present;
+    logic [NumJobSearches-1:0] spatial_needed;
+    logic [NumJobSearches-1:0] temporal_needed;
+    pass_plan_t plan;
     job_t job;
   } job_entry_t;
 
@@ -287,6 +333,9 @@ package wme_pkg;
     slot_t slot;
     logic picture;
     logic [NumSearches-1:0] search_mask;
+    logic [PassSearches-1:0] member_valid;
+    job_search_t [PassSearches-1:0] member_search;
+    search_source_t [PassSearches-1:0] member_source;
     block_coord_t row0;
     logic two_rows;
     logic first;
@@ -298,6 +347,8 @@ package wme_pkg;
     slot_t slot;
     logic [NumSearches-1:0] search_mask;
     mv_t [NumSearches-1:0] center;
+    logic [PassSearches-1:0] member_valid;
+    mv_t [PassSearches-1:0] member_center;
   } stripe_center_t;
 
   // Window fill command of one stripe, sched to swm
@@ -330,6 +381,12 @@ package wme_pkg;
   typedef struct packed {
     slot_t slot;
     search_id_t search;
+    ref_index_t index;
+    member_t member;
+    pass_id_t pass;
+    logic pass_last;
+    logic bi_hold;
+    line_addr_t record_addr;
     block_coord_t bx;
     block_coord_t by;
     window_id_t window;
@@ -382,6 +439,9 @@ package wme_pkg;
   typedef struct packed {
     slot_t slot;
     search_id_t search;
+    ref_index_t index;
+    pass_id_t pass;
+    logic pass_last;
     addr_t addr;
     logic [RecordBits-1:0] data;
     cost_t cost16;
@@ -397,9 +457,12 @@ package wme_pkg;
   typedef struct packed {
     slot_t slot;
     search_id_t search;
+    member_t member;
+    line_addr_t record_addr;
     block_coord_t bx;
     block_coord_t by;
     logic job_last;
+    logic pass_last;
     mv_t cost_pred;
     mv_t region;
     logic [6:0] refine_x;
@@ -514,6 +577,21 @@ package wme_pkg;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [1:0] RespDecErr = 2'b11;
+
+  // Table entry of search (s, index), index 1 to 3: entries go by index, then s
+  function automatic table_entry_t table_entry(logic [NumSearches-1:0][1:0] more_refs,
+                                               search_id_t s, ref_index_t index);
+    table_entry_t entry;
+    entry = '0;
+    for (int i = 1; i < NumRefIndexes; i++) begin
+      for (int t = 0; t < NumSearches; t++) begin
+        if ((i < int'(index) || (i == int'(index) && t < int'(s))) && int'(more_refs[t]) >= i) begin
+          entry = entry + 1'b1;
+        end
+      end
+    end
+    return entry;
+  endfunction
 
   // Ordering key of a candidate: cost, then |vx| + |vy|, then vy, then vx.
   // The signs are flipped so that one unsigned compare orders the key.

@@ -31,6 +31,12 @@ module wme_top #(
   block_coord_t [JobSlots-1:0] watermark;
   logic abort;
 
+  // Search parameters of a pass
+  logic param_req_valid;
+  slot_t param_req_slot;
+  job_search_t param_req_search;
+  search_param_t param;
+
   // Job start
   logic job_start_valid;
   slot_t job_start_slot;
@@ -178,6 +184,10 @@ module wme_top #(
       .write_beat_i(write_beat),
       .array_busy_i(array_busy),
       .stripe_active_i(stripe_active),
+      .param_req_valid_i(param_req_valid),
+      .param_req_slot_i(param_req_slot),
+      .param_req_search_i(param_req_search),
+      .param_o(param),
       .abort_o(abort),
       .units_idle_i(units_idle)
   );
@@ -189,6 +199,10 @@ module wme_top #(
       .rst_ni(rst_ni),
       .job_table_i(job_table),
       .watermark_i(watermark),
+      .param_req_valid_o(param_req_valid),
+      .param_req_slot_o(param_req_slot),
+      .param_req_search_o(param_req_search),
+      .param_i(param),
       .job_start_valid_o(job_start_valid),
       .job_start_slot_o(job_start_slot),
       .job_start_stalled_o(job_start_stalled),
@@ -404,6 +418,7 @@ module wme_top #(
   ) u_wdma (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .job_table_i(job_table),
       .record_valid_i(record_valid),
       .record_ready_o(record_ready),
       .record_i(record),

@@ -251,6 +251,9 @@ module wme_bip #(
       data[FracBit] = stage2_info_q.frac_enable;
 
       record_q.slot <= stage2_info_q.slot;
+      record_q.index <= '0;
+      record_q.pass <= '0;
+      record_q.pass_last <= stage2_info_q.last;
       record_q.search <= stage2_info_q.search;
       record_q.addr <= stage2_addr_q;
       record_q.data <= data;

@@ -54,6 +54,12 @@ module wme_ctl #(
     input logic                           array_busy_i,
     input logic                           stripe_active_i,
 
+    // Search parameters of a pass, one cycle after the request
+    input  logic                   param_req_valid_i,
+    input  wme_pkg::slot_t         param_req_slot_i,
+    input  wme_pkg::job_search_t   param_req_search_i,
+    output wme_pkg::search_param_t param_o,
+
     // Abort
     output logic abort_o,
     input  logic units_idle_i
@@ -711,8 +717,31 @@ module wme_ctl #(
         job_table_o[slot].temporal_source_index[search] =
             RingIndexWidth'(producer_index_q[slot][NumSearches+search]);
       end
+      job_table_o[slot].present = '0;
+      job_table_o[slot].spatial_needed = '0;
+      job_table_o[slot].temporal_needed = '0;
+      job_table_o[slot].plan = '0;
       job_table_o[slot].job = job_q[slot];
       job_aggregate_o[slot] = state_q[slot] == SlotValid && aggregate_q[slot];
+    end
+  end
+
+  // Search parameters, index 0 only until the table is fetched
+  always_ff @(posedge clk_i) begin
+    if (param_req_valid_i) begin
+      param_o <= '0;
+      if (param_req_search_i[3:2] == 2'd0) begin
+        param_o.ref_addr <= job_q[param_req_slot_i].ref_addr[param_req_search_i[1:0]];
+        param_o.record_addr <= job_q[param_req_slot_i].record_addr[param_req_search_i[1:0]];
+        param_o.spatial_addr <= job_q[param_req_slot_i].spatial_addr[param_req_search_i[1:0]];
+        param_o.temporal_addr <= job_q[param_req_slot_i].temporal_addr[param_req_search_i[1:0]];
+        param_o.spatial_producer <=
+            job_q[param_req_slot_i].spatial_producer[param_req_search_i[1:0]];
+        param_o.temporal_producer <=
+            job_q[param_req_slot_i].temporal_producer[param_req_search_i[1:0]];
+        param_o.dist_cur <= job_q[param_req_slot_i].dist_cur[param_req_search_i[1:0]];
+        param_o.dist_src <= job_q[param_req_slot_i].dist_src[param_req_search_i[1:0]];
+      end
     end
   end
 

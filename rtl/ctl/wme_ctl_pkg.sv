@@ -115,6 +115,8 @@ package wme_ctl_pkg;
       5'd17, 5'd18, 5'd19, 5'd20: result.record_addr[word_index-5'd17] = word;
       5'd21, 5'd22, 5'd23, 5'd24: result.spatial_addr[word_index-5'd21] = word;
       5'd25, 5'd26, 5'd27, 5'd28: result.temporal_addr[word_index-5'd25] = word;
+      5'd29: result.table_addr = word;
+      5'd30: result.more_refs = word[7:0];
       5'd31: result.cookie = word;
       default: ;
     endcase

@@ -523,6 +523,8 @@ module wme_mvp #(
   assign stripe_center_o.slot = stripe_q.slot;
   assign stripe_center_o.search_mask = stripe_q.search_mask;
   assign stripe_center_o.center = centers;
+  assign stripe_center_o.member_valid = '0;
+  assign stripe_center_o.member_center = '0;
 
   // Buffer states
   always_ff @(posedge clk_i or negedge rst_ni) begin

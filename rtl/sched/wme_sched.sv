@@ -18,6 +18,12 @@ module wme_sched #(
     input wme_pkg::job_entry_t   [wme_pkg::JobSlots-1:0] job_table_i,
     input wme_pkg::block_coord_t [wme_pkg::JobSlots-1:0] watermark_i,
 
+    // Search parameters of a pass, from ctl one cycle after the request
+    output logic                   param_req_valid_o,
+    output wme_pkg::slot_t         param_req_slot_o,
+    output wme_pkg::job_search_t   param_req_search_o,
+    input  wme_pkg::search_param_t param_i,
+
     // Job start, to ctl and wdma
     output logic           job_start_valid_o,
     output wme_pkg::slot_t job_start_slot_o,
@@ -121,6 +127,10 @@ module wme_sched #(
       .start_slot_o(job_start_slot_o),
       .stalled_o(job_start_stalled_o)
   );
+
+  assign param_req_valid_o = 1'b0;
+  assign param_req_slot_o = '0;
+  assign param_req_search_o = '0;
 
   // Job context, derived the cycle after the entry is latched
   always_comb begin

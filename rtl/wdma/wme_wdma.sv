@@ -14,6 +14,9 @@ module wme_wdma #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
+    // Table addresses and further references of the jobs
+    input wme_pkg::job_entry_t [wme_pkg::JobSlots-1:0] job_table_i,
+
     // Block records from bip
     input  logic             record_valid_i,
     output logic             record_ready_o,
