@@ -5,4 +5,5 @@ rtl/ctl/wme_ctl_validate.sv
 rtl/ctl/wme_ctl_completion.sv
 rtl/ctl/wme_ctl_history.sv
 rtl/ctl/wme_ctl_fetch.sv
+rtl/ctl/wme_ctl_search.sv
 rtl/ctl/wme_ctl.sv

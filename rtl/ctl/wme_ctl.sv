@@ -130,6 +130,7 @@ module wme_ctl #(
   logic [NumProducers-1:0] producer_earlier_q[JobSlots];
   distance_t [NumProducers-1:0] producer_distance_q[JobSlots];
   ring_pos_t [NumProducers-1:0] producer_index_q[JobSlots];
+  pass_plan_t plan_q[JobSlots];
   logic [NumSearches-1:0][31:0] cost_sum_q[JobSlots];
   logic [1:0][31:0] bi_sum_q[JobSlots];
   logic slot_failed[JobSlots];
@@ -150,10 +151,37 @@ module wme_ctl #(
   logic [JobSlots-1:0] slot_fetching;
   logic fetch_busy;
   slot_t beat_slot;
+  logic [2:0] beat_part;
   logic beat_half;
   logic beat_store;
+  logic table_store;
   logic desc_error;
+  logic desc_error_table;
   logic desc_fault;
+  logic [JobSlots-1:0] slot_loaded;
+  logic [JobSlots-1:0] slot_hold;
+  slot_t fetch_slot;
+  logic fault_table_q;
+  logic [2:0] fault_burst_q;
+  slot_t fault_slot_q;
+
+  // Parameter RAM: the addresses of each table search, and its producers and distances
+  localparam int unsigned ParamDepth = JobSlots * NumJobSearches;
+  localparam int unsigned ParamAddrWidth = $clog2(ParamDepth);
+  localparam int unsigned AddressBits = 4 * 32;
+  localparam int unsigned LinkBits = $bits(search_param_t) - AddressBits;
+
+  logic table_write;
+  logic table_write_links;
+  logic [ParamAddrWidth-1:0] table_write_addr;
+  table_entry_t table_write_entry;
+  logic param_read;
+  logic [ParamAddrWidth-1:0] param_read_addr;
+  logic [AddressBits-1:0] param_addresses;
+  logic [LinkBits-1:0] param_links;
+  search_param_t param_ram;
+  search_param_t param_desc_q;
+  logic param_from_table_q;
 
   // Checks
   check_state_e check_state_q;
@@ -174,6 +202,28 @@ module wme_ctl #(
   run_t check_run;
   job_t check_job;
   logic [NumProducers-1:0] named_match[JobSlots];
+  logic check_further;
+  logic validate_done;
+  logic validate_done_q;
+  logic search_start;
+  logic search_done;
+  logic search_read_valid;
+  logic search_read_ready;
+  job_search_t search_read_search;
+  rule_set_t search_fail;
+  rule_set_t table_fail;
+  logic [NumTableProducers-1:0] table_used;
+  logic [NumTableProducers-1:0] table_bad;
+  logic [NumTableProducers-1:0] table_earlier;
+  distance_t [NumTableProducers-1:0] table_distance;
+  ring_pos_t [NumTableProducers-1:0] table_index;
+  logic [NumDescProducers-1:0] desc_used;
+  logic [NumDescProducers-1:0] desc_bad;
+  logic [NumDescProducers-1:0] desc_earlier;
+  distance_t [NumDescProducers-1:0] desc_distance;
+  ring_pos_t [NumDescProducers-1:0] desc_index;
+  pass_plan_t search_plan;
+  pass_plan_t check_plan;
   logic named_ok[JobSlots];
 
   // Full table that cannot start
@@ -208,10 +258,6 @@ module wme_ctl #(
     return (RingSizeWidth'(index) + 1'b1 == size) ? '0 : index + 1'b1;
   endfunction
 
-  function automatic logic [NumSearches-1:0] present_searches(logic pair, logic [1:0] refs_a,
-                                                              logic [1:0] refs_b);
-    return {pair && refs_b > 2'd1, pair && refs_b > 2'd0, refs_a > 2'd1, refs_a > 2'd0};
-  endfunction
 
   // Registers
   wme_ctl_regs #(
@@ -271,7 +317,14 @@ module wme_ctl #(
     for (int slot = 0; slot < JobSlots; slot++) slot_fetching[slot] = state_q[slot] == SlotFetch;
   end
 
-  wme_ctl_fetch u_fetch (
+  always_comb begin
+    for (int slot = 0; slot < JobSlots; slot++) slot_loaded[slot] = half_done_q[slot] == 2'b11;
+  end
+
+  wme_ctl_fetch #(
+      .MaxWidth (Cfg.MaxWidth),
+      .MaxHeight(Cfg.MaxHeight)
+  ) u_fetch (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .abort_i(abort_q),
@@ -283,25 +336,36 @@ module wme_ctl #(
       .base_i(desc_base),
       .start_o(fetch_start),
       .fetching_i(slot_fetching),
+      .loaded_i(slot_loaded),
+      .current_slot_o(fetch_slot),
+      .current_job_i(job_q[fetch_slot]),
+      .hold_o(slot_hold),
       .desc_req_valid_o(desc_req_valid_o),
       .desc_req_ready_i(desc_req_ready_i),
       .desc_req_o(desc_req_o),
       .desc_beat_valid_i(desc_beat_valid_i),
       .desc_beat_i(desc_beat_i),
       .store_o(beat_store),
+      .table_store_o(table_store),
       .store_slot_o(beat_slot),
-      .store_half_o(beat_half),
+      .store_part_o(beat_part),
       .error_o(desc_error),
+      .error_table_o(desc_error_table),
       .fault_o(desc_fault),
       .busy_o(fetch_busy)
   );
 
+  assign beat_half = beat_part[0];
+
   // Checks
   assign check_start = check_state_q == CheckIdle && state_q[check_slot_q] == SlotReady &&
       !abort_q && !clear_table;
-  assign check_write = check_state_q == CheckWait && check_done &&
-      state_q[check_slot_q] == SlotReady;
   assign check_job = job_q[check_slot_q];
+  assign check_further = further_refs(check_job);
+  assign validate_done = check_done || validate_done_q;
+  assign check_write = check_state_q == CheckWait && validate_done &&
+      (!check_further || search_done) && state_q[check_slot_q] == SlotReady;
+  assign search_start = check_start && check_further;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,8 +374,18 @@ module wme_ctl #(
       check_state_q <= CheckIdle;
     end else if (check_start) begin
       check_state_q <= CheckWait;
-    end else if (check_done) begin
+    end else if (check_write) begin
       check_state_q <= CheckIdle;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      validate_done_q <= 1'b0;
+    end else if (clear_table || check_start || check_write) begin
+      validate_done_q <= 1'b0;
+    end else if (check_done) begin
+      validate_done_q <= 1'b1;
     end
   end
 
@@ -328,15 +402,69 @@ module wme_ctl #(
       .aggregate_i(aggregate_q[check_slot_q]),
       .ring_index_i(ring_index_q[check_slot_q]),
       .desc_size_i(desc_size),
+      .table_fail_i(table_fail),
       .done_o(check_done),
       .field_reason_o(field_reason),
       .aggregate_reason_o(aggregate_reason),
-      .producer_used_o(check_used),
-      .producer_bad_o(check_bad),
-      .producer_earlier_o(check_earlier),
-      .producer_distance_o(check_distance),
-      .producer_index_o(check_index)
+      .producer_used_o(desc_used),
+      .producer_bad_o(desc_bad),
+      .producer_earlier_o(desc_earlier),
+      .producer_distance_o(desc_distance),
+      .producer_index_o(desc_index)
   );
+
+  // Table searches and pass plan of a job with further references
+  wme_ctl_search u_search (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(clear_table),
+      .start_i(search_start),
+      .job_i(check_job),
+      .aggregate_i(aggregate_q[check_slot_q]),
+      .ring_index_i(ring_index_q[check_slot_q]),
+      .desc_size_i(desc_size),
+      .read_valid_o(search_read_valid),
+      .read_ready_i(search_read_ready),
+      .read_search_o(search_read_search),
+      .read_data_i(param_ram),
+      .done_o(search_done),
+      .fail_o(search_fail),
+      .producer_used_o(table_used),
+      .producer_bad_o(table_bad),
+      .producer_earlier_o(table_earlier),
+      .producer_distance_o(table_distance),
+      .producer_index_o(table_index),
+      .plan_o(search_plan)
+  );
+
+  // A job without further references walks its searches in one pass, or picture A
+  // and then picture B with pairing clear
+  always_comb begin
+    logic [NumSearches-1:0] present;
+    logic split;
+    present = present_searches(check_job.pair, check_job.refs_a, check_job.refs_b);
+    split = check_job.pair && !check_job.pairing;
+    if (check_further) begin
+      table_fail = search_fail;
+      check_used = {table_used, desc_used};
+      check_bad = {table_bad, desc_bad};
+      check_earlier = {table_earlier, desc_earlier};
+      check_distance = {table_distance, desc_distance};
+      check_index = {table_index, desc_index};
+      check_plan = search_plan;
+    end else begin
+      table_fail = '0;
+      check_used = {{NumTableProducers{1'b0}}, desc_used};
+      check_bad = {{NumTableProducers{1'b0}}, desc_bad};
+      check_earlier = {{NumTableProducers{1'b0}}, desc_earlier};
+      check_distance = {table_distance, desc_distance};
+      check_index = {table_index, desc_index};
+      check_plan = '0;
+      check_plan.last_pass = pass_id_t'(split);
+      check_plan.mask[0] = NumJobSearches'(split ? {2'b00, present[1:0]} : present);
+      check_plan.mask[1] = NumJobSearches'(split ? {present[3:2], 2'b00} : 4'b0000);
+    end
+  end
 
   // Producer rules against the history and the later slots
   assign check_earlier_used = check_used & ~check_bad & check_earlier;
@@ -419,7 +547,9 @@ module wme_ctl #(
       // Beats
       if (beat_store && desc_beat_i.beat == LastBeat) half_done_q[beat_slot][beat_half] <= 1'b1;
       for (int slot = 0; slot < JobSlots; slot++) begin
-        if (state_q[slot] == SlotFetch && half_done_q[slot] == 2'b11) state_q[slot] <= SlotReady;
+        if (state_q[slot] == SlotFetch && slot_loaded[slot] && !slot_hold[slot]) begin
+          state_q[slot] <= SlotReady;
+        end
       end
 
       // Checked descriptor enters the table
@@ -512,6 +642,7 @@ module wme_ctl #(
       if (check_write) begin
         producer_distance_q[check_slot_q] <= check_distance;
         producer_index_q[check_slot_q] <= check_index;
+        plan_q[check_slot_q] <= check_plan;
         run_q[check_slot_q] <= check_run;
       end
       if (job_done_valid_i && state_q[job_done_i.slot] == SlotValid) begin
@@ -656,6 +787,9 @@ module wme_ctl #(
       fault_addr_q <= '0;
       fault_line_pending_q <= 1'b0;
       fault_line_offset_q <= '0;
+      fault_table_q <= 1'b0;
+      fault_burst_q <= '0;
+      fault_slot_q <= '0;
       desc_cons_q <= '0;
       cmpl_prod_q <= '0;
     end else begin
@@ -670,13 +804,21 @@ module wme_ctl #(
       // The descriptor address is formed in the cycle after the fault
       fault_line_pending_q <= 1'b0;
       if (fault_line_pending_q) begin
-        fault_addr_q <= AddrWidth'(desc_base + DescLineWidth'(fault_line_offset_q)) << 6;
+        if (fault_table_q) begin
+          fault_addr_q <= AddrWidth'(DescLineWidth'(job_q[fault_slot_q].table_addr) +
+                                     DescLineWidth'(fault_burst_q)) << 6;
+        end else begin
+          fault_addr_q <= AddrWidth'(desc_base + DescLineWidth'(fault_line_offset_q)) << 6;
+        end
       end
       if (desc_fault) begin
         halted_q <= 1'b1;
         fault_status_q <= {desc_beat_i.resp, 2'b01};
         fault_line_pending_q <= 1'b1;
         fault_line_offset_q <= {ring_index_q[beat_slot], beat_half};
+        fault_table_q <= desc_error_table;
+        fault_burst_q <= beat_part;
+        fault_slot_q <= beat_slot;
       end else if (cmpl_fault && !halted_q) begin
         halted_q <= 1'b1;
         fault_status_q <= {completion_done_resp_i, 2'b10};
@@ -711,39 +853,95 @@ module wme_ctl #(
       job_table_o[slot].done = state_q[slot] == SlotValid && done_q[slot];
       job_table_o[slot].failed = slot_failed[slot];
       job_table_o[slot].ring_index = RingIndexWidth'(ring_index_q[slot]);
-      for (int search = 0; search < NumSearches; search++) begin
+      for (int search = 0; search < NumJobSearches; search++) begin
         job_table_o[slot].spatial_source_index[search] =
-            RingIndexWidth'(producer_index_q[slot][search]);
+            RingIndexWidth'(producer_index_q[slot][spatial_producer(search)]);
         job_table_o[slot].temporal_source_index[search] =
-            RingIndexWidth'(producer_index_q[slot][NumSearches+search]);
+            RingIndexWidth'(producer_index_q[slot][temporal_producer(search)]);
+        job_table_o[slot].spatial_needed[search] =
+            producer_used_q[slot][spatial_producer(search)];
+        job_table_o[slot].temporal_needed[search] =
+            producer_used_q[slot][temporal_producer(search)];
       end
-      job_table_o[slot].present = '0;
-      job_table_o[slot].spatial_needed = '0;
-      job_table_o[slot].temporal_needed = '0;
-      job_table_o[slot].plan = '0;
+      job_table_o[slot].present = job_searches(job_q[slot]);
+      job_table_o[slot].plan = plan_q[slot];
       job_table_o[slot].job = job_q[slot];
       job_aggregate_o[slot] = state_q[slot] == SlotValid && aggregate_q[slot];
     end
   end
 
-  // Search parameters, index 0 only until the table is fetched
+  // Table beats: the even beat of an entry holds words 0 to 3, the odd one word 4
+  always_comb begin
+    table_write_entry = table_entry_t'({beat_part, desc_beat_i.beat[1]});
+    table_write = table_store && !desc_beat_i.error &&
+        table_write_entry < table_entry_count(job_q[beat_slot]);
+    table_write_links = desc_beat_i.beat[0];
+    table_write_addr = {beat_slot, entry_search(job_q[beat_slot].more_refs, table_write_entry)};
+  end
+
+  // The parameter port has the read side whenever it asks, and the checks wait
+  assign search_read_ready = !param_req_valid_i;
+  assign param_read = param_req_valid_i || search_read_valid;
+  assign param_read_addr = param_req_valid_i ? {param_req_slot_i, param_req_search_i} :
+      {check_slot_q, search_read_search};
+
+  wme_ram_1r1w #(
+      .Depth(ParamDepth),
+      .Width(AddressBits)
+  ) u_param_addresses (
+      .clk_i(clk_i),
+      .read_enable_i(param_read),
+      .read_addr_i(param_read_addr),
+      .read_data_o(param_addresses),
+      .write_enable_i(table_write && !table_write_links),
+      .write_addr_i(table_write_addr),
+      .write_data_i(desc_beat_i.data)
+  );
+
+  wme_ram_1r1w #(
+      .Depth(ParamDepth),
+      .Width(LinkBits)
+  ) u_param_links (
+      .clk_i(clk_i),
+      .read_enable_i(param_read),
+      .read_addr_i(param_read_addr),
+      .read_data_o(param_links),
+      .write_enable_i(table_write && table_write_links),
+      .write_addr_i(table_write_addr),
+      .write_data_i({
+        desc_beat_i.data[7:0], desc_beat_i.data[15:8], desc_beat_i.data[21:16],
+        desc_beat_i.data[29:24]
+      })
+  );
+
+  always_comb begin
+    param_ram.ref_addr = param_addresses[31:0];
+    param_ram.record_addr = param_addresses[63:32];
+    param_ram.spatial_addr = param_addresses[95:64];
+    param_ram.temporal_addr = param_addresses[127:96];
+    {param_ram.spatial_producer, param_ram.temporal_producer, param_ram.dist_cur,
+     param_ram.dist_src} = param_links;
+  end
+
+  // Search parameters: index 0 from the descriptor, the others from the RAM
   always_ff @(posedge clk_i) begin
     if (param_req_valid_i) begin
-      param_o <= '0;
-      if (param_req_search_i[3:2] == 2'd0) begin
-        param_o.ref_addr <= job_q[param_req_slot_i].ref_addr[param_req_search_i[1:0]];
-        param_o.record_addr <= job_q[param_req_slot_i].record_addr[param_req_search_i[1:0]];
-        param_o.spatial_addr <= job_q[param_req_slot_i].spatial_addr[param_req_search_i[1:0]];
-        param_o.temporal_addr <= job_q[param_req_slot_i].temporal_addr[param_req_search_i[1:0]];
-        param_o.spatial_producer <=
-            job_q[param_req_slot_i].spatial_producer[param_req_search_i[1:0]];
-        param_o.temporal_producer <=
-            job_q[param_req_slot_i].temporal_producer[param_req_search_i[1:0]];
-        param_o.dist_cur <= job_q[param_req_slot_i].dist_cur[param_req_search_i[1:0]];
-        param_o.dist_src <= job_q[param_req_slot_i].dist_src[param_req_search_i[1:0]];
-      end
+      param_from_table_q <= param_req_search_i[3:2] != 2'd0;
+      param_desc_q.ref_addr <= job_q[param_req_slot_i].ref_addr[param_req_search_i[1:0]];
+      param_desc_q.record_addr <= job_q[param_req_slot_i].record_addr[param_req_search_i[1:0]];
+      param_desc_q.spatial_addr <= job_q[param_req_slot_i].spatial_addr[param_req_search_i[1:0]];
+      param_desc_q.temporal_addr <=
+          job_q[param_req_slot_i].temporal_addr[param_req_search_i[1:0]];
+      param_desc_q.spatial_producer <=
+          job_q[param_req_slot_i].spatial_producer[param_req_search_i[1:0]];
+      param_desc_q.temporal_producer <=
+          job_q[param_req_slot_i].temporal_producer[param_req_search_i[1:0]];
+      param_desc_q.dist_cur <= job_q[param_req_slot_i].dist_cur[param_req_search_i[1:0]];
+      param_desc_q.dist_src <= job_q[param_req_slot_i].dist_src[param_req_search_i[1:0]];
     end
   end
+
+  assign param_o = param_from_table_q ? param_ram : param_desc_q;
 
 `ifndef SYNTHESIS
   // Start rule of the job order, written out in ring order from the oldest slot: the

@@ -1,9 +1,10 @@
 // Descriptor checks of wme_ctl. A started descriptor passes two register stages:
 // the first evaluates the field rules and classifies the producer offsets, the
-// second picks the first failing field rule and resolves every producer to a ring
-// index. The producer rules that need other descriptors are left to the caller,
-// which gets the fetch distance of each producer for that, and so are the
-// aggregation rules, which come after the producer rule.
+// second resolves every producer to a ring index. The first failing field rule is
+// picked together with the rules of the table searches, which the caller passes in.
+// The producer rules that need other descriptors are left to the caller, which gets
+// the fetch distance of each producer for that, and so are the aggregation rules,
+// which come after the producer rule.
 module wme_ctl_validate #(
     parameter int unsigned MaxWidth = 4096,
     parameter int unsigned MaxHeight = 2304,
@@ -18,21 +19,21 @@ module wme_ctl_validate #(
     input logic                    aggregate_i,
     input wme_ctl_pkg::ring_pos_t  ring_index_i,
     input wme_ctl_pkg::ring_size_t desc_size_i,
+    input wme_ctl_pkg::rule_set_t  table_fail_i,
 
     output logic done_o,
     output logic [7:0] field_reason_o,
     output logic [7:0] aggregate_reason_o,
-    output logic [wme_ctl_pkg::NumProducers-1:0] producer_used_o,
-    output logic [wme_ctl_pkg::NumProducers-1:0] producer_bad_o,
-    output logic [wme_ctl_pkg::NumProducers-1:0] producer_earlier_o,
-    output wme_ctl_pkg::distance_t [wme_ctl_pkg::NumProducers-1:0] producer_distance_o,
-    output wme_ctl_pkg::ring_pos_t [wme_ctl_pkg::NumProducers-1:0] producer_index_o
+    output logic [wme_ctl_pkg::NumDescProducers-1:0] producer_used_o,
+    output logic [wme_ctl_pkg::NumDescProducers-1:0] producer_bad_o,
+    output logic [wme_ctl_pkg::NumDescProducers-1:0] producer_earlier_o,
+    output wme_ctl_pkg::distance_t [wme_ctl_pkg::NumDescProducers-1:0] producer_distance_o,
+    output wme_ctl_pkg::ring_pos_t [wme_ctl_pkg::NumDescProducers-1:0] producer_index_o
 );
 
   import wme_pkg::*;
   import wme_ctl_pkg::*;
 
-  localparam int unsigned NumFieldRules = 11;
   localparam int unsigned RefineYValues = 32;
 
   typedef logic [6:0] refine_x_t;
@@ -58,49 +59,29 @@ module wme_ctl_validate #(
 
   // Stage two inputs
   logic                         stage2_valid_q;
-  logic      [ NumFieldRules:1] rule_fail_q;
+  rule_set_t                    rule_fail_q;
   logic                         level_fail_q;
   logic                         region_fail_q;
-  logic      [NumProducers-1:0] used_q;
-  logic      [NumProducers-1:0] bad_q;
-  logic      [NumProducers-1:0] earlier_q;
-  distance_t [NumProducers-1:0] distance_q;
+  logic      [NumDescProducers-1:0] used_q;
+  logic      [NumDescProducers-1:0] bad_q;
+  logic      [NumDescProducers-1:0] earlier_q;
+  distance_t [NumDescProducers-1:0] distance_q;
   ring_pos_t                    stage2_ring_index_q;
 
   // Stage one results
   logic      [ NumSearches-1:0] present;
   logic                         spatial_enabled;
   logic                         temporal_enabled;
-  logic      [ NumFieldRules:1] rule_fail;
+  rule_set_t                    rule_fail;
   logic                         level_fail;
   logic                         region_fail;
-  logic      [NumProducers-1:0] used;
-  logic      [NumProducers-1:0] bad;
-  logic      [NumProducers-1:0] earlier;
-  distance_t [NumProducers-1:0] distance;
-  logic      [            13:0] width_tiles;
+  logic      [NumDescProducers-1:0] used;
+  logic      [NumDescProducers-1:0] bad;
+  logic      [NumDescProducers-1:0] earlier;
+  distance_t [NumDescProducers-1:0] distance;
   logic      [             6:0] range_x_limit;
   logic      [             2:0] window_count;
   logic      [             1:0] taken;
-
-  // Residue of a value below 16 modulo a ring size of at least two. Sizes from 16 up
-  // leave the value alone; smaller ones take three conditional subtractions.
-  function automatic distance_t residue(distance_t value, ring_size_t size);
-    localparam int unsigned RestWidth = DistanceWidth + 2;
-    logic [RestWidth-1:0] rest;
-    logic [RestWidth-1:0] small_size;
-    if (size >= RingSizeWidth'(16)) return value;
-    small_size = RestWidth'(size[DistanceWidth-1:0]);
-    rest = RestWidth'(value);
-    if (rest >= small_size << 2) rest = rest - (small_size << 2);
-    if (rest >= small_size << 1) rest = rest - (small_size << 1);
-    if (rest >= small_size) rest = rest - small_size;
-    return rest[DistanceWidth-1:0];
-  endfunction
-
-  function automatic logic distance_bad(logic signed [5:0] value);
-    return value == 6'sd0 || value > 6'sd16 || value < -6'sd16;
-  endfunction
 
   always_comb begin
     present[0] = job_q.refs_a > 2'd0;
@@ -113,7 +94,6 @@ module wme_ctl_validate #(
 
   // Field rules
   always_comb begin
-    width_tiles = (14'(job_q.width) + 14'd15) >> 4;
     range_x_limit = job_q.merged ? 7'd96 : 7'd48;
 
     // Windows under the sharing rule: one per search of picture A, one per search
@@ -133,15 +113,12 @@ module wme_ctl_validate #(
       if (present[search] && !shared) window_count = window_count + 3'd1;
     end
 
-    rule_fail = '0;
-    rule_fail[ReasonSize] = job_q.width < 13'd16 || job_q.width > 13'(MaxWidth) ||
-        job_q.height < 12'd16 || job_q.height > 12'(MaxHeight);
-    rule_fail[ReasonStride] = 16'(width_tiles) > job_q.stride;
-    rule_fail[ReasonRefs] = !(job_q.refs_a inside {2'd1, 2'd2}) ||
-        (job_q.pair ? !(job_q.refs_b inside {2'd1, 2'd2}) : job_q.refs_b != 2'd0);
+    rule_fail = early_rules(job_q, MaxWidth, MaxHeight);
     rule_fail[ReasonRange] = job_q.range_y > 5'd24 || job_q.range_x > range_x_limit;
     rule_fail[ReasonRefine] = job_q.refine_x > job_q.range_x || job_q.refine_y > job_q.range_y;
-    rule_fail[ReasonMerged] = job_q.merged && job_q.pairing && job_q.pair && window_count > 3'd2;
+    // With further references the index groups are counted with the search table
+    rule_fail[ReasonMerged] = job_q.merged && job_q.pairing && job_q.pair && window_count > 3'd2 &&
+        !further_refs(job_q);
     rule_fail[ReasonGop] = job_q.gop_log2 > 3'd4 || job_q.gop_level > 4'(job_q.gop_log2);
     rule_fail[ReasonLayer] = job_q.layer == 2'd0 && spatial_enabled;
     rule_fail[ReasonScale] = spatial_enabled &&
@@ -170,24 +147,21 @@ module wme_ctl_validate #(
   assign level_fail  = aggregate_q && !job_q.level_cplus;
   assign region_fail = aggregate_q && job_q.refine_x > RefineXLimit[job_q.refine_y];
 
-  // Producer offsets: -15 to -1 and 1 to 3 name an entry, 0x80 names none
+  // Producer offsets
   always_comb begin
-    for (int producer = 0; producer < NumProducers; producer++) begin
-      logic [7:0] offset;
-      logic enabled;
-      logic in_range;
+    for (int producer = 0; producer < NumDescProducers; producer++) begin
+      producer_class_t class_of;
       int unsigned search;
       search = producer % NumSearches;
-      offset = (producer < NumSearches) ? job_q.spatial_producer[search] :
-          job_q.temporal_producer[search];
-      enabled = (producer < NumSearches) ? spatial_enabled : temporal_enabled;
-      used[producer] = present[search] && enabled && offset != ProducerNone;
-      earlier[producer] = offset[7];
-      in_range = (offset >= 8'hF1) || (offset >= 8'h01 && offset <= 8'h03);
-      distance[producer] =
-          residue(offset[7] ? DistanceWidth'(-offset) : offset[DistanceWidth-1:0], desc_size_i);
-      // An offset that wraps onto the entry itself can never be satisfied
-      bad[producer] = used[producer] && (!in_range || distance[producer] == '0);
+      class_of = classify_producer(
+          (producer < NumSearches) ? job_q.spatial_producer[search] :
+                                     job_q.temporal_producer[search],
+          present[search] && ((producer < NumSearches) ? spatial_enabled : temporal_enabled),
+          desc_size_i);
+      used[producer] = class_of.used;
+      earlier[producer] = class_of.earlier;
+      distance[producer] = class_of.distance;
+      bad[producer] = class_of.bad;
     end
   end
 
@@ -223,13 +197,8 @@ module wme_ctl_validate #(
     end
   end
 
-  // First failing field rule
-  always_comb begin
-    field_reason_o = ReasonNone;
-    for (int rule = NumFieldRules; rule >= 1; rule--) begin
-      if (rule_fail_q[rule]) field_reason_o = 8'(rule);
-    end
-  end
+  // First failing field rule, the table searches included
+  assign field_reason_o = first_rule(rule_fail_q | table_fail_i);
 
   always_comb begin
     if (level_fail_q) aggregate_reason_o = ReasonAggregateLevel;
@@ -237,27 +206,11 @@ module wme_ctl_validate #(
     else aggregate_reason_o = ReasonNone;
   end
 
-  // Producer ring indices. Both the plain sum and the sum corrected by the ring size
-  // are formed in parallel, and the sign of one of them picks the result.
+  // Producer ring indices
   always_comb begin
-    for (int producer = 0; producer < NumProducers; producer++) begin
-      ring_size_t plain;
-      ring_size_t corrected;
-      ring_size_t index;
-      ring_size_t distance_wide;
-      index = RingSizeWidth'(stage2_ring_index_q);
-      distance_wide = RingSizeWidth'(distance_q[producer]);
-      if (earlier_q[producer]) begin
-        plain = index - distance_wide;
-        corrected = index - distance_wide + desc_size_i;
-        producer_index_o[producer] = plain[RingPosWidth] ? corrected[RingPosWidth-1:0] :
-            plain[RingPosWidth-1:0];
-      end else begin
-        plain = index + distance_wide;
-        corrected = index + distance_wide - desc_size_i;
-        producer_index_o[producer] = corrected[RingPosWidth] ? plain[RingPosWidth-1:0] :
-            corrected[RingPosWidth-1:0];
-      end
+    for (int producer = 0; producer < NumDescProducers; producer++) begin
+      producer_index_o[producer] = producer_ring_index(
+          stage2_ring_index_q, earlier_q[producer], distance_q[producer], desc_size_i);
     end
   end
 
