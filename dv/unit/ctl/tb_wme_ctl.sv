@@ -353,6 +353,8 @@ module tb_wme_ctl;
     end
     job.cur_a_addr = d[11];
     job.cur_b_addr = d[12];
+    job.table_addr = d[29];
+    for (int s = 0; s < 4; s++) job.more_refs[s] = d[30][2*s+:2];
     job.cookie = d[31];
     return job;
   endfunction
@@ -382,7 +384,8 @@ module tb_wme_ctl;
       d[25+s] = 32'h0040_0000 + s * 32'h100;
     end
     d[29] = 32'hDEAD_BEEF;
-    d[30] = 32'hFFFF_FFFF;
+    // Reserved bits of word 30 are set and must be ignored
+    d[30] = 32'hFFFF_FF00;
     return d;
   endfunction
 
@@ -2169,6 +2172,9 @@ module tb_wme_ctl;
     requests = desc_bursts_accepted;
     submit(valid_desc(120, 0));
     submit(valid_desc(120, 0));
+    // The next descriptor is requested once the first one has returned
+    release_line[first_line[39:6]] = 1;
+    release_line[first_line[39:6]+1] = 1;
     ring_doorbell();
     guard = 0;
     while (desc_bursts_accepted < requests + 4 && guard < 1000) begin
@@ -2176,8 +2182,6 @@ module tb_wme_ctl;
       guard++;
     end
     check(desc_bursts_accepted == requests + 4, "both descriptors requested");
-    release_line[first_line[39:6]] = 1;
-    release_line[first_line[39:6]+1] = 1;
     guard = 0;
     do begin
       read_reg(RegStatus, value);
