@@ -7,7 +7,7 @@ module tb_wme_ctl;
   localparam int unsigned MaxRing = 64;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned NumCounters = 7;
-  localparam int unsigned NumReasons = 15;
+  localparam int unsigned NumReasons = 16;
 
   typedef logic [31:0][31:0] desc_t;
 
@@ -81,6 +81,10 @@ module tb_wme_ctl;
   logic stripe_active;
   logic abort;
   logic units_idle;
+  logic param_req_valid = 1'b0;
+  slot_t param_req_slot = '0;
+  job_search_t param_req_search = '0;
+  search_param_t param;
 
   wme_ctl u_dut (
       .clk_i(clk),
@@ -112,6 +116,10 @@ module tb_wme_ctl;
       .write_beat_i(write_beat),
       .array_busy_i(array_busy),
       .stripe_active_i(stripe_active),
+      .param_req_valid_i(param_req_valid),
+      .param_req_slot_i(param_req_slot),
+      .param_req_search_i(param_req_search),
+      .param_o(param),
       .abort_o(abort),
       .units_idle_i(units_idle)
   );
@@ -156,6 +164,27 @@ module tb_wme_ctl;
   bit desc_error_line[logic [33:0]];
   bit cmpl_error_addr[logic [39:0]];
 
+  // Search tables by word address, and words 0 to 4 of each entry of each submission
+  // at 16 * seq + entry
+  typedef logic [4:0][31:0] table_row_t;
+  logic [31:0] table_words[logic [37:0]];
+  table_row_t log_rows[int];
+  int unsigned table_count = 0;
+
+  // Accepted read bursts in order, and the cycle of the last beat of each line
+  logic [39:0] read_log[$];
+  longint unsigned read_log_cycle[$];
+  longint unsigned read_log_offered[$];
+  longint unsigned offered_since = 0;
+  bit offered_before = 0;
+  longint unsigned first_error_cycle = 0;
+  longint unsigned line_returned[logic [33:0]];
+
+  // Plans the test names by hand, by submission
+  pass_plan_t plan_by_hand[int];
+  int unsigned plans_checked = 0;
+  int unsigned plans_by_hand_checked = 0;
+
   // ---------------------------------------------------------------------------
   // Descriptor fields and the independent checks
   // ---------------------------------------------------------------------------
@@ -177,6 +206,141 @@ module tb_wme_ctl;
     bit pair = d[0][2];
     if (search < 2) return (search % 2) < refs_a;
     return pair && ((search % 2) < refs_b);
+  endfunction
+
+  function automatic int more_refs_of(desc_t d, int s);
+    return field(d, 30, 2 * s, 2);
+  endfunction
+
+  function automatic int entries_of(desc_t d);
+    return more_refs_of(d, 0) + more_refs_of(d, 1) + more_refs_of(d, 2) + more_refs_of(d, 3);
+  endfunction
+
+  // Rules 1, 2, 3 and 15, zero when the search table may be read
+  function automatic int early_reason(desc_t d);
+    int width = field(d, 1, 0, 13);
+    int height = field(d, 1, 16, 12);
+    int stride = field(d, 3, 16, 16);
+    int refs_a = field(d, 0, 16, 2);
+    int refs_b = field(d, 0, 18, 2);
+    bit pair = d[0][2];
+    if (width < 16 || width > 4096 || height < 16 || height > 2304) return 1;
+    if (stride < (width + 15) / 16) return 2;
+    if (!(refs_a == 1 || refs_a == 2)) return 3;
+    if (pair && !(refs_b == 1 || refs_b == 2)) return 3;
+    if (!pair && refs_b != 0) return 3;
+    if (more_refs_of(d, 1) > 0 && refs_a != 2) return 15;
+    if ((more_refs_of(d, 2) > 0 || more_refs_of(d, 3) > 0) && !pair) return 15;
+    if (more_refs_of(d, 3) > 0 && refs_b != 2) return 15;
+    return 0;
+  endfunction
+
+  function automatic bit table_read(desc_t d);
+    return entries_of(d) > 0 && early_reason(d) == 0;
+  endfunction
+
+  // Table entry of search (s, i), i from 1: entries go by index, then by list
+  function automatic int entry_of(desc_t d, int s, int i);
+    int e = 0;
+    for (int j = 1; j <= 3; j++) begin
+      for (int t = 0; t < 4; t++) begin
+        if (more_refs_of(d, t) >= j && (j < i || (j == i && t < s))) e++;
+      end
+    end
+    return e;
+  endfunction
+
+  function automatic logic [39:0] table_byte_addr(desc_t d);
+    return 40'(d[29]) << 6;
+  endfunction
+
+  // Memory behind a table; words never written read as a pattern
+  function automatic logic [31:0] table_word(logic [39:0] addr);
+    if (table_words.exists(addr[39:2])) return table_words[addr[39:2]];
+    return 32'h5A00_0000 ^ addr[31:0];
+  endfunction
+
+  // Fields of search k = 4 i + s of a submission
+  typedef struct {
+    bit present;
+    logic [31:0] ref_addr;
+    logic [31:0] record;
+    logic [31:0] spatial;
+    logic [31:0] temporal;
+    logic [7:0] spatial_prod;
+    logic [7:0] temporal_prod;
+    logic [5:0] dist_cur;
+    logic [5:0] dist_src;
+  } search_info_t;
+
+  function automatic search_info_t search_of(int seq, int k);
+    desc_t d = log_desc[seq];
+    int s = k % 4;
+    int i = k / 4;
+    search_info_t info;
+    table_row_t row;
+    info.present = search_present(d, s) && (i == 0 || (table_read(d) && i <= more_refs_of(d, s)));
+    if (i == 0) begin
+      row[0] = d[13+s];
+      row[1] = d[17+s];
+      row[2] = d[21+s];
+      row[3] = d[25+s];
+      row[4] = {2'b0, d[10][8*s+:6], 2'b0, d[9][8*s+:6], d[8][8*s+:8], d[7][8*s+:8]};
+    end else if (info.present) begin
+      row = log_rows[16*seq+entry_of(d, s, i)];
+    end else begin
+      row = '0;
+    end
+    info.ref_addr = row[0];
+    info.record = row[1];
+    info.spatial = row[2];
+    info.temporal = row[3];
+    info.spatial_prod = row[4][7:0];
+    info.temporal_prod = row[4][15:8];
+    info.dist_cur = row[4][21:16];
+    info.dist_src = row[4][29:24];
+    return info;
+  endfunction
+
+  function automatic int sext(int value, int width);
+    return value >= (1 << (width - 1)) ? value - (1 << width) : value;
+  endfunction
+
+  // Rule 6 for a merged pair with pairing: the windows of each index group
+  function automatic bit merged_fails(int seq);
+    desc_t d = log_desc[seq];
+    search_info_t si[16];
+    for (int k = 0; k < 16; k++) si[k] = search_of(seq, k);
+    if (entries_of(d) == 0) begin
+      // One window per search of picture A, and one per search of picture B that finds
+      // no untaken search of picture A on its reference
+      int windows = 0;
+      bit taken[2] = '{0, 0};
+      for (int s = 0; s < 2; s++) if (si[s].present) windows++;
+      for (int s = 2; s < 4; s++) begin
+        bit shared = 0;
+        if (!si[s].present) continue;
+        for (int a = 0; a < 2; a++) begin
+          if (!shared && si[a].present && !taken[a] && si[a].ref_addr == si[s].ref_addr) begin
+            taken[a] = 1;
+            shared = 1;
+          end
+        end
+        if (!shared) windows++;
+      end
+      return windows > 2;
+    end
+    for (int i = 0; i < 4; i++) begin
+      logic [31:0] refs[$];
+      for (int s = 0; s < 4; s++) begin
+        bit found = 0;
+        if (!si[4*i+s].present) continue;
+        foreach (refs[r]) if (refs[r] == si[4*i+s].ref_addr) found = 1;
+        if (!found) refs.push_back(si[4*i+s].ref_addr);
+      end
+      if (refs.size() > 2) return 1;
+    end
+    return 0;
   endfunction
 
   function automatic int wrap(int value, int size);
@@ -207,11 +371,6 @@ module tb_wme_ctl;
   function automatic int expected_reason(int seq);
     desc_t d = log_desc[seq];
     int index = log_index[seq];
-    int width = field(d, 1, 0, 13);
-    int height = field(d, 1, 16, 12);
-    int stride = field(d, 3, 16, 16);
-    int refs_a = field(d, 0, 16, 2);
-    int refs_b = field(d, 0, 18, 2);
     bit pair = d[0][2];
     bit pairing = d[0][4];
     bit merged = d[0][5];
@@ -229,55 +388,49 @@ module tb_wme_ctl;
     bit aggregate = d[0][7];
     bit spatial = (pred & 8'h7C) != 0;
     bit temporal = pred[7];
-    int distinct;
-    logic [31:0] refs[$];
+    int early;
+    search_info_t si[16];
 
     if (full_fail.exists(seq)) return 12;
-    if (width < 16 || width > 4096 || height < 16 || height > 2304) return 1;
-    if (stride < (width + 15) / 16) return 2;
-    if (!(refs_a == 1 || refs_a == 2)) return 3;
-    if (pair && !(refs_b == 1 || refs_b == 2)) return 3;
-    if (!pair && refs_b != 0) return 3;
+    early = early_reason(d);
+    if (early != 0) return early;
     if (range_y > 24 || range_x > (merged ? 96 : 48)) return 4;
     if (refine_x > range_x || refine_y > range_y) return 5;
-    for (int s = 0; s < 4; s++) begin
-      if (search_present(d, s)) begin
-        bit found = 0;
-        foreach (refs[i]) if (refs[i] == d[13+s]) found = 1;
-        if (!found) refs.push_back(d[13+s]);
-      end
-    end
-    distinct = refs.size();
-    if (merged && pairing && distinct > 2) return 6;
+    if (merged && pairing && pair && merged_fails(seq)) return 6;
     if (gop_log2 > 4 || gop_level > gop_log2) return 7;
     if (layer == 0 && spatial) return 8;
     if (spatial && (src_x < 1 || src_x > 256 || src_y < 1 || src_y > 144)) return 9;
-    for (int s = 0; s < 4; s++) begin
-      for (int t = 0; t < 4; t++) begin
-        if (search_present(d, s) && search_present(d, t)) begin
-          if (spatial && d[21+s] == d[17+t]) return 10;
-          if (temporal && d[25+s] == d[17+t]) return 10;
+
+    // Every present search, table searches included
+    for (int k = 0; k < 16; k++) si[k] = search_of(seq, k);
+    for (int k = 0; k < 16; k++) begin
+      for (int o = 0; o < 16; o++) begin
+        if (si[k].present && si[o].present) begin
+          if (spatial && si[k].spatial == si[o].record) return 10;
+          if (temporal && si[k].temporal == si[o].record) return 10;
         end
       end
     end
     if (temporal) begin
-      for (int s = 0; s < 4; s++) begin
-        if (search_present(d, s)) begin
-          int dc = signed_byte(d, 9, s, 6);
-          int ds = signed_byte(d, 10, s, 6);
+      for (int k = 0; k < 16; k++) begin
+        if (si[k].present) begin
+          int dc = sext(int'(si[k].dist_cur), 6);
+          int ds = sext(int'(si[k].dist_src), 6);
           if (dc == 0 || dc > 16 || dc < -16 || ds == 0 || ds > 16 || ds < -16) return 11;
         end
       end
     end
     for (int source = 0; source < 2; source++) begin
-      for (int s = 0; s < 4; s++) begin
+      for (int k = 0; k < 16; k++) begin
         int offset;
         int producer;
         int producer_seq;
+        logic [7:0] raw;
         desc_t p;
-        if (!search_present(d, s) || !(source == 0 ? spatial : temporal)) continue;
-        if (field(d, 7 + source, 8 * s, 8) == 8'h80) continue;
-        offset = signed_byte(d, 7 + source, s, 8);
+        raw = source == 0 ? si[k].spatial_prod : si[k].temporal_prod;
+        if (!si[k].present || !(source == 0 ? spatial : temporal)) continue;
+        if (raw == 8'h80) continue;
+        offset = sext(int'(raw), 8);
         if (!((offset >= -15 && offset <= -1) || (offset >= 1 && offset <= 3))) return 12;
         producer = wrap(index + offset, desc_size);
         if (producer == index) return 12;
@@ -300,14 +453,86 @@ module tb_wme_ctl;
     return 0;
   endfunction
 
-  function automatic bit names_later(desc_t d);
+  // Offsets of the enabled producers of every present search of a submission
+  function automatic void producer_offsets(int seq, output int offsets[$]);
+    desc_t d = log_desc[seq];
+    bit spatial = (d[0][15:8] & 8'h7C) != 0;
+    bit temporal = d[0][15];
+    offsets.delete();
+    for (int source = 0; source < 2; source++) begin
+      for (int k = 0; k < 16; k++) begin
+        search_info_t info = search_of(seq, k);
+        logic [7:0] raw = source == 0 ? info.spatial_prod : info.temporal_prod;
+        if (!info.present || !(source == 0 ? spatial : temporal) || raw == 8'h80) continue;
+        offsets.push_back(sext(int'(raw), 8));
+      end
+    end
+  endfunction
+
+  function automatic bit names_later(int seq);
+    desc_t d = log_desc[seq];
+    int offsets[$];
     for (int source = 0; source < 2; source++) begin
       for (int s = 0; s < 4; s++) begin
         int offset = signed_byte(d, 7 + source, s, 8);
         if (offset >= 1 && offset <= 3) return 1;
       end
     end
+    if (!table_read(d)) return 0;
+    for (int source = 0; source < 2; source++) begin
+      for (int k = 4; k < 16; k++) begin
+        search_info_t info = search_of(seq, k);
+        int offset = sext(int'(source == 0 ? info.spatial_prod : info.temporal_prod), 8);
+        if (info.present && offset >= 1 && offset <= 3) return 1;
+      end
+    end
     return 0;
+  endfunction
+
+  // Plan of a job without further references: one pass, or picture A then picture B
+  function automatic pass_plan_t simple_plan(desc_t d);
+    pass_plan_t plan = '0;
+    logic [3:0] present;
+    for (int s = 0; s < 4; s++) present[s] = search_present(d, s);
+    if (d[0][2] && !d[0][4]) begin
+      plan.last_pass = 1;
+      plan.mask[0] = 16'(present & 4'b0011);
+      plan.mask[1] = 16'(present & 4'b1100);
+    end else begin
+      plan.mask[0] = 16'(present);
+    end
+    return plan;
+  endfunction
+
+  // Plan of the reference model for a job with further references
+  wme_model_pkg::wme_model plan_model;
+
+  function automatic pass_plan_t model_plan(int seq);
+    wme_model_pkg::wme_job_result r;
+    bit [31:0] words[32];
+    pass_plan_t plan;
+    desc_t d = log_desc[seq];
+    if (plan_model == null) plan_model = new();
+    r = new();
+    for (int w = 0; w < 32; w++) words[w] = d[w];
+    r.desc.unpack(words);
+    r.table_read = 1;
+    for (int e = 0; e < entries_of(d); e++) begin
+      wme_model_pkg::wme_table_entry entry;
+      bit [31:0] row_words[5];
+      entry = new();
+      for (int w = 0; w < 5; w++) row_words[w] = log_rows[16*seq+e][w];
+      entry.unpack(row_words);
+      r.entries.push_back(entry);
+    end
+    plan_model.setup_searches(r);
+    plan_model.plan_passes(r);
+    plan = '0;
+    plan.last_pass = pass_id_t'(r.passes.size() - 1);
+    foreach (r.passes[p]) begin
+      foreach (r.passes[p].searches[m]) plan.mask[p][r.passes[p].searches[m]] = 1'b1;
+    end
+    return plan;
   endfunction
 
   // Decoded job as the job table must carry it
@@ -576,7 +801,14 @@ module tb_wme_ctl;
         burst.beat  = 0;
         bursts.push_back(burst);
         desc_bursts_accepted++;
+        read_log.push_back(desc_req.addr);
+        read_log_cycle.push_back(cycle);
+        read_log_offered.push_back(offered_before ? offered_since : cycle);
       end
+      // Cycle a request was first offered, since a request offered before a fault still
+      // completes its handshake
+      if (desc_req_valid && !offered_before) offered_since = cycle;
+      offered_before = desc_req_valid && !desc_req_ready;
       desc_req_ready <= $urandom_range(0, 3) != 0;
       for (int i = 0; i < bursts.size(); i++) begin
         if (bursts[i].delay > 0) bursts[i].delay--;
@@ -588,12 +820,16 @@ module tb_wme_ctl;
         automatic logic [39:0] offset = bursts[pick].addr - desc_base_addr;
         automatic int entry = int'(offset >> 7);
         automatic int half = int'(offset[6]);
+        automatic bit in_ring = bursts[pick].addr >= desc_base_addr &&
+            offset < 40'(128 * desc_size);
         read_beat_t beat;
         beat = '0;
         beat.tag = bursts[pick].tag;
         beat.beat = 2'(bursts[pick].beat);
         for (int word = 0; word < 4; word++) begin
-          beat.data[32*word+:32] = desc_mem[entry%MaxRing][16*half+4*bursts[pick].beat+word];
+          beat.data[32*word+:32] = in_ring ?
+              desc_mem[entry%MaxRing][16*half+4*bursts[pick].beat+word] :
+              table_word(bursts[pick].addr + 40'(16 * bursts[pick].beat + 4 * word));
         end
         beat.error = desc_error_line.exists(bursts[pick].addr[39:6]);
         beat.resp = beat.error ? wme_pkg::RespSlvErr : wme_pkg::RespOkay;
@@ -605,6 +841,8 @@ module tb_wme_ctl;
           if (last_open && last_tag != beat.tag) interleaved_beats++;
           last_tag  = beat.tag;
           last_open = bursts[pick].beat != 3;
+          if (bursts[pick].beat == 3) line_returned[bursts[pick].addr[39:6]] = cycle;
+          if (beat.error && first_error_cycle == 0) first_error_cycle = cycle;
         end
         if (bursts[pick].beat == 3) bursts.delete(pick);
         else bursts[pick].beat++;
@@ -736,6 +974,21 @@ module tb_wme_ctl;
         ring_index_t index = source == 0 ? job_table[slot].spatial_source_index[s] :
             job_table[slot].temporal_source_index[s];
         if (!present || !(source == 0 ? spatial : temporal) || offset == 8'h80) continue;
+        for (int other = 0; other < JobSlots; other++) begin
+          if (job_table[other].valid && job_table[other].ring_index == index &&
+              !job_table[other].started && !job_table[other].done && !issued[other])
+            return 0;
+        end
+      end
+    end
+    // Table searches as the job table gives them
+    for (int k = 4; k < 16; k++) begin
+      for (int source = 0; source < 2; source++) begin
+        bit needed = source == 0 ? job_table[slot].spatial_needed[k] :
+            job_table[slot].temporal_needed[k];
+        ring_index_t index = source == 0 ? job_table[slot].spatial_source_index[k] :
+            job_table[slot].temporal_source_index[k];
+        if (!needed) continue;
         for (int other = 0; other < JobSlots; other++) begin
           if (job_table[other].valid && job_table[other].ring_index == index &&
               !job_table[other].started && !job_table[other].done && !issued[other])
@@ -888,7 +1141,7 @@ module tb_wme_ctl;
           expected_aggregate[slot] = d[0][7];
           if (d[0][7]) aggregate_entries++;
           // Entries that name a later producer may only fail once it is checked
-          if (reason > 0 && !names_later(d)) begin
+          if (reason > 0 && !names_later(seq)) begin
             check(job_table[slot].done && job_table[slot].failed && !job_table[slot].runnable,
                   $sformatf("invalid entry %0d is done and failed", index));
           end
@@ -906,6 +1159,47 @@ module tb_wme_ctl;
               check(int'(job_table[slot].temporal_source_index[s]) == wrap(
                     index + temporal_offset, desc_size), $sformatf(
                     "temporal producer index of entry %0d", index));
+            end
+          end
+          // Searches, sources and plan of a job that may run
+          if (reason <= 0) begin
+            automatic logic [15:0] present = '0;
+            automatic logic [15:0] spatial_needed = '0;
+            automatic logic [15:0] temporal_needed = '0;
+            pass_plan_t plan;
+            for (int k = 0; k < 16; k++) begin
+              automatic search_info_t info = search_of(seq, k);
+              present[k] = info.present;
+              spatial_needed[k] = info.present && d[0][14:10] != 0 && info.spatial_prod != 8'h80;
+              temporal_needed[k] = info.present && d[0][15] && info.temporal_prod != 8'h80;
+              if (reason == 0 && spatial_needed[k]) begin
+                check(int'(job_table[slot].spatial_source_index[k]) == wrap(
+                      index + sext(int'(info.spatial_prod), 8), desc_size), $sformatf(
+                      "spatial producer index of search %0d of entry %0d", k, index));
+              end
+              if (reason == 0 && temporal_needed[k]) begin
+                check(int'(job_table[slot].temporal_source_index[k]) == wrap(
+                      index + sext(int'(info.temporal_prod), 8), desc_size), $sformatf(
+                      "temporal producer index of search %0d of entry %0d", k, index));
+              end
+            end
+            check(job_table[slot].present == present, $sformatf(
+                  "present searches of entry %0d: 0x%04h, expected 0x%04h", index,
+                  job_table[slot].present, present));
+            check(job_table[slot].spatial_needed == spatial_needed, $sformatf(
+                  "spatial sources needed by entry %0d", index));
+            check(job_table[slot].temporal_needed == temporal_needed, $sformatf(
+                  "temporal sources needed by entry %0d", index));
+            plan = entries_of(d) == 0 ? simple_plan(d) : model_plan(seq);
+            check(job_table[slot].plan == plan, $sformatf(
+                  "pass plan of entry %0d: %0d passes %p, expected %0d passes %p", index,
+                  job_table[slot].plan.last_pass + 1, job_table[slot].plan.mask,
+                  plan.last_pass + 1, plan.mask));
+            plans_checked++;
+            if (plan_by_hand.exists(seq)) begin
+              check(job_table[slot].plan == plan_by_hand[seq], $sformatf(
+                    "pass plan of entry %0d against the worked example", index));
+              plans_by_hand_checked++;
             end
           end
         end
@@ -927,33 +1221,25 @@ module tb_wme_ctl;
   logic [4:0] pending_status;
 
   function automatic bit producer_failed(int seq);
-    desc_t d = log_desc[seq];
     int index = log_index[seq];
-    bit spatial = (d[0][15:8] & 8'h7C) != 0;
-    bit temporal = d[0][15];
+    int offsets[$];
     bit result = 0;
-    for (int source = 0; source < 2; source++) begin
-      for (int s = 0; s < 4; s++) begin
-        int offset;
-        int producer;
-        if (!search_present(d, s) || !(source == 0 ? spatial : temporal)) continue;
-        if (d[7+source][8*s+:8] == 8'h80) continue;
-        offset   = signed_byte(d, 7 + source, s, 8);
-        producer = wrap(index + offset, desc_size);
-        if (offset < 0) begin
-          int producer_seq = earlier_at(seq, producer);
-          // Source failed of the producer itself is not passed on
-          if (producer_seq >= 0 && status_written.exists(
-                  producer_seq
-              ) && status_written[producer_seq][3:1] != 0)
-            result = 1;
-        end else begin
-          // A later producer has finished before this entry is written, so its errors count
-          int producer_seq = later_at(seq, producer);
-          if (producer_seq >= 0 && (expected_reason(producer_seq) != 0 ||
-                                    done_read_error[producer] || done_write_error[producer]))
-            result = 1;
-        end
+    producer_offsets(seq, offsets);
+    foreach (offsets[n]) begin
+      int producer = wrap(index + offsets[n], desc_size);
+      if (offsets[n] < 0) begin
+        int producer_seq = earlier_at(seq, producer);
+        // Source failed of the producer itself is not passed on
+        if (producer_seq >= 0 && status_written.exists(
+                producer_seq
+            ) && status_written[producer_seq][3:1] != 0)
+          result = 1;
+      end else begin
+        // A later producer has finished before this entry is written, so its errors count
+        int producer_seq = later_at(seq, producer);
+        if (producer_seq >= 0 && (expected_reason(producer_seq) != 0 ||
+                                  done_read_error[producer] || done_write_error[producer]))
+          result = 1;
       end
     end
     return result;
@@ -961,23 +1247,16 @@ module tb_wme_ctl;
 
   // Later producers of a valid entry have finished when its completion is offered
   function automatic bit later_producers_finished(int seq);
-    desc_t d = log_desc[seq];
     int index = log_index[seq];
-    bit spatial = (d[0][15:8] & 8'h7C) != 0;
-    bit temporal = d[0][15];
-    for (int source = 0; source < 2; source++) begin
-      for (int s = 0; s < 4; s++) begin
-        int offset;
-        int producer_seq;
-        if (!search_present(d, s) || !(source == 0 ? spatial : temporal)) continue;
-        if (d[7+source][8*s+:8] == 8'h80) continue;
-        offset = signed_byte(d, 7 + source, s, 8);
-        if (offset < 1) continue;
-        producer_seq = later_at(seq, wrap(index + offset, desc_size));
-        if (producer_seq < 0) return 0;
-        if (expected_reason(producer_seq) == 0 && !finished_index[log_index[producer_seq]])
-          return 0;
-      end
+    int offsets[$];
+    producer_offsets(seq, offsets);
+    foreach (offsets[n]) begin
+      int producer_seq;
+      if (offsets[n] < 1) continue;
+      producer_seq = later_at(seq, wrap(index + offsets[n], desc_size));
+      if (producer_seq < 0) return 0;
+      if (expected_reason(producer_seq) == 0 && !finished_index[log_index[producer_seq]])
+        return 0;
     end
     return 1;
   endfunction
@@ -1131,6 +1410,11 @@ module tb_wme_ctl;
     done_write_error[desc_prod_shadow] = 0;
     log_desc.push_back(d);
     log_index.push_back(desc_prod_shadow);
+    for (int e = 0; e < entries_of(d); e++) begin
+      for (int w = 0; w < 5; w++) begin
+        log_rows[16*(log_desc.size()-1)+e][w] = table_word(table_byte_addr(d) + 40'(32 * e + 4 * w));
+      end
+    end
     desc_prod_shadow = (desc_prod_shadow + 1) % desc_size;
   endtask
 
@@ -1688,6 +1972,8 @@ module tb_wme_ctl;
     log_index.delete();
     status_written.delete();
     full_fail.delete();
+    log_rows.delete();
+    plan_by_hand.delete();
     entry_pending = 0;
   endfunction
 
@@ -2524,8 +2810,714 @@ module tb_wme_ctl;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Further references: table reads, checks of table searches, plans, parameters
+  // ---------------------------------------------------------------------------
+
+  // Picture n as a reference address
+  function automatic logic [31:0] picture(int n);
+    return 32'h0100_0000 + 32'(n + 64) * 32'h1000;
+  endfunction
+
+  // A job whose searches all have distinct references, records and sources
+  function automatic desc_t refs_desc(int group, int layer, int refs_a, int refs_b);
+    desc_t d = valid_desc(group, layer);
+    d[0][2] = refs_b > 0;
+    d[0][17:16] = 2'(refs_a);
+    d[0][19:18] = 2'(refs_b);
+    return d;
+  endfunction
+
+  // Entry n of a table: its own record and source fields
+  function automatic table_row_t table_row(logic [31:0] ref_addr, int n);
+    table_row_t row;
+    row[0] = ref_addr;
+    row[1] = 32'h0050_0000 + 32'(n) * 32'h100;
+    row[2] = 32'h0060_0000 + 32'(n) * 32'h100;
+    row[3] = 32'h0070_0000 + 32'(n) * 32'h100;
+    row[4] = {2'b0, 6'd2, 2'b0, 6'd1, 8'h80, 8'h80};
+    return row;
+  endfunction
+
+  function automatic desc_t with_more_refs(desc_t d, int m0, int m1, int m2, int m3);
+    d[30][7:0] = {2'(m3), 2'(m2), 2'(m1), 2'(m0)};
+    return d;
+  endfunction
+
+  // Place a table at a fresh address and point the descriptor at it
+  function automatic desc_t place_table(desc_t d, table_row_t rows[$]);
+    logic [39:0] base;
+    d[29] = 32'h0100_0000 + 32'(8 * table_count++);
+    base = table_byte_addr(d);
+    foreach (rows[e]) begin
+      for (int w = 0; w < 8; w++) begin
+        table_words[(base+40'(32*e+4*w))>>2] = w < 5 ? rows[e][w] : 32'hEEEE_0000 | 32'(w);
+      end
+    end
+    return d;
+  endfunction
+
+  // Rows for every table entry of a descriptor, on distinct references
+  function automatic void plain_rows(desc_t d, output table_row_t rows[$]);
+    rows.delete();
+    for (int e = 0; e < entries_of(d); e++) rows.push_back(table_row(picture(100 + e), e));
+  endfunction
+
+  function automatic bit in_ring(logic [39:0] addr);
+    return addr >= desc_base_addr && addr - desc_base_addr < 40'(128 * desc_size);
+  endfunction
+
+  function automatic int table_reads_since(int first);
+    int count = 0;
+    for (int n = first; n < read_log.size(); n++) if (!in_ring(read_log[n])) count++;
+    return count;
+  endfunction
+
+  // Reads of a job that has just drained: its two descriptor halves, its table bursts
+  // after both halves returned, and then nothing until the next descriptor
+  task automatic check_job_reads(input int first, input int index, input desc_t d,
+                                 input string what);
+    logic [39:0] line0 = desc_base_addr + 40'(128 * index);
+    int at = -1;
+    int bursts = table_read(d) ? (entries_of(d) + 1) / 2 : 0;
+    bit seen[int];
+    for (int n = first; n < read_log.size() && at < 0; n++) if (read_log[n] == line0) at = n;
+    check(at >= 0 && at + 1 < read_log.size() && read_log[at+1] == line0 + 40'd64, {
+          what, ": both descriptor halves read in order"});
+    if (at < 0 || at + 1 >= read_log.size()) return;
+    for (int n = at + 2; n < at + 2 + bursts; n++) begin
+      int burst;
+      if (n >= read_log.size()) begin
+        check(0, {what, ": every table burst read"});
+        return;
+      end
+      burst = int'((read_log[n] - table_byte_addr(d)) >> 6);
+      check(!in_ring(read_log[n]) && read_log[n][5:0] == 0 && burst >= 0 && burst < bursts &&
+            !seen.exists(burst), $sformatf("%s: table burst %0d at 0x%010h", what, n - at - 2,
+                                           read_log[n]));
+      seen[burst] = 1;
+      check(read_log_cycle[n] > line_returned[line0[39:6]] &&
+            read_log_cycle[n] > line_returned[line0[39:6]+1], {
+            what, ": table burst after both descriptor halves returned"});
+    end
+    check(seen.num() == bursts, $sformatf("%s: %0d table bursts", what, bursts));
+    if (at + 2 + bursts < read_log.size()) begin
+      check(in_ring(read_log[at+2+bursts]), {what, ": no further table read before the next descriptor"});
+    end
+    for (int n = at + 2 + bursts; n < read_log.size(); n++) begin
+      check(in_ring(read_log[n]) || read_log[n] < table_byte_addr(d) ||
+            read_log[n] >= table_byte_addr(d) + 40'(64 * bursts), {what, ": table read once"});
+    end
+  endtask
+
+  // Rule 15 and the early rules stop the table read; later rules do not
+  task automatic test_refs_rule15();
+    desc_t d;
+    int first;
+    table_row_t rows[$];
+    clear_irq();
+    first = read_log.size();
+    d = valid_desc(130, 1);
+    d[29] = 32'h0;
+    d = with_more_refs(d, 0, 1, 0, 0);
+    submit_expect(d, 15, "list-1 count of a P job");
+    d = valid_desc(130, 1);
+    d = with_more_refs(d, 1, 0, 2, 0);
+    submit_expect(d, 15, "picture B count without pair");
+    d = refs_desc(130, 1, 2, 1);
+    d = with_more_refs(d, 1, 1, 1, 1);
+    submit_expect(d, 15, "list-1 count of a one-reference picture B");
+    d = refs_desc(130, 1, 1, 2);
+    d = with_more_refs(d, 2, 1, 0, 3);
+    submit_expect(d, 15, "list-1 count of a one-reference picture A");
+    d = valid_desc(130, 1);
+    d[1][12:0] = 13'd15;
+    d = with_more_refs(d, 0, 3, 0, 0);
+    submit_expect(d, 1, "size rule ahead of rule 15");
+    d = valid_desc(130, 1);
+    d[3][31:16] = 16'd3;
+    d = with_more_refs(d, 0, 3, 3, 0);
+    submit_expect(d, 2, "stride rule ahead of rule 15");
+    d = valid_desc(130, 1);
+    d[0][19:18] = 2'd1;
+    d = with_more_refs(d, 2, 0, 0, 0);
+    submit_expect(d, 3, "reference rule ahead of rule 15");
+    d = valid_desc(130, 1);
+    d[2][12:8] = 5'd25;
+    d = with_more_refs(d, 2, 1, 0, 0);
+    submit_expect(d, 15, "rule 15 ahead of the range rule");
+    ring_doorbell();
+    drain();
+    check(table_reads_since(first) == 0, $sformatf(
+          "no table read for a job failing rules 1, 2, 3 or 15, %0d seen",
+          table_reads_since(first)));
+
+    // The range rule comes after the table read
+    first = read_log.size();
+    d = valid_desc(131, 1);
+    d[2][12:8] = 5'd25;
+    d = with_more_refs(d, 3, 0, 0, 0);
+    plain_rows(d, rows);
+    d = place_table(d, rows);
+    submit_expect(d, 4, "range rule of a job with a table");
+    ring_doorbell();
+    drain();
+    check(table_reads_since(first) == 2, "table of a job failing the range rule is read");
+    expect_reg(RegIrqStatus, 32'(IrqCompletion | IrqJobError), "IRQ after rule 15 jobs");
+    clear_irq();
+  endtask
+
+  // Every table size: ceil(E / 2) bursts after the descriptor, before the next one
+  task automatic test_refs_bursts();
+    for (int entries = 1; entries <= 12; entries++) begin
+      desc_t d = refs_desc(132, 1, 2, 2);
+      int m[4] = '{0, 0, 0, 0};
+      int left = entries;
+      int first = read_log.size();
+      int index = desc_prod_shadow;
+      table_row_t rows[$];
+      for (int s = 0; s < 4; s++) begin
+        m[s] = left > 3 ? 3 : left;
+        left -= m[s];
+      end
+      // Spread small tables over the lists too
+      if (entries == 2) m = '{0, 1, 0, 1};
+      if (entries == 3) m = '{1, 0, 2, 0};
+      d = with_more_refs(d, m[0], m[1], m[2], m[3]);
+      plain_rows(d, rows);
+      d = place_table(d, rows);
+      submit_expect(d, 0, $sformatf("job with %0d table entries", entries));
+      submit(valid_desc(132, 1));
+      ring_doorbell();
+      drain();
+      check_job_reads(first, index, d, $sformatf("%0d entries", entries));
+    end
+  endtask
+
+  // A read error on a table burst is a fault like a descriptor read error
+  task automatic test_refs_fault();
+    desc_t d;
+    table_row_t rows[$];
+    logic [39:0] line_addr;
+    logic [31:0] value;
+    int index;
+    int first;
+    clear_irq();
+    index = desc_prod_shadow;
+    d = refs_desc(133, 1, 2, 0);
+    d = with_more_refs(d, 2, 1, 0, 0);
+    plain_rows(d, rows);
+    d = place_table(d, rows);
+    line_addr = table_byte_addr(d) + 40'd64;
+    desc_error_line[line_addr[39:6]] = 1;
+    first = read_log.size();
+    first_error_cycle = 0;
+    submit(d);
+    submit(valid_desc(133, 1));
+    ring_doorbell();
+    wait_cycles(300);
+    expect_reg(RegStatus, 32'h2, "HALTED and idle after a table fault");
+    expect_reg(RegFaultStatus, 32'h9, "FAULT_STATUS table read, SLVERR");
+    expect_reg(RegFaultAddrLow, line_addr[31:0], "FAULT_ADDR_LO of the table burst");
+    expect_reg(RegFaultAddrHigh, 32'(line_addr[39:32]), "FAULT_ADDR_HI of the table burst");
+    expect_reg(RegIrqStatus, 32'(IrqFault), "FAULT interrupt after a table fault");
+    expect_reg(RegDescCons, index, "DESC_CONS unchanged by the table fault");
+    check(slot_of(index) < 0, "job with a table read error never enters the table");
+    check(table_reads_since(first) == 2, "both table bursts requested");
+    check(first_error_cycle > 0, "table error returned");
+    for (int n = first; n < read_log.size(); n++) begin
+      check(read_log_offered[n] <= first_error_cycle, $sformatf(
+            "no read offered after the table fault: 0x%010h", read_log[n]));
+    end
+    desc_error_line.delete();
+    recover_from_halt("table fault");
+    // The same job runs after recovery, with its table read again
+    first = read_log.size();
+    index = desc_prod_shadow;
+    submit_expect(d, 0, "job after the table fault");
+    ring_doorbell();
+    drain();
+    check_job_reads(first, index, d, "job after the table fault");
+    clear_irq();
+  endtask
+
+  // Own field, distance and producer rules over the table searches, and their order
+  task automatic test_refs_validation();
+    desc_t d;
+    desc_t base;
+    table_row_t rows[$];
+    int index;
+    clear_irq();
+    base = refs_desc(134, 1, 2, 2);
+    base = with_more_refs(base, 1, 1, 1, 1);
+
+    // Distances with the temporal predictor
+    d = base;
+    d[0][15:8] = 8'h80;
+    plain_rows(d, rows);
+    rows[2][4][21:16] = 6'd0;
+    d = place_table(d, rows);
+    submit_expect(d, 11, "table dist_cur zero");
+    d = base;
+    d[0][15:8] = 8'h80;
+    plain_rows(d, rows);
+    rows[3][4][29:24] = 6'd17;
+    d = place_table(d, rows);
+    submit_expect(d, 11, "table dist_src 17");
+    d = base;
+    d[0][15:8] = 8'h80;
+    plain_rows(d, rows);
+    rows[0][4][21:16] = 6'h10;
+    rows[1][4][29:24] = 6'h30;
+    d = place_table(d, rows);
+    submit_expect(d, 0, "table distances 16 and -16");
+    d = base;
+    plain_rows(d, rows);
+    rows[0][4][21:16] = 6'd0;
+    d = place_table(d, rows);
+    submit_expect(d, 0, "table distance zero without the temporal predictor");
+
+    // Own fields
+    d = base;
+    d[0][15:8] = 8'h80;
+    plain_rows(d, rows);
+    rows[1][3] = d[17];
+    d = place_table(d, rows);
+    submit_expect(d, 10, "table temporal field on a descriptor record field");
+    d = base;
+    d[0][15:8] = 8'h84;
+    plain_rows(d, rows);
+    d[22] = rows[3][1];
+    d = place_table(d, rows);
+    submit_expect(d, 10, "descriptor spatial field on a table record field");
+    d = base;
+    d[0][15:8] = 8'h80;
+    plain_rows(d, rows);
+    rows[2][3] = rows[0][1];
+    d = place_table(d, rows);
+    submit_expect(d, 10, "table temporal field on another table record field");
+    d = base;
+    d[0][15:8] = 8'h84;
+    plain_rows(d, rows);
+    rows[3][2] = rows[3][1];
+    d = place_table(d, rows);
+    submit_expect(d, 10, "table spatial field on its own record field");
+    d = base;
+    plain_rows(d, rows);
+    rows[3][2] = rows[3][1];
+    d = place_table(d, rows);
+    submit_expect(d, 0, "own field without an enabled source");
+    ring_doorbell();
+    drain();
+
+    // Producer offsets of table searches
+    d = base;
+    d[0][15:8] = 8'h84;
+    plain_rows(d, rows);
+    rows[1][4][7:0] = 8'd4;
+    d = place_table(d, rows);
+    submit_expect(d, 12, "table spatial producer +4");
+    d = base;
+    d[0][15:8] = 8'h80;
+    plain_rows(d, rows);
+    rows[2][4][15:8] = 8'hF0;
+    d = place_table(d, rows);
+    submit_expect(d, 12, "table temporal producer -16");
+    d = base;
+    d[0][15:8] = 8'h80;
+    plain_rows(d, rows);
+    rows[2][4][15:8] = 8'hF0;
+    d = place_table(d, rows);
+    d[0][5] = 1'b0;
+    d[2][12:8] = 5'd25;
+    submit_expect(d, 4, "range rule ahead of a table producer");
+    ring_doorbell();
+    drain();
+
+    // A producer of the same group and layer, then one of a lower layer
+    submit(valid_desc(135, 1));
+    d = base;
+    d[6][31:24] = 8'd135;
+    d[0][15:8] = 8'h80;
+    plain_rows(d, rows);
+    rows[3][4][15:8] = 8'hFF;
+    d = place_table(d, rows);
+    submit_expect(d, 12, "table producer of the same layer");
+    submit(valid_desc(136, 0));
+    d = base;
+    d[6][31:24] = 8'd136;
+    d[0][15:8] = 8'h84;
+    plain_rows(d, rows);
+    rows[3][4][7:0] = 8'hFF;
+    rows[0][4][15:8] = 8'hFF;
+    d = place_table(d, rows);
+    submit_expect(d, 0, "table producer of a lower layer");
+    ring_doorbell();
+    drain();
+
+    // A later producer named only by a table search holds the job
+    index = desc_prod_shadow;
+    d = refs_desc(137, 2, 2, 0);
+    d = with_more_refs(d, 1, 0, 0, 0);
+    d[0][15:8] = 8'h80;
+    plain_rows(d, rows);
+    rows[0][4][15:8] = 8'd1;
+    d = place_table(d, rows);
+    submit(d);
+    ring_doorbell();
+    wait_cycles(300);
+    check(waits_for_producer(index), "job waits for a later producer of a table search");
+    submit(valid_desc(137, 1));
+    check(expected_reason(log_index.size() - 2) == 0, "table search with a later producer");
+    ring_doorbell();
+    drain();
+    index = desc_prod_shadow;
+    d = refs_desc(138, 1, 2, 0);
+    d = with_more_refs(d, 0, 1, 0, 0);
+    d[0][15:8] = 8'h84;
+    plain_rows(d, rows);
+    rows[0][4][7:0] = 8'd2;
+    d = place_table(d, rows);
+    submit(d);
+    submit(valid_desc(138, 0));
+    submit(valid_desc(139, 0));
+    check(expected_reason(log_index.size() - 3) == 12, "later producer of another group");
+    ring_doorbell();
+    drain();
+
+    // Order between the rules of the descriptor and of the table
+    d = base;
+    d[0][15:8] = 8'h80;
+    d[10][5:0] = 6'd0;
+    plain_rows(d, rows);
+    rows[0][3] = rows[1][1];
+    d = place_table(d, rows);
+    submit_expect(d, 10, "table own field ahead of a descriptor distance");
+    d = base;
+    d[0][22:20] = 3'd5;
+    d[0][15:8] = 8'h80;
+    plain_rows(d, rows);
+    rows[0][3] = rows[1][1];
+    d = place_table(d, rows);
+    submit_expect(d, 7, "descriptor GOP rule ahead of a table own field");
+    d = base;
+    d[0][15:8] = 8'h80;
+    d[8][7:0] = 8'd9;
+    plain_rows(d, rows);
+    rows[3][4][21:16] = 6'd20;
+    d = place_table(d, rows);
+    submit_expect(d, 11, "table distance ahead of a descriptor producer");
+    d = base;
+    d[0][7] = 1'b1;
+    d[0][15:8] = 8'h80;
+    plain_rows(d, rows);
+    rows[1][4][15:8] = 8'd7;
+    d = place_table(d, rows);
+    submit_expect(d, 12, "table producer ahead of the aggregation rules");
+    ring_doorbell();
+    drain();
+    clear_irq();
+  endtask
+
+  // Rule 6 by index group
+  task automatic test_refs_merged();
+    desc_t d;
+    table_row_t rows[$];
+    clear_irq();
+    d = refs_desc(140, 1, 2, 2);
+    d[0][5:4] = 2'b11;
+    d[13] = picture(0);
+    d[14] = picture(1);
+    d[15] = picture(0);
+    d[16] = picture(1);
+    d = with_more_refs(d, 1, 1, 1, 0);
+    rows = '{table_row(picture(2), 0), table_row(picture(3), 1), table_row(picture(4), 2)};
+    d = place_table(d, rows);
+    submit_expect(d, 6, "index group 1 on three references");
+    rows = '{table_row(picture(2), 0), table_row(picture(3), 1), table_row(picture(3), 2)};
+    d = place_table(d, rows);
+    submit_expect(d, 0, "index group 1 on two references");
+    rows[2] = table_row(picture(4), 2);
+    d = place_table(d, rows);
+    d[0][22:20] = 3'd6;
+    submit_expect(d, 6, "rule 6 ahead of the GOP rule");
+    d[2][22:16] = 7'd20;
+    submit_expect(d, 5, "refinement rule ahead of rule 6");
+    ring_doorbell();
+    drain();
+
+    // One reference per picture: release 1.2 counts three windows, the index group two
+    d = refs_desc(141, 1, 2, 2);
+    d[0][5:4] = 2'b11;
+    d[13] = picture(0);
+    d[14] = picture(0);
+    d[15] = picture(1);
+    d[16] = picture(1);
+    submit_expect(d, 6, "picture A and B each on one reference, no table");
+    d = with_more_refs(d, 1, 0, 0, 0);
+    rows = '{table_row(picture(1), 0)};
+    d = place_table(d, rows);
+    submit_expect(d, 0, "the same searches with a table");
+    d[0][4] = 1'b0;
+    rows = '{table_row(picture(7), 0)};
+    d = place_table(d, rows);
+    submit_expect(d, 0, "no rule 6 with pairing clear");
+    ring_doorbell();
+    drain();
+    clear_irq();
+  endtask
+
+  // Plans of the worked examples and of the eight-pass merged pair, held in the table
+  task automatic submit_plan(input desc_t d, input table_row_t rows[$], input int passes,
+                             input logic [15:0] masks[$], input string what);
+    pass_plan_t plan = '0;
+    plan.last_pass = pass_id_t'(passes - 1);
+    foreach (masks[p]) plan.mask[p] = masks[p];
+    d = place_table(d, rows);
+    submit_expect(d, 0, what);
+    plan_by_hand[log_desc.size()-1] = plan;
+    ring_doorbell();
+  endtask
+
+  task automatic test_refs_plans();
+    desc_t d;
+    table_row_t rows[$];
+    int checked = plans_by_hand_checked;
+
+    // B picture with list 0 {P0, P-8, P8, P16} and list 1 {P8, P16, P0, P-8}
+    d = refs_desc(142, 1, 2, 0);
+    d[13] = picture(0);
+    d[14] = picture(8);
+    d = with_more_refs(d, 3, 3, 0, 0);
+    rows = '{table_row(picture(-8), 0), table_row(picture(16), 1), table_row(picture(8), 2),
+             table_row(picture(0), 3), table_row(picture(16), 4), table_row(picture(-8), 5)};
+    submit_plan(d, rows, 1, '{16'h3333}, "first example");
+    d[0][7] = 1'b1;
+    d[0][3] = 1'b1;
+    submit_plan(d, rows, 2, '{16'h0033, 16'h3300}, "first example with aggregate");
+
+    // Pair (B1, B3) with two references per list
+    d = refs_desc(143, 1, 2, 2);
+    d[0][4] = 1'b1;
+    d[13] = picture(0);
+    d[14] = picture(2);
+    d[15] = picture(2);
+    d[16] = picture(4);
+    d = with_more_refs(d, 1, 1, 1, 1);
+    rows = '{table_row(picture(-8), 0), table_row(picture(4), 1), table_row(picture(0), 2),
+             table_row(picture(8), 3)};
+    submit_plan(d, rows, 2, '{16'h000F, 16'h00F0}, "second example with pairing");
+    d[0][4] = 1'b0;
+    submit_plan(d, rows, 2, '{16'h0033, 16'h00CC}, "second example with pairing clear");
+
+    // B picture on eight references
+    d = refs_desc(144, 1, 2, 0);
+    d[13] = picture(0);
+    d[14] = picture(8);
+    d = with_more_refs(d, 3, 3, 0, 0);
+    rows = '{table_row(picture(-8), 0), table_row(picture(16), 1), table_row(picture(-16), 2),
+             table_row(picture(24), 3), table_row(picture(-24), 4), table_row(picture(32), 5)};
+    submit_plan(d, rows, 2, '{16'h0033, 16'h3300}, "third example");
+    d[0][7] = 1'b1;
+    d[0][3] = 1'b1;
+    submit_plan(d, rows, 2, '{16'h0033, 16'h3300}, "third example with aggregate");
+
+    // A later index group joins the first pass
+    d = refs_desc(145, 1, 2, 0);
+    d[13] = picture(0);
+    d[14] = picture(8);
+    d = with_more_refs(d, 3, 3, 0, 0);
+    rows = '{table_row(picture(-8), 0), table_row(picture(16), 1), table_row(picture(-16), 2),
+             table_row(picture(24), 3), table_row(picture(8), 4), table_row(picture(0), 5)};
+    submit_plan(d, rows, 2, '{16'h3033, 16'h0300}, "index group 3 joins pass 0");
+
+    // Merged pair with pairing clear on sixteen references: one index group per pass
+    d = refs_desc(146, 1, 2, 2);
+    d[0][5] = 1'b1;
+    d[0][4] = 1'b0;
+    for (int s = 0; s < 4; s++) d[13+s] = picture(20 + s);
+    d = with_more_refs(d, 3, 3, 3, 3);
+    rows.delete();
+    for (int e = 0; e < 12; e++) rows.push_back(table_row(picture(30 + e), e));
+    submit_plan(d, rows, 8, '{16'h0003, 16'h0030, 16'h0300, 16'h3000, 16'h000C, 16'h00C0,
+                               16'h0C00, 16'hC000}, "eight-pass merged pair");
+    drain();
+    check(plans_by_hand_checked - checked == 8, $sformatf(
+          "%0d worked plans checked", plans_by_hand_checked - checked));
+  endtask
+
+  function automatic search_param_t expected_param(int seq, int k);
+    search_info_t info = search_of(seq, k);
+    search_param_t result;
+    result.ref_addr = info.ref_addr;
+    result.record_addr = info.record;
+    result.spatial_addr = info.spatial;
+    result.temporal_addr = info.temporal;
+    result.spatial_producer = info.spatial_prod;
+    result.temporal_producer = info.temporal_prod;
+    result.dist_cur = info.dist_cur;
+    result.dist_src = info.dist_src;
+    return result;
+  endfunction
+
+  // Requests on the parameter port, one a cycle or with gaps, each checked the cycle after
+  task automatic param_stream(input int seqs[$], input int count, input bit gaps);
+    int pending_seq = -1;
+    int pending_k = -1;
+    for (int n = 0; n <= count; n++) begin
+      @(negedge clk);
+      if (pending_k >= 0) begin
+        check(param == expected_param(pending_seq, pending_k), $sformatf(
+              "parameters of search %0d of entry %0d", pending_k, log_index[pending_seq]));
+      end
+      pending_k = -1;
+      param_req_valid = 1'b0;
+      if (n < count && !(gaps && $urandom_range(0, 2) == 0)) begin
+        int seq = seqs[$urandom_range(0, seqs.size() - 1)];
+        int slot = slot_of(log_index[seq]);
+        int k;
+        do k = $urandom_range(0, 15); while (!search_of(seq, k).present);
+        param_req_valid = 1'b1;
+        param_req_slot = slot_t'(slot);
+        param_req_search = job_search_t'(k);
+        pending_seq = seq;
+        pending_k = k;
+      end
+    end
+  endtask
+
+  task automatic test_refs_params();
+    desc_t d;
+    table_row_t rows[$];
+    int seqs[$];
+    int checked;
+    units_pause = 1;
+    d = refs_desc(147, 1, 2, 2);
+    d = with_more_refs(d, 3, 3, 3, 3);
+    plain_rows(d, rows);
+    foreach (rows[e]) rows[e][4] = {2'b0, 6'(e + 1), 2'b0, 6'(40 - e), 8'(e), 8'(8'hF0 + e)};
+    d = place_table(d, rows);
+    submit(d);
+    seqs.push_back(log_desc.size() - 1);
+    d = refs_desc(147, 1, 2, 2);
+    d = with_more_refs(d, 2, 0, 1, 2);
+    d[7] = 32'h1122_3344;
+    d[8] = 32'h5566_7788;
+    d[9] = 32'h0102_0304;
+    d[10] = 32'h3F3E_3D3C;
+    plain_rows(d, rows);
+    d = place_table(d, rows);
+    submit(d);
+    seqs.push_back(log_desc.size() - 1);
+    ring_doorbell();
+    wait_cycles(400);
+    foreach (seqs[n]) check(slot_of(log_index[seqs[n]]) >= 0, "jobs wait in the table");
+    // Every search of both jobs in turn
+    foreach (seqs[n]) begin
+      for (int k = 0; k < 16; k++) begin
+        if (!search_of(seqs[n], k).present) continue;
+        @(negedge clk);
+        param_req_valid = 1'b1;
+        param_req_slot = slot_t'(slot_of(log_index[seqs[n]]));
+        param_req_search = job_search_t'(k);
+        @(negedge clk);
+        param_req_valid = 1'b0;
+        check(param == expected_param(seqs[n], k), $sformatf(
+              "parameters of search %0d of entry %0d", k, log_index[seqs[n]]));
+      end
+    end
+    param_stream(seqs, 200, 0);
+    param_stream(seqs, 200, 1);
+    // Requests every cycle while a third job's table searches are checked
+    d = refs_desc(147, 1, 2, 2);
+    d = with_more_refs(d, 3, 2, 3, 1);
+    plain_rows(d, rows);
+    d = place_table(d, rows);
+    checked = plans_checked;
+    submit(d);
+    ring_doorbell();
+    param_stream(seqs, 300, 0);
+    param_stream(seqs, 100, 1);
+    seqs.push_back(log_desc.size() - 1);
+    check(plans_checked == checked + 1, "job checked while the parameter port is busy");
+    param_stream(seqs, 200, 0);
+    units_pause = 0;
+    drain();
+  endtask
+
+  // Random jobs with tables on a small set of references
+  task automatic test_refs_random(input int count);
+    for (int n = 0; n < count; n++) begin
+      desc_t d;
+      table_row_t rows[$];
+      int refs_a = $urandom_range(1, 2);
+      int refs_b = $urandom_range(0, 2);
+      int m[4];
+      d = refs_desc($urandom_range(150, 151), $urandom_range(1, 3), refs_a, refs_b);
+      d[0][4] = 1'($urandom_range(0, 1));
+      d[0][5] = $urandom_range(0, 3) == 0;
+      d[0][7] = $urandom_range(0, 3) == 0;
+      d[0][3] = d[0][7] ? $urandom_range(0, 7) != 0 : 1'($urandom_range(0, 1));
+      d[0][15:8] = $urandom_range(0, 1) ? 8'h03 : 8'h87;
+      d[7] = 32'h8080_8080;
+      d[8] = 32'h8080_8080;
+      for (int s = 0; s < 4; s++) begin
+        m[s] = 0;
+        if (search_present(d, s)) m[s] = $urandom_range(0, 3);
+        // Now and then a count for a list the job does not have
+        if (!search_present(d, s) && $urandom_range(0, 15) == 0) m[s] = $urandom_range(1, 3);
+        d[13+s] = picture($urandom_range(0, 5));
+      end
+      d = with_more_refs(d, m[0], m[1], m[2], m[3]);
+      for (int e = 0; e < entries_of(d); e++) begin
+        table_row_t row = table_row(picture($urandom_range(0, 5)), e);
+        if ($urandom_range(0, 15) == 0) row[4][21:16] = 6'($urandom_range(15, 18));
+        if ($urandom_range(0, 15) == 0) row[4][15:8] = 8'(-$urandom_range(1, 3));
+        if ($urandom_range(0, 31) == 0) row[3] = d[17];
+        rows.push_back(row);
+      end
+      if (entries_of(d) > 0) d = place_table(d, rows);
+      submit(d);
+      if ($urandom_range(0, 2) == 0 || n == count - 1) ring_doorbell();
+    end
+    drain();
+    clear_irq();
+  endtask
+
+  task automatic run_refs_tests();
+    int plans_before = plans_checked;
+    test_refs_rule15();
+    test_refs_bursts();
+    test_refs_fault();
+    test_refs_validation();
+    test_refs_merged();
+    test_refs_plans();
+    test_refs_params();
+    // A small ring exercises the wrap of table producers
+    lite_write(RegCtrl, 0);
+    wait_idle();
+    configure_rings(5, 3);
+    lite_write(RegCtrl, CtrlInit);
+    init_scoreboard();
+    lite_write(RegCtrl, CtrlEnable);
+    test_refs_random(60);
+    lite_write(RegCtrl, 0);
+    wait_idle();
+    configure_rings(32, 16);
+    lite_write(RegCtrl, CtrlInit);
+    init_scoreboard();
+    lite_write(RegCtrl, CtrlEnable);
+    test_refs_random(200);
+    $display("plans checked %0d, of them by hand %0d", plans_checked - plans_before,
+             plans_by_hand_checked);
+    check(plans_checked - plans_before > 150, "plans of jobs with tables checked");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
+
+  string test_name;
+  int refs_reasons[$] = '{0, 4, 6, 10, 11, 12, 15};
 
   initial begin
     desc_base_addr = 40'h12_3456_7840;
@@ -2551,6 +3543,24 @@ module tb_wme_ctl;
     wait_cycles(5);
     @(negedge clk);
     rst_ni = 1'b1;
+
+    if ($value$plusargs("test=%s", test_name) && test_name == "refs") begin
+      configure_rings(16, 8);
+      lite_write(RegCtrl, CtrlEnable);
+      run_refs_tests();
+      check(completions_checked > 200, $sformatf("%0d completions checked",
+                                                 completions_checked));
+      foreach (refs_reasons[n]) begin
+        check(reason_seen[refs_reasons[n]] > 0, $sformatf("reason %0d seen in a completion",
+                                                          refs_reasons[n]));
+      end
+      check(interleaved_beats > 0, "descriptor and table bursts interleaved");
+      $display("completions %0d, interleaved beats %0d, reasons %p", completions_checked,
+               interleaved_beats, reason_seen);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "%0d checks failed", failed);
+      $finish;
+    end
 
     test_reset_values();
     test_access();
@@ -2604,7 +3614,7 @@ module tb_wme_ctl;
     test_reset_mid_traffic();
 
     check(completions_checked > 100, $sformatf("%0d completions checked", completions_checked));
-    for (int reason = 0; reason < NumReasons; reason++) begin
+    for (int reason = 0; reason < ReasonFurtherRefs; reason++) begin
       check(reason_seen[reason] > 0, $sformatf("reason %0d seen in a completion", reason));
     end
     check(aggregate_entries > 0, "entries with the aggregate bit in the table");
