@@ -203,6 +203,7 @@ module wme_ctl #(
   job_t check_job;
   logic [NumProducers-1:0] named_match[JobSlots];
   logic check_further;
+  logic check_abandon;
   logic validate_done;
   logic validate_done_q;
   logic search_start;
@@ -361,11 +362,17 @@ module wme_ctl #(
   assign check_start = check_state_q == CheckIdle && state_q[check_slot_q] == SlotReady &&
       !abort_q && !clear_table;
   assign check_job = job_q[check_slot_q];
-  assign check_further = further_refs(check_job);
+  // A job that fails a rule ahead of the table read has no table to check
+  assign check_further = further_refs(check_job) &&
+      early_rules(check_job, Cfg.MaxWidth, Cfg.MaxHeight) == '0;
   assign validate_done = check_done || validate_done_q;
   assign check_write = check_state_q == CheckWait && validate_done &&
       (!check_further || search_done) && state_q[check_slot_q] == SlotReady;
   assign search_start = check_start && check_further;
+
+  // A descriptor read error drops the slot being checked
+  assign check_abandon = check_state_q == CheckWait && validate_done &&
+      state_q[check_slot_q] != SlotReady;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -374,7 +381,7 @@ module wme_ctl #(
       check_state_q <= CheckIdle;
     end else if (check_start) begin
       check_state_q <= CheckWait;
-    end else if (check_write) begin
+    end else if (check_write || check_abandon) begin
       check_state_q <= CheckIdle;
     end
   end
@@ -382,7 +389,7 @@ module wme_ctl #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       validate_done_q <= 1'b0;
-    end else if (clear_table || check_start || check_write) begin
+    end else if (clear_table || check_start || check_write || check_abandon) begin
       validate_done_q <= 1'b0;
     end else if (check_done) begin
       validate_done_q <= 1'b1;
@@ -417,7 +424,7 @@ module wme_ctl #(
   wme_ctl_search u_search (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(clear_table),
+      .flush_i(clear_table || check_abandon),
       .start_i(search_start),
       .job_i(check_job),
       .aggregate_i(aggregate_q[check_slot_q]),
