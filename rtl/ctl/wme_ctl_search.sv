@@ -3,7 +3,8 @@
 // addresses, and check distances and producer offsets as they come. Sources are
 // then compared with every record field, one search per cycle, and the merged
 // rule and a first-fit planner run over the equal-reference matrix. The planner
-// tries one index group per cycle.
+// tries one index group per cycle. The descriptor's own fields are read from job_i,
+// which must hold until the check is done.
 module wme_ctl_search (
     input logic clk_i,
     input logic rst_ni,
@@ -57,10 +58,14 @@ module wme_ctl_search (
   logic temporal_enabled;
 
   // Fields of every search and the equal-reference matrix, row k over j below k
-  line_addr_t ref_q[NumJobSearches];
-  line_addr_t record_q[NumJobSearches];
-  line_addr_t spatial_q[NumJobSearches];
-  line_addr_t temporal_q[NumJobSearches];
+  line_addr_t ref_q[NumSearches:NumJobSearches-1];
+  line_addr_t record_q[NumSearches:NumJobSearches-1];
+  line_addr_t spatial_q[NumSearches:NumJobSearches-1];
+  line_addr_t temporal_q[NumSearches:NumJobSearches-1];
+  line_addr_t ref_of[NumJobSearches];
+  line_addr_t record_of[NumJobSearches];
+  line_addr_t spatial_of[NumJobSearches];
+  line_addr_t temporal_of[NumJobSearches];
   search_mask_t [NumJobSearches-1:0] same_ref_q;
 
   // Reads
@@ -125,6 +130,22 @@ module wme_ctl_search (
     for (int k = 0; k < int'(NumJobSearches); k++) count = count + 5'(members[k]);
     return count;
   endfunction
+
+  always_comb begin
+    for (int k = 0; k < int'(NumJobSearches); k++) begin
+      if (k < int'(NumSearches)) begin
+        ref_of[k] = job_i.ref_addr[k];
+        record_of[k] = job_i.record_addr[k];
+        spatial_of[k] = job_i.spatial_addr[k];
+        temporal_of[k] = job_i.temporal_addr[k];
+      end else begin
+        ref_of[k] = ref_q[k];
+        record_of[k] = record_q[k];
+        spatial_of[k] = spatial_q[k];
+        temporal_of[k] = temporal_q[k];
+      end
+    end
+  end
 
   // Table reads, one search per cycle while the parameter port leaves the RAM free
   assign read_valid_o = state_q == SearchCollect && present_q[next_q];
@@ -210,10 +231,6 @@ module wme_ctl_search (
           producer_bad_o <= '0;
           producer_earlier_o <= '0;
           for (int k = 0; k < int'(NumSearches); k++) begin
-            ref_q[k] <= job_i.ref_addr[k];
-            record_q[k] <= job_i.record_addr[k];
-            spatial_q[k] <= job_i.spatial_addr[k];
-            temporal_q[k] <= job_i.temporal_addr[k];
             same_ref_q[k] <= '0;
             for (int j = 0; j < k; j++) same_ref_q[k][j] <= job_i.ref_addr[k] == job_i.ref_addr[j];
           end
@@ -226,8 +243,9 @@ module wme_ctl_search (
         if (!pending_q) source_q <= source_q + 1'b1;
         if (!pending_q && present_q[source_q]) begin
           for (int other = 0; other < int'(NumJobSearches); other++) begin
-            if (present_q[other] && ((spatial_enabled && spatial_q[source_q] == record_q[other]) ||
-                (temporal_enabled && temporal_q[source_q] == record_q[other]))) begin
+            if (present_q[other] &&
+                ((spatial_enabled && spatial_of[source_q] == record_of[other]) ||
+                 (temporal_enabled && temporal_of[source_q] == record_of[other]))) begin
               fail_q[ReasonOwnField] <= 1'b1;
             end
           end
@@ -283,7 +301,7 @@ module wme_ctl_search (
       temporal_q[pending_search_q] <= read_data_i.temporal_addr;
       for (int j = 0; j < int'(NumJobSearches); j++) begin
         same_ref_q[pending_search_q][j] <= j < int'(pending_search_q) &&
-            read_data_i.ref_addr == ref_q[j];
+            read_data_i.ref_addr == ref_of[j];
       end
       if (temporal_enabled &&
           (distance_bad(read_data_i.dist_cur) || distance_bad(read_data_i.dist_src))) begin
