@@ -3483,6 +3483,43 @@ module tb_wme_ctl;
     clear_irq();
   endtask
 
+  // A job dropped by an abort reads its table again when it runs
+  task automatic test_refs_abort();
+    desc_t d;
+    table_row_t rows[$];
+    logic [31:0] value;
+    int first;
+    int index;
+    int guard = 0;
+    clear_irq();
+    units_pause = 1;
+    index = desc_prod_shadow;
+    d = refs_desc(148, 1, 2, 2);
+    d = with_more_refs(d, 3, 2, 1, 0);
+    plain_rows(d, rows);
+    d = place_table(d, rows);
+    first = read_log.size();
+    submit(d);
+    submit(valid_desc(148, 1));
+    ring_doorbell();
+    wait_cycles(300);
+    check(slot_of(index) >= 0, "job with a table waits in the table before the abort");
+    check(table_reads_since(first) == 3, "table read once before the abort");
+    lite_write(RegCtrl, CtrlAbort);
+    do begin
+      read_reg(RegIrqStatus, value);
+      guard++;
+    end while (!value[2] && guard < 200);
+    check(value[2], "ABORT_DONE with a job with a table in the table");
+    expect_reg(RegDescCons, index, "DESC_CONS names the job with the table");
+    units_pause = 0;
+    first = read_log.size();
+    lite_write(RegCtrl, CtrlEnable);
+    drain();
+    check_job_reads(first, index, d, "job run again after an abort");
+    clear_irq();
+  endtask
+
   task automatic run_refs_tests();
     int plans_before = plans_checked;
     test_refs_rule15();
@@ -3492,6 +3529,7 @@ module tb_wme_ctl;
     test_refs_merged();
     test_refs_plans();
     test_refs_params();
+    test_refs_abort();
     // A small ring exercises the wrap of table producers
     lite_write(RegCtrl, 0);
     wait_idle();
