@@ -125,10 +125,10 @@ module wme_ctl #(
   logic write_error_q[JobSlots];
   logic [7:0] reason_q[JobSlots];
   logic [7:0] held_reason_q[JobSlots];
-  logic [NumProducers-1:0] pending_q[JobSlots];
   logic [NumProducers-1:0] producer_used_q[JobSlots];
-  logic [NumProducers-1:0] producer_earlier_q[JobSlots];
-  distance_t [NumProducers-1:0] producer_distance_q[JobSlots];
+  earlier_mask_t earlier_mask_q[JobSlots];
+  later_mask_t later_mask_q[JobSlots];
+  later_mask_t pending_q[JobSlots];
   ring_pos_t [NumProducers-1:0] producer_index_q[JobSlots];
   pass_plan_t plan_q[JobSlots];
   logic [NumSearches-1:0][31:0] cost_sum_q[JobSlots];
@@ -175,6 +175,10 @@ module wme_ctl #(
   logic table_write_links;
   logic [ParamAddrWidth-1:0] table_write_addr;
   table_entry_t table_write_entry;
+  logic table_write_q;
+  logic table_write_links_q;
+  logic [ParamAddrWidth-1:0] table_write_addr_q;
+  logic [AddressBits-1:0] table_write_data_q;
   logic param_read;
   logic [ParamAddrWidth-1:0] param_read_addr;
   logic [AddressBits-1:0] param_addresses;
@@ -195,13 +199,14 @@ module wme_ctl #(
   logic [NumProducers-1:0] check_earlier;
   distance_t [NumProducers-1:0] check_distance;
   ring_pos_t [NumProducers-1:0] check_index;
-  logic [NumProducers-1:0] check_earlier_used;
-  logic [NumProducers-1:0] earlier_fail;
-  logic [NumProducers-1:0] later_wait;
+  earlier_mask_t check_earlier_mask;
+  later_mask_t check_later_mask;
+  logic earlier_fail;
   logic [7:0] check_reason;
   run_t check_run;
   job_t check_job;
-  logic [NumProducers-1:0] named_match[JobSlots];
+  logic named_match[JobSlots];
+  later_mask_t named_rest[JobSlots];
   logic check_further;
   logic check_abandon;
   logic validate_done;
@@ -237,8 +242,6 @@ module wme_ctl #(
   logic oldest_ready;
   logic later_finished;
   logic later_started;
-  logic [NumProducers-1:0] retire_earlier_used;
-  logic [NumProducers-1:0] retire_later_used;
   logic earlier_source_failed;
   logic source_failed;
   logic retire;
@@ -473,25 +476,35 @@ module wme_ctl #(
     end
   end
 
-  // Producer rules against the history and the later slots
-  assign check_earlier_used = check_used & ~check_bad & check_earlier;
-  assign later_wait = check_used & ~check_bad & ~check_earlier;
+  // Producers of the checked job by fetch distance, for the history and the later slots
+  always_comb begin
+    check_earlier_mask = '0;
+    check_later_mask = '0;
+    for (int producer = 0; producer < NumProducers; producer++) begin
+      if (check_used[producer] && !check_bad[producer] && check_distance[producer] != '0) begin
+        if (check_earlier[producer]) begin
+          check_earlier_mask[check_distance[producer]] = 1'b1;
+        end else if (check_distance[producer] <= DistanceWidth'(MaxLaterDistance)) begin
+          check_later_mask[check_distance[producer]] = 1'b1;
+        end
+      end
+    end
+  end
 
   // The aggregation rules follow the producer rule, so a job that waits for a later
   // producer holds its aggregation reason until that producer has passed
   always_comb begin
     if (field_reason != ReasonNone) check_reason = field_reason;
-    else if (|check_bad || |earlier_fail) check_reason = ReasonProducer;
-    else if (later_wait == '0) check_reason = aggregate_reason;
+    else if (|check_bad || earlier_fail) check_reason = ReasonProducer;
+    else if (check_later_mask == '0) check_reason = aggregate_reason;
     else check_reason = ReasonNone;
 
     for (int slot = 0; slot < JobSlots; slot++) begin
       slot_t distance;
       distance = check_slot_q - slot_t'(slot);
-      for (int producer = 0; producer < NumProducers; producer++) begin
-        named_match[slot][producer] = state_q[slot] == SlotValid && pending_q[slot][producer] &&
-            producer_distance_q[slot][producer] == DistanceWidth'(distance);
-      end
+      named_match[slot] = state_q[slot] == SlotValid && distance != '0 && pending_q[slot][distance];
+      named_rest[slot] = pending_q[slot];
+      if (distance != '0) named_rest[slot][distance] = 1'b0;
       named_ok[slot] = check_run == run_q[slot] && check_job.layer < job_q[slot].layer;
     end
   end
@@ -511,7 +524,8 @@ module wme_ctl #(
         held_reason_q[slot] <= '0;
         pending_q[slot] <= '0;
         producer_used_q[slot] <= '0;
-        producer_earlier_q[slot] <= '0;
+        earlier_mask_q[slot] <= '0;
+        later_mask_q[slot] <= '0;
       end
       alloc_slot_q <= '0;
       retire_slot_q <= '0;
@@ -565,22 +579,23 @@ module wme_ctl #(
         reason_q[check_slot_q] <= check_reason;
         held_reason_q[check_slot_q] <= aggregate_reason;
         done_q[check_slot_q] <= check_reason != ReasonNone;
-        runnable_q[check_slot_q] <= check_reason == ReasonNone && later_wait == '0;
-        pending_q[check_slot_q] <= (check_reason == ReasonNone) ? later_wait : '0;
+        runnable_q[check_slot_q] <= check_reason == ReasonNone && check_later_mask == '0;
+        pending_q[check_slot_q] <= (check_reason == ReasonNone) ? check_later_mask : '0;
         producer_used_q[check_slot_q] <= check_used;
-        producer_earlier_q[check_slot_q] <= check_earlier;
+        earlier_mask_q[check_slot_q] <= check_earlier_mask;
+        later_mask_q[check_slot_q] <= check_later_mask;
         check_slot_q <= check_slot_q + 1'b1;
 
         // Earlier jobs that wait for this descriptor
         for (int slot = 0; slot < JobSlots; slot++) begin
-          if (named_match[slot] != '0) begin
+          if (named_match[slot]) begin
             if (!named_ok[slot]) begin
               reason_q[slot] <= ReasonProducer;
               done_q[slot] <= 1'b1;
               pending_q[slot] <= '0;
             end else begin
-              pending_q[slot] <= pending_q[slot] & ~named_match[slot];
-              if ((pending_q[slot] & ~named_match[slot]) == '0) begin
+              pending_q[slot] <= named_rest[slot];
+              if (named_rest[slot] == '0) begin
                 if (held_reason_q[slot] != ReasonNone) begin
                   reason_q[slot] <= held_reason_q[slot];
                   done_q[slot]   <= 1'b1;
@@ -613,6 +628,8 @@ module wme_ctl #(
         runnable_q[retire_slot_q] <= 1'b0;
         pending_q[retire_slot_q] <= '0;
         producer_used_q[retire_slot_q] <= '0;
+        earlier_mask_q[retire_slot_q] <= '0;
+        later_mask_q[retire_slot_q] <= '0;
       end
 
       // Retirement
@@ -647,7 +664,6 @@ module wme_ctl #(
         end
       end
       if (check_write) begin
-        producer_distance_q[check_slot_q] <= check_distance;
         producer_index_q[check_slot_q] <= check_index;
         plan_q[check_slot_q] <= check_plan;
         run_q[check_slot_q] <= check_run;
@@ -672,14 +688,12 @@ module wme_ctl #(
       .check_seq_i(seq_q[check_slot_q]),
       .check_group_i(check_job.group),
       .check_layer_i(check_job.layer),
-      .check_earlier_i(check_earlier_used),
-      .check_distance_i(check_distance),
+      .check_earlier_i(check_earlier_mask),
       .check_conflict_o(earlier_fail),
       .retire_i(retire),
       .retire_seq_i(seq_q[retire_slot_q]),
       .retire_failed_i(retire_faulted),
-      .retire_earlier_i(retire_earlier_used),
-      .retire_distance_i(producer_distance_q[retire_slot_q]),
+      .retire_earlier_i(earlier_mask_q[retire_slot_q]),
       .retire_source_failed_o(earlier_source_failed)
   );
 
@@ -689,13 +703,11 @@ module wme_ctl #(
       slot_failed[slot] = state_q[slot] == SlotValid &&
           (reason_q[slot] != ReasonNone || read_error_q[slot] || write_error_q[slot]);
     end
-    retire_earlier_used = producer_used_q[retire_slot_q] & producer_earlier_q[retire_slot_q];
-    retire_later_used = producer_used_q[retire_slot_q] & ~producer_earlier_q[retire_slot_q];
     source_failed = earlier_source_failed;
-    for (int producer = 0; producer < NumProducers; producer++) begin
-      slot_t later_slot;
-      later_slot = retire_slot_q + slot_t'(producer_distance_q[retire_slot_q][producer]);
-      if (retire_later_used[producer] && slot_failed[later_slot]) source_failed = 1'b1;
+    for (int distance = 1; distance <= int'(MaxLaterDistance); distance++) begin
+      if (later_mask_q[retire_slot_q][distance] && slot_failed[retire_slot_q+slot_t'(distance)]) begin
+        source_failed = 1'b1;
+      end
     end
   end
 
@@ -728,10 +740,10 @@ module wme_ctl #(
   always_comb begin
     later_finished = 1'b1;
     later_started  = 1'b1;
-    for (int producer = 0; producer < NumProducers; producer++) begin
+    for (int distance = 1; distance <= int'(MaxLaterDistance); distance++) begin
       slot_t later_slot;
-      later_slot = retire_slot_q + slot_t'(producer_distance_q[retire_slot_q][producer]);
-      if (retire_later_used[producer] && reason_q[retire_slot_q] == ReasonNone) begin
+      later_slot = retire_slot_q + slot_t'(distance);
+      if (later_mask_q[retire_slot_q][distance] && reason_q[retire_slot_q] == ReasonNone) begin
         if (!(state_q[later_slot] == SlotValid && done_q[later_slot])) later_finished = 1'b0;
         if (!(state_q[later_slot] == SlotValid && (started_q[later_slot] || done_q[later_slot])))
           later_started = 1'b0;
@@ -877,13 +889,31 @@ module wme_ctl #(
     end
   end
 
-  // Table beats: the even beat of an entry holds words 0 to 3, the odd one word 4
+  // Table beats: the even beat of an entry holds words 0 to 3, the odd one word 4.
+  // Beats are staged for a cycle before the write, because they arrive late in the
+  // cycle. The slot is checked two cycles after its last beat at the earliest.
   always_comb begin
     table_write_entry = table_entry_t'({beat_part, desc_beat_i.beat[1]});
     table_write = table_store && !desc_beat_i.error &&
         table_write_entry < table_entry_count(job_q[beat_slot]);
     table_write_links = desc_beat_i.beat[0];
     table_write_addr = {beat_slot, entry_search(job_q[beat_slot].more_refs, table_write_entry)};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_write_q <= 1'b0;
+    end else begin
+      table_write_q <= table_write && !clear_table;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (table_write) begin
+      table_write_links_q <= table_write_links;
+      table_write_addr_q <= table_write_addr;
+      table_write_data_q <= desc_beat_i.data;
+    end
   end
 
   // The parameter port has the read side whenever it asks, and the checks wait
@@ -900,9 +930,9 @@ module wme_ctl #(
       .read_enable_i(param_read),
       .read_addr_i(param_read_addr),
       .read_data_o(param_addresses),
-      .write_enable_i(table_write && !table_write_links),
-      .write_addr_i(table_write_addr),
-      .write_data_i(desc_beat_i.data)
+      .write_enable_i(table_write_q && !table_write_links_q),
+      .write_addr_i(table_write_addr_q),
+      .write_data_i(table_write_data_q)
   );
 
   wme_ram_1r1w #(
@@ -913,11 +943,11 @@ module wme_ctl #(
       .read_enable_i(param_read),
       .read_addr_i(param_read_addr),
       .read_data_o(param_links),
-      .write_enable_i(table_write && table_write_links),
-      .write_addr_i(table_write_addr),
+      .write_enable_i(table_write_q && table_write_links_q),
+      .write_addr_i(table_write_addr_q),
       .write_data_i({
-        desc_beat_i.data[7:0], desc_beat_i.data[15:8], desc_beat_i.data[21:16],
-        desc_beat_i.data[29:24]
+        table_write_data_q[7:0], table_write_data_q[15:8], table_write_data_q[21:16],
+        table_write_data_q[29:24]
       })
   );
 

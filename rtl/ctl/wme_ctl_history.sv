@@ -1,7 +1,8 @@
 // Group, layer, run and failure of recent descriptors of wme_ctl, by fetch sequence
 // number modulo the depth. A descriptor is recorded when it is checked and its
 // failure when it retires. Both lookups count back from their own sequence number
-// by a producer's fetch distance, so an entry not recorded since INIT names no group.
+// by each fetch distance of a job's earlier producers, so an entry not recorded since
+// INIT names no group.
 // The run number steps whenever a descriptor's group differs from the one checked
 // before it, so two entries are of the same group exactly when their runs match.
 module wme_ctl_history (
@@ -20,16 +21,14 @@ module wme_ctl_history (
     input  wme_ctl_pkg::history_index_t                                 check_seq_i,
     input  logic                        [                          7:0] check_group_i,
     input  logic                        [                          1:0] check_layer_i,
-    input  logic                        [wme_ctl_pkg::NumProducers-1:0] check_earlier_i,
-    input  wme_ctl_pkg::distance_t      [wme_ctl_pkg::NumProducers-1:0] check_distance_i,
-    output logic                        [wme_ctl_pkg::NumProducers-1:0] check_conflict_o,
+    input  wme_ctl_pkg::earlier_mask_t                                  check_earlier_i,
+    output logic                                                        check_conflict_o,
 
     // Oldest job
     input  logic                                                        retire_i,
     input  wme_ctl_pkg::history_index_t                                 retire_seq_i,
     input  logic                                                        retire_failed_i,
-    input  logic                        [wme_ctl_pkg::NumProducers-1:0] retire_earlier_i,
-    input  wme_ctl_pkg::distance_t      [wme_ctl_pkg::NumProducers-1:0] retire_distance_i,
+    input  wme_ctl_pkg::earlier_mask_t                                  retire_earlier_i,
     output logic                                                        retire_source_failed_o
 );
 
@@ -92,35 +91,30 @@ module wme_ctl_history (
 
   // Earlier producer of the same run whose layer is not lower
   always_comb begin
-    for (int producer = 0; producer < NumProducers; producer++) begin
+    check_conflict_o = 1'b0;
+    for (int distance = 1; distance <= int'(MaxDistance); distance++) begin
       history_index_t position;
-      position = check_seq_i - HistoryWidth'(check_distance_i[producer]);
-      check_conflict_o[producer] = check_earlier_i[producer] && valid_q[position] &&
-          run_q[position] == check_run_q && layer_q[position] >= check_layer_i;
+      position = check_seq_i - HistoryWidth'(distance);
+      if (check_earlier_i[distance] && valid_q[position] && run_q[position] == check_run_q &&
+          layer_q[position] >= check_layer_i) begin
+        check_conflict_o = 1'b1;
+      end
     end
   end
 
   // Earlier producer of the oldest job that completed with an error
   always_comb begin
     retire_source_failed_o = 1'b0;
-    for (int producer = 0; producer < NumProducers; producer++) begin
+    for (int distance = 1; distance <= int'(MaxDistance); distance++) begin
       history_index_t position;
-      position = retire_seq_i - HistoryWidth'(retire_distance_i[producer]);
-      if (retire_earlier_i[producer] && valid_q[position] && failed_q[position]) begin
+      position = retire_seq_i - HistoryWidth'(distance);
+      if (retire_earlier_i[distance] && valid_q[position] && failed_q[position]) begin
         retire_source_failed_o = 1'b1;
       end
     end
   end
 
 `ifndef SYNTHESIS
-  logic self_named;
-  always_comb begin
-    self_named = 1'b0;
-    for (int producer = 0; producer < NumProducers; producer++) begin
-      self_named |= check_earlier_i[producer] && check_distance_i[producer] == '0;
-    end
-  end
-
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
   write_retire_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -129,8 +123,6 @@ module wme_ctl_history (
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> !$isunknown(check_run_q));
   start_write_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_i && write_i));
-  earlier_not_self :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> !self_named);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -32,11 +32,18 @@ package wme_ctl_pkg;
   localparam int unsigned NumProducers = NumDescProducers + NumTableProducers;
   localparam int unsigned DistanceWidth = 4;
 
+  // Producers of a job by fetch distance: earlier ones 1 to 15 entries back, later
+  // ones 1 to 3 entries on
+  localparam int unsigned MaxDistance = (1 << DistanceWidth) - 1;
+  localparam int unsigned MaxLaterDistance = 3;
+
   typedef logic [RingPosWidth-1:0] ring_pos_t;
   typedef logic [RingSizeWidth-1:0] ring_size_t;
   typedef logic [DescLineWidth-1:0] desc_line_t;
   typedef logic [CmplEntryWidth-1:0] cmpl_entry_t;
   typedef logic [DistanceWidth-1:0] distance_t;
+  typedef logic [MaxDistance:1] earlier_mask_t;
+  typedef logic [MaxLaterDistance:1] later_mask_t;
 
   // Descriptor reads are two bursts of four beats, tagged with their slot and half
   localparam logic [1:0] LastBeat = 2'd3;
