@@ -2,7 +2,9 @@
 // taken and freed strictly in ring order, so the entry k places later sits k slots
 // on and the oldest slot is always the next to complete. Descriptors are checked one
 // at a time in ring order, and a producer named by a positive offset is checked when
-// that later descriptor is checked.
+// that later descriptor is checked. A descriptor with further references brings its
+// search table into the parameter RAM, and its check covers the table searches and
+// plans its passes.
 module wme_ctl #(
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg,
     parameter type lite_req_t = wme_pkg::lite_req_t,
@@ -262,7 +264,6 @@ module wme_ctl #(
     return (RingSizeWidth'(index) + 1'b1 == size) ? '0 : index + 1'b1;
   endfunction
 
-
   // Registers
   wme_ctl_regs #(
       .lite_req_t(lite_req_t),
@@ -447,8 +448,9 @@ module wme_ctl #(
       .plan_o(search_plan)
   );
 
-  // A job without further references walks its searches in one pass, or picture A
-  // and then picture B with pairing clear
+  // Results of the table searches join those of the descriptor. A job without further
+  // references walks its searches in one pass, or picture A and then picture B with
+  // pairing clear.
   always_comb begin
     logic [NumSearches-1:0] present;
     logic split;
