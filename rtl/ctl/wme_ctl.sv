@@ -502,11 +502,13 @@ module wme_ctl #(
     else check_reason = ReasonNone;
 
     for (int slot = 0; slot < JobSlots; slot++) begin
-      slot_t distance;
-      distance = check_slot_q - slot_t'(slot);
-      named_match[slot] = state_q[slot] == SlotValid && distance != '0 && pending_q[slot][distance];
-      named_rest[slot] = pending_q[slot];
-      if (distance != '0) named_rest[slot][distance] = 1'b0;
+      later_mask_t named;
+      named = '0;
+      for (int distance = 1; distance <= int'(MaxLaterDistance); distance++) begin
+        if (check_slot_q - slot_t'(slot) == slot_t'(distance)) named[distance] = 1'b1;
+      end
+      named_match[slot] = state_q[slot] == SlotValid && (pending_q[slot] & named) != '0;
+      named_rest[slot] = pending_q[slot] & ~named;
       named_ok[slot] = check_run == run_q[slot] && check_job.layer < job_q[slot].layer;
     end
   end
