@@ -173,14 +173,13 @@ module wme_ctl #(
   localparam int unsigned AddressBits = 4 * 32;
   localparam int unsigned LinkBits = $bits(search_param_t) - AddressBits;
 
+  logic table_beat_q;
+  slot_t table_slot_q;
+  table_entry_t table_entry_q;
+  logic table_links_q;
+  logic [AddressBits-1:0] table_data_q;
   logic table_write;
-  logic table_write_links;
   logic [ParamAddrWidth-1:0] table_write_addr;
-  table_entry_t table_write_entry;
-  logic table_write_q;
-  logic table_write_links_q;
-  logic [ParamAddrWidth-1:0] table_write_addr_q;
-  logic [AddressBits-1:0] table_write_data_q;
   logic param_read;
   logic [ParamAddrWidth-1:0] param_read_addr;
   logic [AddressBits-1:0] param_addresses;
@@ -197,9 +196,7 @@ module wme_ctl #(
   logic [7:0] field_reason;
   logic [7:0] aggregate_reason;
   logic [NumProducers-1:0] check_used;
-  logic [NumProducers-1:0] check_bad;
-  logic [NumProducers-1:0] check_earlier;
-  distance_t [NumProducers-1:0] check_distance;
+  logic check_bad;
   ring_pos_t [NumProducers-1:0] check_index;
   earlier_mask_t check_earlier_mask;
   later_mask_t check_later_mask;
@@ -210,6 +207,7 @@ module wme_ctl #(
   logic named_match[JobSlots];
   later_mask_t named_rest[JobSlots];
   logic check_further;
+  logic check_further_q;
   logic check_abandon;
   logic validate_done;
   logic validate_done_q;
@@ -221,10 +219,10 @@ module wme_ctl #(
   rule_set_t search_fail;
   rule_set_t table_fail;
   logic [NumTableProducers-1:0] table_used;
-  logic [NumTableProducers-1:0] table_bad;
-  logic [NumTableProducers-1:0] table_earlier;
-  distance_t [NumTableProducers-1:0] table_distance;
   ring_pos_t [NumTableProducers-1:0] table_index;
+  logic table_bad;
+  earlier_mask_t table_earlier_mask;
+  later_mask_t table_later_mask;
   logic [NumDescProducers-1:0] desc_used;
   logic [NumDescProducers-1:0] desc_bad;
   logic [NumDescProducers-1:0] desc_earlier;
@@ -371,7 +369,7 @@ module wme_ctl #(
       early_rules(check_job, Cfg.MaxWidth, Cfg.MaxHeight) == '0;
   assign validate_done = check_done || validate_done_q;
   assign check_write = check_state_q == CheckWait && validate_done &&
-      (!check_further || search_done) && state_q[check_slot_q] == SlotReady;
+      (!check_further_q || search_done) && state_q[check_slot_q] == SlotReady;
   assign search_start = check_start && check_further;
 
   // A descriptor read error drops the slot being checked
@@ -387,6 +385,14 @@ module wme_ctl #(
       check_state_q <= CheckWait;
     end else if (check_write || check_abandon) begin
       check_state_q <= CheckIdle;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_further_q <= 1'b0;
+    end else if (check_start) begin
+      check_further_q <= check_further;
     end
   end
 
@@ -441,36 +447,49 @@ module wme_ctl #(
       .done_o(search_done),
       .fail_o(search_fail),
       .producer_used_o(table_used),
-      .producer_bad_o(table_bad),
-      .producer_earlier_o(table_earlier),
-      .producer_distance_o(table_distance),
       .producer_index_o(table_index),
+      .producer_bad_o(table_bad),
+      .earlier_mask_o(table_earlier_mask),
+      .later_mask_o(table_later_mask),
       .plan_o(search_plan)
   );
 
-  // Results of the table searches join those of the descriptor. A job without further
-  // references walks its searches in one pass, or picture A and then picture B with
-  // pairing clear.
+  // Results of the table searches join those of the descriptor, and producers are
+  // kept by fetch distance. A job without further references walks its searches in
+  // one pass, or picture A and then picture B with pairing clear.
   always_comb begin
     logic [NumSearches-1:0] present;
     logic split;
+    earlier_mask_t desc_earlier_mask;
+    later_mask_t desc_later_mask;
+    desc_earlier_mask = '0;
+    desc_later_mask = '0;
+    for (int producer = 0; producer < NumDescProducers; producer++) begin
+      for (int distance = 1; distance <= int'(MaxDistance); distance++) begin
+        if (desc_used[producer] && !desc_bad[producer] &&
+            desc_distance[producer] == DistanceWidth'(distance)) begin
+          if (desc_earlier[producer]) desc_earlier_mask[distance] = 1'b1;
+          else if (distance <= int'(MaxLaterDistance)) desc_later_mask[distance] = 1'b1;
+        end
+      end
+    end
+
     present = present_searches(check_job.pair, check_job.refs_a, check_job.refs_b);
     split = check_job.pair && !check_job.pairing;
-    if (check_further) begin
+    check_index = {table_index, desc_index};
+    if (check_further_q) begin
       table_fail = search_fail;
       check_used = {table_used, desc_used};
-      check_bad = {table_bad, desc_bad};
-      check_earlier = {table_earlier, desc_earlier};
-      check_distance = {table_distance, desc_distance};
-      check_index = {table_index, desc_index};
+      check_bad = |desc_bad || table_bad;
+      check_earlier_mask = desc_earlier_mask | table_earlier_mask;
+      check_later_mask = desc_later_mask | table_later_mask;
       check_plan = search_plan;
     end else begin
       table_fail = '0;
       check_used = {{NumTableProducers{1'b0}}, desc_used};
-      check_bad = {{NumTableProducers{1'b0}}, desc_bad};
-      check_earlier = {{NumTableProducers{1'b0}}, desc_earlier};
-      check_distance = {table_distance, desc_distance};
-      check_index = {table_index, desc_index};
+      check_bad = |desc_bad;
+      check_earlier_mask = desc_earlier_mask;
+      check_later_mask = desc_later_mask;
       check_plan = '0;
       check_plan.last_pass = pass_id_t'(split);
       check_plan.mask[0] = NumJobSearches'(split ? {2'b00, present[1:0]} : present);
@@ -478,26 +497,11 @@ module wme_ctl #(
     end
   end
 
-  // Producers of the checked job by fetch distance, for the history and the later slots
-  always_comb begin
-    check_earlier_mask = '0;
-    check_later_mask = '0;
-    for (int producer = 0; producer < NumProducers; producer++) begin
-      if (check_used[producer] && !check_bad[producer] && check_distance[producer] != '0) begin
-        if (check_earlier[producer]) begin
-          check_earlier_mask[check_distance[producer]] = 1'b1;
-        end else if (check_distance[producer] <= DistanceWidth'(MaxLaterDistance)) begin
-          check_later_mask[check_distance[producer]] = 1'b1;
-        end
-      end
-    end
-  end
-
   // The aggregation rules follow the producer rule, so a job that waits for a later
   // producer holds its aggregation reason until that producer has passed
   always_comb begin
     if (field_reason != ReasonNone) check_reason = field_reason;
-    else if (|check_bad || earlier_fail) check_reason = ReasonProducer;
+    else if (check_bad || earlier_fail) check_reason = ReasonProducer;
     else if (check_later_mask == '0) check_reason = aggregate_reason;
     else check_reason = ReasonNone;
 
@@ -709,7 +713,8 @@ module wme_ctl #(
     end
     source_failed = earlier_source_failed;
     for (int distance = 1; distance <= int'(MaxLaterDistance); distance++) begin
-      if (later_mask_q[retire_slot_q][distance] && slot_failed[retire_slot_q+slot_t'(distance)]) begin
+      if (later_mask_q[retire_slot_q][distance] &&
+          slot_failed[retire_slot_q+slot_t'(distance)]) begin
         source_failed = 1'b1;
       end
     end
@@ -894,31 +899,31 @@ module wme_ctl #(
   end
 
   // Table beats: the even beat of an entry holds words 0 to 3, the odd one word 4.
-  // Beats are staged for a cycle before the write, because they arrive late in the
-  // cycle. The slot is checked two cycles after its last beat at the earliest.
-  always_comb begin
-    table_write_entry = table_entry_t'({beat_part, desc_beat_i.beat[1]});
-    table_write = table_store && !desc_beat_i.error &&
-        table_write_entry < table_entry_count(job_q[beat_slot]);
-    table_write_links = desc_beat_i.beat[0];
-    table_write_addr = {beat_slot, entry_search(job_q[beat_slot].more_refs, table_write_entry)};
-  end
-
+  // A beat is registered before its entry is found and written, because beats arrive
+  // late in the cycle. The slot is checked two cycles after its last beat at the
+  // earliest, after the write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_write_q <= 1'b0;
+      table_beat_q <= 1'b0;
     end else begin
-      table_write_q <= table_write && !clear_table;
+      table_beat_q <= table_store && !desc_beat_i.error && !clear_table;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (table_write) begin
-      table_write_links_q <= table_write_links;
-      table_write_addr_q <= table_write_addr;
-      table_write_data_q <= desc_beat_i.data;
+    if (table_store) begin
+      table_slot_q <= beat_slot;
+      table_entry_q <= table_entry_t'({beat_part, desc_beat_i.beat[1]});
+      table_links_q <= desc_beat_i.beat[0];
+      table_data_q <= desc_beat_i.data;
     end
   end
+
+  // The second half of a last burst of an odd table is dropped
+  assign table_write = table_beat_q && table_entry_q < table_entry_count(job_q[table_slot_q]);
+  assign table_write_addr = {
+    table_slot_q, entry_search(job_q[table_slot_q].more_refs, table_entry_q)
+  };
 
   // The parameter port has the read side whenever it asks, and the checks wait
   assign search_read_ready = !param_req_valid_i;
@@ -934,9 +939,9 @@ module wme_ctl #(
       .read_enable_i(param_read),
       .read_addr_i(param_read_addr),
       .read_data_o(param_addresses),
-      .write_enable_i(table_write_q && !table_write_links_q),
-      .write_addr_i(table_write_addr_q),
-      .write_data_i(table_write_data_q)
+      .write_enable_i(table_write && !table_links_q),
+      .write_addr_i(table_write_addr),
+      .write_data_i(table_data_q)
   );
 
   wme_ram_1r1w #(
@@ -947,11 +952,10 @@ module wme_ctl #(
       .read_enable_i(param_read),
       .read_addr_i(param_read_addr),
       .read_data_o(param_links),
-      .write_enable_i(table_write_q && table_write_links_q),
-      .write_addr_i(table_write_addr_q),
+      .write_enable_i(table_write && table_links_q),
+      .write_addr_i(table_write_addr),
       .write_data_i({
-        table_write_data_q[7:0], table_write_data_q[15:8], table_write_data_q[21:16],
-        table_write_data_q[29:24]
+        table_data_q[7:0], table_data_q[15:8], table_data_q[21:16], table_data_q[29:24]
       })
   );
 

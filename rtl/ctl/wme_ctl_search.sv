@@ -25,10 +25,10 @@ module wme_ctl_search (
     output logic                                                     done_o,
     output wme_ctl_pkg::rule_set_t                                   fail_o,
     output logic                   [wme_ctl_pkg::NumTableProducers-1:0] producer_used_o,
-    output logic                   [wme_ctl_pkg::NumTableProducers-1:0] producer_bad_o,
-    output logic                   [wme_ctl_pkg::NumTableProducers-1:0] producer_earlier_o,
-    output wme_ctl_pkg::distance_t [wme_ctl_pkg::NumTableProducers-1:0] producer_distance_o,
     output wme_ctl_pkg::ring_pos_t [wme_ctl_pkg::NumTableProducers-1:0] producer_index_o,
+    output logic                                                     producer_bad_o,
+    output wme_ctl_pkg::earlier_mask_t                               earlier_mask_o,
+    output wme_ctl_pkg::later_mask_t                                 later_mask_o,
     output wme_pkg::pass_plan_t                                      plan_o
 );
 
@@ -97,6 +97,8 @@ module wme_ctl_search (
 
   rule_set_t fail_q;
   pass_plan_t plan_q;
+  logic [NumTableProducers-1:0] earlier_q;
+  distance_t [NumTableProducers-1:0] distance_q;
 
   assign spatial_enabled = |job_q.pred_enable[PredSpatialDown:PredSpatial];
   assign temporal_enabled = job_q.pred_enable[PredTemporal];
@@ -228,8 +230,9 @@ module wme_ctl_search (
           group_q <= '0;
           fail_q <= '0;
           producer_used_o <= '0;
-          producer_bad_o <= '0;
-          producer_earlier_o <= '0;
+          producer_bad_o <= 1'b0;
+          earlier_mask_o <= '0;
+          later_mask_o <= '0;
           for (int k = 0; k < int'(NumSearches); k++) begin
             same_ref_q[k] <= '0;
             for (int j = 0; j < k; j++) same_ref_q[k][j] <= job_i.ref_addr[k] == job_i.ref_addr[j];
@@ -307,28 +310,32 @@ module wme_ctl_search (
           (distance_bad(read_data_i.dist_cur) || distance_bad(read_data_i.dist_src))) begin
         fail_q[ReasonDistance] <= 1'b1;
       end
-      begin
-        producer_class_t spatial_class;
-        producer_class_t temporal_class;
-        spatial_class = classify_producer(read_data_i.spatial_producer, spatial_enabled,
-                                          desc_size_i);
-        temporal_class = classify_producer(read_data_i.temporal_producer, temporal_enabled,
-                                           desc_size_i);
-        producer_used_o[table_search] <= spatial_class.used;
-        producer_bad_o[table_search] <= spatial_class.bad;
-        producer_earlier_o[table_search] <= spatial_class.earlier;
-        producer_distance_o[table_search] <= spatial_class.distance;
-        producer_index_o[table_search] <= producer_ring_index(
-            ring_index_q, spatial_class.earlier, spatial_class.distance, desc_size_i);
-        producer_used_o[NumTableSearches+table_search] <= temporal_class.used;
-        producer_bad_o[NumTableSearches+table_search] <= temporal_class.bad;
-        producer_earlier_o[NumTableSearches+table_search] <= temporal_class.earlier;
-        producer_distance_o[NumTableSearches+table_search] <= temporal_class.distance;
-        producer_index_o[NumTableSearches+table_search] <= producer_ring_index(
-            ring_index_q, temporal_class.earlier, temporal_class.distance, desc_size_i);
+      for (int kind = 0; kind < 2; kind++) begin
+        producer_class_t class_of;
+        int unsigned producer;
+        producer = kind * NumTableSearches + table_search;
+        class_of = classify_producer(
+            kind == 0 ? read_data_i.spatial_producer : read_data_i.temporal_producer,
+            kind == 0 ? spatial_enabled : temporal_enabled, desc_size_i);
+        producer_used_o[producer] <= class_of.used;
+        earlier_q[producer] <= class_of.earlier;
+        distance_q[producer] <= class_of.distance;
+        if (class_of.bad) producer_bad_o <= 1'b1;
+        if (class_of.used && !class_of.bad) begin
+          if (class_of.earlier) earlier_mask_o[class_of.distance] <= 1'b1;
+          else later_mask_o[2'(class_of.distance)] <= 1'b1;
+        end
       end
     end
     if (read_accept) pending_search_q <= next_q;
+  end
+
+  // Ring indices of the producers, from the registered distances
+  always_comb begin
+    for (int producer = 0; producer < int'(NumTableProducers); producer++) begin
+      producer_index_o[producer] = producer_ring_index(ring_index_q, earlier_q[producer],
+                                                       distance_q[producer], desc_size_i);
+    end
   end
 
   assign done_o = state_q == SearchDone;

@@ -1412,7 +1412,8 @@ module tb_wme_ctl;
     log_index.push_back(desc_prod_shadow);
     for (int e = 0; e < entries_of(d); e++) begin
       for (int w = 0; w < 5; w++) begin
-        log_rows[16*(log_desc.size()-1)+e][w] = table_word(table_byte_addr(d) + 40'(32 * e + 4 * w));
+        log_rows[16*(log_desc.size()-1)+e][w] =
+            table_word(table_byte_addr(d) + 40'(32 * e + 4 * w));
       end
     end
     desc_prod_shadow = (desc_prod_shadow + 1) % desc_size;
@@ -2901,7 +2902,8 @@ module tb_wme_ctl;
     end
     check(seen.num() == bursts, $sformatf("%s: %0d table bursts", what, bursts));
     if (at + 2 + bursts < read_log.size()) begin
-      check(in_ring(read_log[at+2+bursts]), {what, ": no further table read before the next descriptor"});
+      check(in_ring(read_log[at+2+bursts]), {
+            what, ": no further table read before the next descriptor"});
     end
     for (int n = at + 2 + bursts; n < read_log.size(); n++) begin
       check(in_ring(read_log[n]) || read_log[n] < table_byte_addr(d) ||
