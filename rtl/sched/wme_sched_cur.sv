@@ -1,12 +1,12 @@
-// Current block commands. Walks the blocks of the job in search order, one command per block
-// and picture, as fast as cur takes them, so cur fetches well ahead of the searches.
+// Current block commands. Walks the blocks of a pass in search order, one command per block
+// and picture of the pass, as fast as cur takes them, so cur fetches well ahead of the searches.
 module wme_sched_cur (
     input logic clk_i,
     input logic rst_ni,
     input logic abort_i,
 
-    /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job
-    input wme_sched_pkg::job_ctx_t ctx_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the pass
+    input wme_sched_pkg::pass_ctx_t ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                    go_i,
 
@@ -23,15 +23,11 @@ module wme_sched_cur (
   localparam int unsigned CurDepth = 2;
 
   logic active_q;
-  logic walk_q;
   block_coord_t row0_q;
   block_coord_t bx_q;
   logic bottom_q;
   logic picture_q;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the plan
-  walk_plan_t plan;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic push;
   logic push_ready;
   logic pop_valid;
@@ -39,46 +35,40 @@ module wme_sched_cur (
   logic last_picture;
   logic last_block;
   logic last_col;
-  logic walk_last;
-  logic job_last;
+  logic pass_last;
   cur_cmd_t cmd;
 
-  assign plan = ctx_i.walk[walk_q];
   assign push = active_q && push_ready;
   assign two_rows = ctx_i.level_cplus && (row0_q != ctx_i.bh_last);
-  assign last_picture = picture_q || !plan.has_picture_b;
+  assign last_picture = picture_q || !ctx_i.has_picture_b;
   assign last_block = (bottom_q == two_rows);
   assign last_col = (col_count_t'(bx_q) == ctx_i.bw_last);
-  assign walk_last = two_rows ? (row0_q == ctx_i.bh_before_last) : (row0_q == ctx_i.bh_last);
-  assign job_last = walk_last && (!ctx_i.two_walks || walk_q);
+  assign pass_last = two_rows ? (row0_q == ctx_i.bh_before_last) : (row0_q == ctx_i.bh_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
-      walk_q <= 1'b0;
       row0_q <= '0;
       bx_q <= '0;
       bottom_q <= 1'b0;
       picture_q <= 1'b0;
     end else if (abort_i) begin
       active_q <= 1'b0;
-      walk_q <= 1'b0;
       row0_q <= '0;
       bx_q <= '0;
       bottom_q <= 1'b0;
       picture_q <= 1'b0;
     end else if (go_i) begin
       active_q <= 1'b1;
-      walk_q <= 1'b0;
       row0_q <= '0;
       bx_q <= '0;
       bottom_q <= 1'b0;
-      picture_q <= !ctx_i.walk[0].has_picture_a;
+      picture_q <= !ctx_i.has_picture_a;
     end else if (push) begin
       if (!last_picture) begin
         picture_q <= 1'b1;
       end else begin
-        picture_q <= !plan.has_picture_a;
+        picture_q <= !ctx_i.has_picture_a;
         if (!last_block) begin
           bottom_q <= 1'b1;
         end else begin
@@ -87,12 +77,8 @@ module wme_sched_cur (
             bx_q <= bx_q + 1'b1;
           end else begin
             bx_q <= '0;
-            if (!walk_last) begin
+            if (!pass_last) begin
               row0_q <= row0_q + (two_rows ? 8'd2 : 8'd1);
-            end else if (!job_last) begin
-              walk_q <= 1'b1;
-              row0_q <= '0;
-              picture_q <= !ctx_i.walk[1].has_picture_a;
             end else begin
               active_q <= 1'b0;
             end
@@ -142,9 +128,9 @@ module wme_sched_cur (
   go_only_when_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go_i |-> !active_q);
 
-  picture_in_walk :
+  picture_in_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      active_q |-> (picture_q ? plan.has_picture_b : plan.has_picture_a));
+      active_q |-> (picture_q ? ctx_i.has_picture_b : ctx_i.has_picture_a));
 `endif
 
 endmodule

@@ -4,53 +4,38 @@ package wme_sched_pkg;
   import wme_pkg::*;
 
   localparam int unsigned NumSources = 2;
-  localparam int unsigned NumProducers = NumSearches * NumSources;
+  localparam int unsigned NumProducers = PassSearches * NumSources;
   localparam int unsigned NumContexts = 2;
   localparam int unsigned ColWidth = 9;
   localparam int unsigned StripeCountWidth = 10;
-  localparam int unsigned StripeSearchWidth = 12;
+  localparam int unsigned StripeSearchWidth = 13;
   localparam int unsigned OwedWidth = 16;
+  localparam int unsigned MemberCountWidth = 4;
+  localparam int unsigned CenterSumWidth = MvWidth + 3;
 
   typedef logic [ColWidth-1:0] col_count_t;
   typedef logic [1:0] window_index_t;
   typedef logic [StripeSearchWidth-1:0] stripe_searches_t;
+  typedef logic [MemberCountWidth-1:0] member_count_t;
+  typedef logic signed [CenterSumWidth-1:0] center_sum_t;
   typedef logic ctx_id_t;
 
-  // Searches and windows of one walk
-  typedef struct packed {
-    logic [NumSearches-1:0] mask;
-    logic picture;
-    logic chained;
-    logic [2:0] num_windows;
-    search_id_t [NumSearches-1:0] window_search;
-    logic [NumSearches-1:0] window_shared;
-    search_id_t [NumSearches-1:0] window_partner;
-    window_index_t [NumSearches-1:0] search_window;
-    logic [NumSearches-1:0] cur_new;
-    logic [NumSearches-1:0] bi_pair;
-    logic [NumSearches-1:0] release_last;
-    search_id_t first_search;
-    search_id_t last_search;
-    logic has_picture_a;
-    logic has_picture_b;
-    stripe_searches_t row_searches;
-  } walk_plan_t;
-
-  // Producer of one search and source
+  // Producer of one member and source
   typedef struct packed {
     logic needed;
     logic temporal;
-    search_id_t search;
     logic found;
     slot_t slot;
     ring_index_t index;
   } producer_t;
 
-  // Job being walked
+  // One pass of a job: its members in walk order, their windows and the job geometry
   typedef struct packed {
     slot_t slot;
+    pass_id_t pass;
+    logic job_first;
+    logic job_last;
     logic level_cplus;
-    logic two_walks;
     logic depth10;
     logic [12:0] width;
     logic [11:0] height;
@@ -66,36 +51,57 @@ package wme_sched_pkg;
     logic [4:0] range_y;
     logic [6:0] rows_one;
     logic [6:0] rows_two;
-    line_addr_t [NumSearches-1:0] ref_addr;
     logic [15:0] pos_scale_y;
     logic [7:0] src_blocks_y;
-    walk_plan_t [1:0] walk;
-    producer_t [NumProducers-1:0] producer;
-  } job_ctx_t;
 
-  // One stripe of a walk
+    // Members
+    logic [PassSearches-1:0] member_valid;
+    job_search_t [PassSearches-1:0] member_search;
+    member_t last_member;
+    window_index_t [PassSearches-1:0] member_window;
+    logic [PassSearches-1:0] cur_new;
+    logic [PassSearches-1:0] bi_hold;
+    logic [PassSearches-1:0] bi_pair;
+    logic [PassSearches-1:0] release_last;
+    line_addr_t [PassSearches-1:0] record_addr;
+    search_source_t [PassSearches-1:0] source;
+    logic picture;
+    logic has_picture_a;
+    logic has_picture_b;
+    stripe_searches_t row_searches;
+
+    // Windows
+    logic [2:0] num_windows;
+    logic chained;
+    line_addr_t [NumWindows-1:0] window_ref;
+    logic [NumWindows-1:0][PassSearches-1:0] window_members;
+    member_count_t [NumWindows-1:0] window_count;
+
+    producer_t [NumProducers-1:0] producer;
+  } pass_ctx_t;
+
+  // One stripe of a pass
   typedef struct packed {
     ctx_id_t ctx_id;
     logic job_first;
-    logic walk;
     block_coord_t row0;
     logic two_rows;
-    logic walk_last;
+    logic pass_last;
     logic job_last;
   } stripe_info_t;
 
-  // Window of one search in one stripe
+  // One window of a stripe
   typedef struct packed {
     window_id_t ring;
     seq_t base;
     pel_coord_t tile_col0;
     pel_coord_t row0;
     mv_t center;
-  } search_window_t;
+  } stripe_window_t;
 
   typedef struct packed {
     stripe_info_t info;
-    search_window_t [NumSearches-1:0] search;
+    stripe_window_t [NumWindows-1:0] window;
   } stripe_ctx_t;
 
   // Window command with the stripe bookkeeping of the stripe activity count
@@ -105,86 +111,35 @@ package wme_sched_pkg;
     stripe_searches_t searches;
   } window_entry_t;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // only the reference counts and pair flag matter
-  function automatic logic search_present(job_t job, int unsigned s);
-    if (s < 2) return (s % 2) < job.refs_a;
-    return job.pair && ((s % 2) < job.refs_b);
+  // Walk order of the searches k of a pass: picture, then reference index, then list
+  function automatic logic [3:0] walk_position(job_search_t k);
+    return {k[1], k[3:2], k[0]};
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Window assignment of a walk. Searches of picture B share the window of a picture A search
-  // with the same reference when the job pairs them; every other search gets a window of its own.
-  function automatic walk_plan_t plan_walk(logic [NumSearches-1:0] mask, logic share, logic wide,
-                                           logic picture, line_addr_t [NumSearches-1:0] ref_addr,
-                                           col_count_t bw);
-    walk_plan_t plan;
-    logic [NumSearches-1:0] taken;
-    logic [2:0] windows;
-    logic [2:0] searches;
-    logic found;
-    window_index_t window;
+  function automatic job_search_t search_at(logic [3:0] position);
+    return {position[2:1], position[3], position[0]};
+  endfunction
 
-    plan = '0;
-    taken = '0;
-    windows = '0;
-    searches = '0;
-    plan.mask = mask;
-    plan.picture = picture;
-    plan.has_picture_a = |mask[1:0];
-    plan.has_picture_b = |mask[3:2];
+  // Exact floor(value / divisor) for divisor 3, 5 or 7 and |value| below 2^17. The
+  // reciprocal ceil(2^21 / divisor) is exact below 2^18; negative values divide their
+  // complement, because floor(v / d) = ~floor(~v / d).
+  localparam int unsigned RecipShift = 21;
 
-    for (int s = 0; s < NumSearches; s++) begin
-      if (mask[s]) begin
-        found  = 1'b0;
-        window = '0;
-        if (share && s >= 2) begin
-          for (int a = 0; a < 2; a++) begin
-            if (!found && mask[a] && !taken[a] && ref_addr[a] == ref_addr[s]) begin
-              found = 1'b1;
-              taken[a] = 1'b1;
-              window = plan.search_window[a];
-              plan.window_shared[window] = 1'b1;
-              plan.window_partner[window] = search_id_t'(s);
-            end
-          end
-        end
-        if (!found) begin
-          window = window_index_t'(windows);
-          plan.window_search[window] = search_id_t'(s);
-          windows = windows + 1'b1;
-        end
-        plan.search_window[s] = window;
-        searches = searches + 1'b1;
-      end
-    end
-    plan.num_windows = windows;
-    plan.chained = wide && (windows <= 3'd2);
-
-    // Per-search flags
-    for (int s = 0; s < NumSearches; s++) begin
-      plan.cur_new[s] = mask[s] && ((s % 2 == 0) || !mask[s^1]);
-      plan.bi_pair[s] = mask[s] && (s % 2 == 1) && mask[s^1];
-      plan.release_last[s] = mask[s];
-      for (int later = s + 1; later < NumSearches; later++) begin
-        if (mask[later] && plan.search_window[later] == plan.search_window[s]) begin
-          plan.release_last[s] = 1'b0;
-        end
-      end
-    end
-    for (int s = NumSearches - 1; s >= 0; s--) begin
-      if (mask[s]) plan.first_search = search_id_t'(s);
-    end
-    for (int s = 0; s < NumSearches; s++) begin
-      if (mask[s]) plan.last_search = search_id_t'(s);
-    end
-
-    unique case (searches)
-      3'd1: plan.row_searches = stripe_searches_t'(bw);
-      3'd2: plan.row_searches = stripe_searches_t'({bw, 1'b0});
-      3'd3: plan.row_searches = stripe_searches_t'({bw, 1'b0}) + stripe_searches_t'(bw);
-      default: plan.row_searches = stripe_searches_t'({bw, 2'b00});
+  function automatic logic signed [17:0] floor_divide(logic signed [17:0] value,
+                                                     logic [2:0] divisor);
+    logic [17:0] magnitude;
+    logic [19:0] recip;
+    logic [37:0] product;
+    logic [17:0] quotient;
+    magnitude = value[17] ? ~value : value;
+    unique case (divisor)
+      3'd3: recip = 20'd699051;
+      3'd5: recip = 20'd419431;
+      default: recip = 20'd299594;
     endcase
-    return plan;
+    product = 38'(magnitude) * 38'(recip);
+    quotient = 18'(product >> RecipShift);
+    return value[17] ? ~quotient : quotient;
   endfunction
 
   // First ring of a stripe: the ring after the previous stripe's last one, rounded up to

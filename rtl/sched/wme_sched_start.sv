@@ -69,21 +69,19 @@ module wme_sched_start (
           has_pred[i] = 1'b1;
         end
       end
-      for (int s = 0; s < NumSearches; s++) begin
+      // Producers of every present search of the job, table searches included
+      for (int k = 0; k < NumJobSearches; k++) begin
         for (int source = 0; source < NumSources; source++) begin
-          logic enabled;
-          logic [7:0] offset;
+          logic needed;
           ring_index_t index;
           if (source == 0) begin
-            enabled = |job_table_i[i].job.pred_enable[6:2];
-            offset  = job_table_i[i].job.spatial_producer[s];
-            index   = job_table_i[i].spatial_source_index[s];
+            needed = job_table_i[i].spatial_needed[k];
+            index  = job_table_i[i].spatial_source_index[k];
           end else begin
-            enabled = job_table_i[i].job.pred_enable[7];
-            offset  = job_table_i[i].job.temporal_producer[s];
-            index   = job_table_i[i].temporal_source_index[s];
+            needed = job_table_i[i].temporal_needed[k];
+            index  = job_table_i[i].temporal_source_index[k];
           end
-          if (search_present(job_table_i[i].job, s) && enabled && offset != ProducerNone) begin
+          if (needed) begin
             for (int j = 0; j < JobSlots; j++) begin
               if (job_table_i[j].valid && job_table_i[j].ring_index == index && !live_started[j]) begin
                 blocked[i] = 1'b1;

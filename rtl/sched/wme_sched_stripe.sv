@@ -1,17 +1,18 @@
-// Stripe requests to mvp. Walks the stripes of the job, works out how many rows each producer
+// Stripe requests to mvp. Walks the stripes of a pass, works out how many rows each producer
 // must have written for the stripe, and sends the request once the watermarks show them and the
-// searches are at most two stripes behind. The lookahead counts stripes of every job, so the
-// first stripes of the next job are requested while the previous job's last stripe is searched.
-// Every request also queues its stripe for the window stage, which pairs it with the centres
-// that come back.
+// searches are at most two stripes behind. The lookahead counts stripes of every pass and job, so
+// the first stripes of the next pass are requested while the previous pass's last stripe is
+// searched. Every request also queues its stripe for the window stage, which pairs it with the
+// centres that come back.
 module wme_sched_stripe (
     input logic clk_i,
     input logic rst_ni,
     input logic abort_i,
 
     /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job
-    input wme_sched_pkg::job_ctx_t [wme_sched_pkg::NumContexts-1:0] ctx_i,
+    input wme_sched_pkg::pass_ctx_t [wme_sched_pkg::NumContexts-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [wme_sched_pkg::NumContexts-1:0]                     ctx_ready_i,
     input logic                                                     go_i,
     input wme_sched_pkg::ctx_id_t                                   go_ctx_id_i,
     input logic                                                     stripe_started_i,
@@ -59,7 +60,6 @@ module wme_sched_stripe (
 
   req_state_e state_q;
   ctx_id_t ctx_id_q;
-  logic walk_q;
   block_coord_t row0_q;
   block_coord_t last_row_q;
   logic [PosWidth-1:0] position_q;
@@ -72,7 +72,7 @@ module wme_sched_stripe (
   stripe_count_t ahead;
 
   logic two_rows;
-  logic walk_last;
+  logic pass_last;
   logic job_last;
   logic send;
   logic req_push_ready;
@@ -81,16 +81,14 @@ module wme_sched_stripe (
   logic info_pop_valid;
   stripe_req_t req;
   stripe_info_t info;
-  /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job and plan
-  job_ctx_t ctx;
-  walk_plan_t plan;
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the pass
+  pass_ctx_t ctx;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ctx = ctx_i[ctx_id_q];
-  assign plan = ctx.walk[walk_q];
   assign two_rows = ctx.level_cplus && (row0_q != ctx.bh_last);
-  assign walk_last = two_rows ? (row0_q == ctx.bh_before_last) : (row0_q == ctx.bh_last);
-  assign job_last = walk_last && (!ctx.two_walks || walk_q);
+  assign pass_last = two_rows ? (row0_q == ctx.bh_before_last) : (row0_q == ctx.bh_last);
+  assign job_last = pass_last && ctx.job_last;
 
   // Rows needed from the producers
   row_count_t spatial_row;
@@ -118,30 +116,31 @@ module wme_sched_stripe (
       live = job_table_i[producer.slot].valid && !job_table_i[producer.slot].done &&
           job_table_i[producer.slot].ring_index == producer.index;
       need = producer.temporal ? need_temporal_q : need_spatial_q;
-      if (producer.needed && plan.mask[producer.search] && producer.found && live &&
+      if (producer.needed && producer.found && live &&
           row_count_t'(watermark_i[producer.slot]) < need) begin
         producers_ready = 1'b0;
       end
     end
   end
 
-  // Stripes requested and not yet walked, across the job boundary
+  // Stripes requested and not yet walked, across pass and job boundaries. The members'
+  // sources arrive while the first stripe's needs are worked out. A context is marked ready
+  // with its last source, at least a cycle after its last producer, so the registered
+  // readiness has seen every producer by then.
   assign ahead = requested_q - started_q;
-  assign send = (state_q == ReqWait) && producers_ready_q && req_push_ready && info_push_ready &&
-      (ahead < stripe_count_t'(Lookahead));
+  assign send = (state_q == ReqWait) && ctx_ready_i[ctx_id_q] && producers_ready_q &&
+      req_push_ready && info_push_ready && (ahead < stripe_count_t'(Lookahead));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ReqIdle;
       ctx_id_q <= '0;
-      walk_q <= 1'b0;
       row0_q <= '0;
       requested_q <= '0;
       started_q <= '0;
       producers_ready_q <= 1'b0;
     end else if (abort_i) begin
       state_q <= ReqIdle;
-      walk_q <= 1'b0;
       row0_q <= '0;
       requested_q <= '0;
       started_q <= '0;
@@ -154,7 +153,6 @@ module wme_sched_stripe (
           if (go_i) begin
             state_q  <= ReqRow;
             ctx_id_q <= go_ctx_id_i;
-            walk_q   <= 1'b0;
             row0_q   <= '0;
           end
         end
@@ -166,12 +164,8 @@ module wme_sched_stripe (
         ReqWait: begin
           if (send) begin
             requested_q <= requested_q + 1'b1;
-            if (!walk_last) begin
+            if (!pass_last) begin
               row0_q  <= row0_q + (two_rows ? 8'd2 : 8'd1);
-              state_q <= ReqRow;
-            end else if (!job_last) begin
-              walk_q  <= 1'b1;
-              row0_q  <= '0;
               state_q <= ReqRow;
             end else begin
               state_q <= ReqIdle;
@@ -204,20 +198,21 @@ module wme_sched_stripe (
   always_comb begin
     req = '0;
     req.slot = ctx.slot;
-    req.picture = plan.picture;
-    req.search_mask = plan.mask;
+    req.picture = ctx.picture;
+    req.member_valid = ctx.member_valid;
+    req.member_search = ctx.member_search;
+    req.member_source = ctx.source;
     req.row0 = row0_q;
     req.two_rows = two_rows;
     req.first = (row0_q == '0);
-    req.last = walk_last;
+    req.last = pass_last;
 
     info = '0;
     info.ctx_id = ctx_id_q;
-    info.job_first = (row0_q == '0) && !walk_q;
-    info.walk = walk_q;
+    info.job_first = (row0_q == '0) && ctx.job_first;
     info.row0 = row0_q;
     info.two_rows = two_rows;
-    info.walk_last = walk_last;
+    info.pass_last = pass_last;
     info.job_last = job_last;
   end
 

@@ -1,15 +1,15 @@
 // Search walker. Issues the searches of each stripe column by column: top block, bottom block,
-// and in each block the searches of the walk in order. Sequence numbers, window columns and
+// and in each block the members of the pass in order. Sequence numbers, window columns and
 // block indices are counters stepped once per column, so a search leaves every cycle. Stripes
-// carry the context of their job, so the next job's first stripe follows the previous job's
+// carry the context of their pass, so the next pass's first stripe follows the previous pass's
 // last one directly.
 module wme_sched_walk (
     input logic clk_i,
     input logic rst_ni,
     input logic abort_i,
 
-    /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job
-    input wme_sched_pkg::job_ctx_t [wme_sched_pkg::NumContexts-1:0] ctx_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the pass
+    input wme_sched_pkg::pass_ctx_t [wme_sched_pkg::NumContexts-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic                       stripe_valid_i,
@@ -21,6 +21,7 @@ module wme_sched_walk (
     output wme_pkg::search_t search_o,
 
     output logic stripe_started_o,
+    output logic pass_issued_o,
     output logic job_issued_o,
     output logic idle_o
 );
@@ -34,73 +35,53 @@ module wme_sched_walk (
 
   logic active_q;
   logic first_pending_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the walker ends stripes by column, not by flag
   stripe_info_t info_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  window_id_t [NumSearches-1:0] ring_q;
-  mv_t [NumSearches-1:0] center_q;
-  pel_coord_t [NumSearches-1:0] row0_q;
-  seq_t [NumSearches-1:0] seq_left_q;
-  seq_t [NumSearches-1:0] seq_right_q;
-  seq_t [NumSearches-1:0] release_next_q;
-  seq_t [NumSearches-1:0] release_end_q;
-  pel_coord_t [NumSearches-1:0] win_x0_q;
+  window_id_t [NumWindows-1:0] ring_q;
+  mv_t [NumWindows-1:0] center_q;
+  pel_coord_t [NumWindows-1:0] row0_q;
+  seq_t [NumWindows-1:0] seq_left_q;
+  seq_t [NumWindows-1:0] seq_right_q;
+  seq_t [NumWindows-1:0] release_next_q;
+  seq_t [NumWindows-1:0] release_end_q;
+  pel_coord_t [NumWindows-1:0] win_x0_q;
   block_coord_t bx_q;
   logic bottom_q;
-  search_id_t search_q;
+  member_t member_q;
   block_index_t next_row_base_q;
   block_index_t block_top_q;
   block_index_t block_bottom_q;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job and plan
-  job_ctx_t ctx;
-  job_ctx_t load_ctx;
-  walk_plan_t plan;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // only the first search of the next stripe's walk
-  walk_plan_t load_plan;
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the pass
+  pass_ctx_t ctx;
+  pass_ctx_t load_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic push;
   logic search_push_ready;
   logic search_pop_valid;
   logic last_col;
   logic last_block;
-  logic last_search;
+  logic last_member;
   logic stripe_end;
   logic load;
-  logic final_walk;
-  search_id_t next_search;
-  logic has_next_search;
   search_t search;
   block_index_t load_row_base;
+  window_index_t window;
+  job_search_t k;
 
   assign ctx = ctx_i[info_q.ctx_id];
   assign load_ctx = ctx_i[stripe_i.info.ctx_id];
-  assign plan = ctx.walk[info_q.walk];
-  assign load_plan = load_ctx.walk[stripe_i.info.walk];
   assign last_col = (col_count_t'(bx_q) == ctx.bw_last);
   assign last_block = (bottom_q == info_q.two_rows);
-  assign last_search = (search_q == plan.last_search);
-  assign stripe_end = last_col && last_block && last_search;
-  assign final_walk = !ctx.two_walks || info_q.walk;
+  assign last_member = (member_q == ctx.last_member);
+  assign stripe_end = last_col && last_block && last_member;
   assign push = active_q && search_push_ready;
+  assign window = ctx.member_window[member_q];
+  assign k = ctx.member_search[member_q];
 
   // The walker takes the next stripe as the current one issues its last search
   assign load = stripe_valid_i && (!active_q || (push && stripe_end));
   assign stripe_ready_o = load;
   assign load_row_base = (stripe_i.info.row0 == '0) ? '0 : next_row_base_q;
-
-  // Next search of the walk after search_q
-  always_comb begin
-    next_search = plan.first_search;
-    has_next_search = 1'b0;
-    for (int s = NumSearches - 1; s >= 0; s--) begin
-      if (plan.mask[s] && search_id_t'(s) > search_q) begin
-        next_search = search_id_t'(s);
-        has_next_search = 1'b1;
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,26 +104,26 @@ module wme_sched_walk (
       info_q <= stripe_i.info;
       bx_q <= '0;
       bottom_q <= 1'b0;
-      search_q <= load_plan.first_search;
+      member_q <= '0;
       block_top_q <= load_row_base;
       block_bottom_q <= load_row_base + block_index_t'(load_ctx.bw);
       next_row_base_q <= load_row_base + (stripe_i.info.two_rows ?
           block_index_t'({load_ctx.bw, 1'b0}) : block_index_t'(load_ctx.bw));
-      for (int s = 0; s < NumSearches; s++) begin
-        ring_q[s] <= stripe_i.search[s].ring;
-        center_q[s] <= stripe_i.search[s].center;
-        row0_q[s] <= stripe_i.search[s].row0;
-        seq_left_q[s] <= stripe_i.search[s].base;
-        seq_right_q[s] <= stripe_i.search[s].base + seq_t'(load_ctx.span);
-        release_next_q[s] <= stripe_i.search[s].base + 1'b1;
-        release_end_q[s] <= stripe_i.search[s].base + seq_t'(load_ctx.span) + 1'b1;
-        win_x0_q[s] <= pel_coord_t'({stripe_i.search[s].tile_col0, 4'b0000});
+      for (int w = 0; w < NumWindows; w++) begin
+        ring_q[w] <= stripe_i.window[w].ring;
+        center_q[w] <= stripe_i.window[w].center;
+        row0_q[w] <= stripe_i.window[w].row0;
+        seq_left_q[w] <= stripe_i.window[w].base;
+        seq_right_q[w] <= stripe_i.window[w].base + seq_t'(load_ctx.span);
+        release_next_q[w] <= stripe_i.window[w].base + 1'b1;
+        release_end_q[w] <= stripe_i.window[w].base + seq_t'(load_ctx.span) + 1'b1;
+        win_x0_q[w] <= pel_coord_t'({stripe_i.window[w].tile_col0, 4'b0000});
       end
     end else if (push) begin
-      if (has_next_search) begin
-        search_q <= next_search;
+      if (!last_member) begin
+        member_q <= member_q + 1'b1;
       end else begin
-        search_q <= plan.first_search;
+        member_q <= '0;
         if (!last_block) begin
           bottom_q <= 1'b1;
         end else begin
@@ -150,12 +131,12 @@ module wme_sched_walk (
           bx_q <= bx_q + 1'b1;
           block_top_q <= block_top_q + 1'b1;
           block_bottom_q <= block_bottom_q + 1'b1;
-          for (int s = 0; s < NumSearches; s++) begin
-            seq_left_q[s] <= seq_left_q[s] + 1'b1;
-            seq_right_q[s] <= seq_right_q[s] + 1'b1;
-            release_next_q[s] <= release_next_q[s] + 1'b1;
-            release_end_q[s] <= release_end_q[s] + 1'b1;
-            win_x0_q[s] <= win_x0_q[s] + pel_coord_t'(BlockSize);
+          for (int w = 0; w < NumWindows; w++) begin
+            seq_left_q[w] <= seq_left_q[w] + 1'b1;
+            seq_right_q[w] <= seq_right_q[w] + 1'b1;
+            release_next_q[w] <= release_next_q[w] + 1'b1;
+            release_end_q[w] <= release_end_q[w] + 1'b1;
+            win_x0_q[w] <= win_x0_q[w] + pel_coord_t'(BlockSize);
           end
         end
       end
@@ -166,22 +147,29 @@ module wme_sched_walk (
   always_comb begin
     search = '0;
     search.slot = ctx.slot;
-    search.search = search_q;
+    search.search = search_id_t'(k[1:0]);
+    search.index = ref_index_t'(k[3:2]);
+    search.member = member_q;
+    search.pass = ctx.pass;
+    search.pass_last = info_q.pass_last && stripe_end;
+    search.bi_hold = ctx.bi_hold[member_q];
+    search.record_addr = ctx.record_addr[member_q];
     search.bx = bx_q;
     search.by = info_q.row0 + block_coord_t'(bottom_q);
-    search.window = ring_q[search_q];
-    search.chained = plan.chained;
-    search.seq_left = seq_left_q[search_q];
-    search.seq_right = seq_right_q[search_q];
-    search.win_x0 = win_x0_q[search_q];
-    search.win_y0 = row0_q[search_q];
-    search.center = center_q[search_q];
-    search.cur_new = plan.cur_new[search_q];
-    search.release_valid = last_block && plan.release_last[search_q];
-    search.release_seq = last_col ? release_end_q[search_q] : release_next_q[search_q];
-    search.bi_pair = plan.bi_pair[search_q];
+    search.window = ring_q[window];
+    search.chained = ctx.chained;
+    search.seq_left = seq_left_q[window];
+    search.seq_right = seq_right_q[window];
+    search.win_x0 = win_x0_q[window];
+    search.win_y0 = row0_q[window];
+    search.center = center_q[window];
+    search.cur_new = ctx.cur_new[member_q];
+    search.release_valid = last_block && ctx.release_last[member_q];
+    search.release_seq = last_col ? release_end_q[window] : release_next_q[window];
+    search.bi_pair = ctx.bi_pair[member_q];
     search.block_index = bottom_q ? block_bottom_q : block_top_q;
-    search.row_end = final_walk && stripe_end;
+    // Watermarks move with the job's last pass only
+    search.row_end = ctx.job_last && stripe_end;
     search.rows_done = info_q.row0 + (info_q.two_rows ? 8'd2 : 8'd1);
     search.depth10 = ctx.depth10;
     search.first = first_pending_q;
@@ -208,6 +196,7 @@ module wme_sched_walk (
 
   assign search_valid_o = search_pop_valid;
   assign stripe_started_o = load;
+  assign pass_issued_o = search_valid_o && search_ready_i && search_o.pass_last;
   assign job_issued_o = search_valid_o && search_ready_i && search_o.last;
   assign idle_o = !active_q && !search_pop_valid;
 
@@ -215,30 +204,31 @@ module wme_sched_walk (
   logic previous_valid_q;
   block_coord_t previous_bx_q;
   block_coord_t previous_by_q;
-  search_id_t previous_search_q;
+  member_t previous_member_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       previous_valid_q <= 1'b0;
       previous_bx_q <= '0;
       previous_by_q <= '0;
-      previous_search_q <= '0;
+      previous_member_q <= '0;
     end else if (abort_i || (load && stripe_i.info.job_first)) begin
       previous_valid_q <= 1'b0;
     end else if (push) begin
       previous_valid_q <= 1'b1;
       previous_bx_q <= search.bx;
       previous_by_q <= search.by;
-      previous_search_q <= search.search;
+      previous_member_q <= search.member;
     end
   end
 
-  // Each search follows the previous one in the block, column, stripe or walk
+  // Each search follows the previous one in the block, column, stripe or pass, and the
+  // members of a block go in member order
   walk_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push && previous_valid_q |->
       (search.bx == previous_bx_q && search.by == previous_by_q &&
-       search.search > previous_search_q) ||
+       search.member == previous_member_q + 1'b1) ||
       (search.bx == previous_bx_q && search.by == previous_by_q + 1'b1 && bottom_q) ||
       (search.bx == previous_bx_q + 1'b1 && !bottom_q &&
        previous_by_q == search.by + block_coord_t'(info_q.two_rows)) ||
@@ -250,8 +240,19 @@ module wme_sched_walk (
       search_o
   ));
 
-  search_in_walk :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) active_q |-> plan.mask[search_q]);
+  member_in_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q |-> ctx.member_valid[member_q] && member_q <= ctx.last_member);
+
+  // Members of a block go by picture, then index, then list
+  member_in_walk_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q && member_q != '0 |->
+      walk_position(ctx.member_search[member_q-1'b1]) < walk_position(k));
+
+  member_window_in_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q |-> 3'(window) < ctx.num_windows);
 
   column_in_picture :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -270,8 +271,7 @@ module wme_sched_walk (
 
   first_of_job_at_stripe_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push && first_pending_q |-> bx_q == '0 && !bottom_q && search_q == plan.first_search &&
-                                   info_q.job_first);
+      push && first_pending_q |-> bx_q == '0 && !bottom_q && member_q == '0 && info_q.job_first);
 
   job_first_after_job_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,16 +1,18 @@
-// Window stage. Takes the centres of each stripe from mvp, forms the shared centre of paired
-// searches, and sends one fill command per window to swm. The ring fill counters run exactly
-// like swm's, so the count before a command is the sequence number of the stripe's first
-// column. Each stripe starts on the ring after the previous stripe's last one, so the rings
-// that a stripe leaves unused are the first its successor fills while it is searched. The
-// stripe then goes to the walker with the window of every search.
+// Window stage. Takes the member centres of each stripe from mvp, forms the centre of every
+// window as the floored mean of its members' centres, and sends one fill command per window to
+// swm. Means over 3, 5, 6 or 7 members take one more cycle per window through a reciprocal
+// divider; the others are shifts. The ring fill counters run exactly like swm's, so the count
+// before a command is the sequence number of the stripe's first column. Each stripe starts on
+// the ring after the previous stripe's last one, so the rings that a stripe leaves unused are
+// the first its successor fills while it is searched. The stripe then goes to the walker with
+// its windows.
 module wme_sched_window (
     input logic clk_i,
     input logic rst_ni,
     input logic abort_i,
 
-    /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job
-    input wme_sched_pkg::job_ctx_t [wme_sched_pkg::NumContexts-1:0] ctx_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the pass
+    input wme_sched_pkg::pass_ctx_t [wme_sched_pkg::NumContexts-1:0] ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic                        info_valid_i,
@@ -19,7 +21,9 @@ module wme_sched_window (
 
     input  logic                    stripe_center_valid_i,
     output logic                    stripe_center_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // the echo of the members is checked only
     input  wme_pkg::stripe_center_t stripe_center_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                         window_valid_o,
     input  logic                         window_ready_i,
@@ -42,7 +46,8 @@ module wme_sched_window (
 
   typedef enum logic [2:0] {
     WinIdle,
-    WinPair,
+    WinSum,
+    WinDivide,
     WinPlace,
     WinIssue,
     WinPush
@@ -50,25 +55,28 @@ module wme_sched_window (
 
   win_state_e state_q;
   stripe_info_t info_q;
-  mv_t [NumSearches-1:0] search_center_q;
-  mv_t [NumSearches-1:0] center_q;
+  mv_t [PassSearches-1:0] member_center_q;
+  center_sum_t [NumWindows-1:0] sum_x_q;
+  center_sum_t [NumWindows-1:0] sum_y_q;
+  logic [NumWindows-1:0] divide_q;
+  mv_t [NumWindows-1:0] center_q;
   pel_coord_t y_base_q;
-  pel_coord_t [NumSearches-1:0] tile_col0_q;
-  pel_coord_t [NumSearches-1:0] row0_q;
-  seq_t [NumSearches-1:0] base_q;
+  pel_coord_t [NumWindows-1:0] tile_col0_q;
+  pel_coord_t [NumWindows-1:0] row0_q;
+  seq_t [NumWindows-1:0] base_q;
   window_index_t window_q;
   seq_t [NumWindows-1:0] fill_count_q;
   window_id_t next_ring_q;
   window_id_t first_ring_q;
   stripe_number_t stripe_number_q;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the job and plan
-  job_ctx_t ctx;
-  walk_plan_t plan;
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the pass
+  pass_ctx_t ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic accept;
   logic issue;
   logic push;
+  logic last_window;
   logic stripe_push_ready;
   logic window_push_ready;
   logic stripe_pop_valid;
@@ -78,8 +86,8 @@ module wme_sched_window (
   stripe_ctx_t stripe;
 
   assign ctx = ctx_i[info_q.ctx_id];
-  assign plan = ctx.walk[info_q.walk];
-  assign ring = ring_of(plan.chained, first_ring_q, window_q);
+  assign ring = ring_of(ctx.chained, first_ring_q, window_q);
+  assign last_window = (3'(window_q) == ctx.num_windows - 1'b1);
 
   // Space in the walker queue is held from here on, only this stage pushes
   assign accept = (state_q == WinIdle) && info_valid_i && stripe_center_valid_i && stripe_push_ready;
@@ -89,35 +97,76 @@ module wme_sched_window (
   // The walker gets the stripe only after swm has taken all of its commands
   assign push = (state_q == WinPush) && !window_pop_valid;
 
-  // Centre of each window, shared by a pair of searches when the job pairs them
-  mv_t [NumSearches-1:0] center;
+  // Member sums of each window, and the centres that need no division
+  center_sum_t [NumWindows-1:0] sum_x;
+  center_sum_t [NumWindows-1:0] sum_y;
+  mv_t [NumWindows-1:0] shift_center;
+  logic [NumWindows-1:0] divide;
 
   always_comb begin
-    for (int k = 0; k < NumSearches; k++) begin
-      mv_t first;
-      mv_t second;
-      logic signed [MvWidth:0] sum_x;
-      logic signed [MvWidth:0] sum_y;
-      first = search_center_q[plan.window_search[k]];
-      second = search_center_q[plan.window_partner[k]];
-      sum_x = (MvWidth + 1)'(first.x) + (MvWidth + 1)'(second.x);
-      sum_y = (MvWidth + 1)'(first.y) + (MvWidth + 1)'(second.y);
-      center[k] = first;
-      if (plan.window_shared[k]) begin
-        center[k].x = mv_comp_t'({sum_x >>> 5, 4'b0000});
-        center[k].y = mv_comp_t'({sum_y >>> 3, 2'b00});
+    for (int w = 0; w < NumWindows; w++) begin
+      sum_x[w] = '0;
+      sum_y[w] = '0;
+      for (int m = 0; m < PassSearches; m++) begin
+        if (ctx.window_members[w][m]) begin
+          sum_x[w] = sum_x[w] + center_sum_t'(member_center_q[m].x);
+          sum_y[w] = sum_y[w] + center_sum_t'(member_center_q[m].y);
+        end
       end
+      divide[w] = 1'b0;
+      unique case (ctx.window_count[w])
+        member_count_t'(2): begin
+          shift_center[w].x = mv_comp_t'({sum_x[w] >>> 5, 4'b0000});
+          shift_center[w].y = mv_comp_t'({sum_y[w] >>> 3, 2'b00});
+        end
+        member_count_t'(4): begin
+          shift_center[w].x = mv_comp_t'({sum_x[w] >>> 6, 4'b0000});
+          shift_center[w].y = mv_comp_t'({sum_y[w] >>> 4, 2'b00});
+        end
+        member_count_t'(8): begin
+          shift_center[w].x = mv_comp_t'({sum_x[w] >>> 7, 4'b0000});
+          shift_center[w].y = mv_comp_t'({sum_y[w] >>> 5, 2'b00});
+        end
+        member_count_t'(1), member_count_t'(0): begin
+          shift_center[w].x = mv_comp_t'(sum_x[w]);
+          shift_center[w].y = mv_comp_t'(sum_y[w]);
+        end
+        default: begin
+          shift_center[w] = '0;
+          divide[w] = 1'b1;
+        end
+      endcase
     end
   end
 
-  // Window placement
-  pel_coord_t [NumSearches-1:0] tile_col0;
-  pel_coord_t [NumSearches-1:0] row0;
+  // Centre of window window_q over 3, 5, 6 or 7 members: n = 2^a * d with d odd
+  mv_t divide_center;
 
   always_comb begin
-    for (int k = 0; k < NumSearches; k++) begin
-      tile_col0[k] = pel_coord_t'(center_q[k].x >>> 4) - pel_coord_t'(ctx.rx_tiles);
-      row0[k] = y_base_q + pel_coord_t'(center_q[k].y);
+    center_sum_t sum_x_window;
+    center_sum_t sum_y_window;
+    logic signed [17:0] value_x;
+    logic signed [17:0] value_y;
+    logic [2:0] divisor;
+    logic half;
+    sum_x_window = sum_x_q[window_q];
+    sum_y_window = sum_y_q[window_q];
+    half = (ctx.window_count[window_q] == member_count_t'(6));
+    divisor = half ? 3'd3 : 3'(ctx.window_count[window_q]);
+    value_x = 18'(sum_x_window >>> (half ? 5 : 4));
+    value_y = 18'(sum_y_window >>> (half ? 3 : 2));
+    divide_center.x = mv_comp_t'({floor_divide(value_x, divisor), 4'b0000});
+    divide_center.y = mv_comp_t'({floor_divide(value_y, divisor), 2'b00});
+  end
+
+  // Window placement
+  pel_coord_t [NumWindows-1:0] tile_col0;
+  pel_coord_t [NumWindows-1:0] row0;
+
+  always_comb begin
+    for (int w = 0; w < NumWindows; w++) begin
+      tile_col0[w] = pel_coord_t'(center_q[w].x >>> 4) - pel_coord_t'(ctx.rx_tiles);
+      row0[w] = y_base_q + pel_coord_t'(center_q[w].y);
     end
   end
 
@@ -138,13 +187,21 @@ module wme_sched_window (
       stripe_number_q <= '0;
     end else begin
       unique case (state_q)
-        WinIdle: if (accept) state_q <= WinPair;
-        WinPair: begin
-          state_q <= WinPlace;
-          first_ring_q <= first_ring(plan.chained, next_ring_q);
+        WinIdle: if (accept) state_q <= WinSum;
+        WinSum: begin
+          state_q <= (divide != '0) ? WinDivide : WinPlace;
+          window_q <= '0;
+          first_ring_q <= first_ring(ctx.chained, next_ring_q);
           next_ring_q <= ring_after(
-              plan.chained, first_ring(plan.chained, next_ring_q), plan.num_windows[1:0]
+              ctx.chained, first_ring(ctx.chained, next_ring_q), ctx.num_windows[1:0]
           );
+        end
+        WinDivide: begin
+          if (last_window) begin
+            state_q <= WinPlace;
+          end else begin
+            window_q <= window_q + 1'b1;
+          end
         end
         WinPlace: begin
           state_q  <= WinIssue;
@@ -153,7 +210,7 @@ module wme_sched_window (
         WinIssue: begin
           if (issue) begin
             fill_count_q[ring] <= fill_count_q[ring] + seq_t'(ctx.num_cols);
-            if (3'(window_q) == plan.num_windows - 1'b1) begin
+            if (last_window) begin
               state_q <= WinPush;
             end else begin
               window_q <= window_q + 1'b1;
@@ -174,10 +231,16 @@ module wme_sched_window (
   always_ff @(posedge clk_i) begin
     if (accept) begin
       info_q <= info_i;
-      search_center_q <= stripe_center_i.center;
+      member_center_q <= stripe_center_i.member_center;
       y_base_q <= pel_coord_t'({info_i.row0, 4'b0000}) - pel_coord_t'(ctx_i[info_i.ctx_id].range_y);
     end
-    if (state_q == WinPair) center_q <= center;
+    if (state_q == WinSum) begin
+      sum_x_q <= sum_x;
+      sum_y_q <= sum_y;
+      divide_q <= divide;
+      center_q <= shift_center;
+    end
+    if (state_q == WinDivide && divide_q[window_q]) center_q[window_q] <= divide_center;
     if (state_q == WinPlace) begin
       tile_col0_q <= tile_col0;
       row0_q <= row0;
@@ -185,13 +248,13 @@ module wme_sched_window (
     if (issue) base_q[window_q] <= fill_count_q[ring];
   end
 
-  // Fill command of window k
+  // Fill command of window window_q
   always_comb begin
     entry = '0;
     entry.cmd.slot = ctx.slot;
     entry.cmd.window = ring;
-    entry.cmd.chained = plan.chained;
-    entry.cmd.ref_base = addr_t'(ctx.ref_addr[plan.window_search[window_q]]) << 6;
+    entry.cmd.chained = ctx.chained;
+    entry.cmd.ref_base = addr_t'(ctx.window_ref[window_q]) << 6;
     entry.cmd.stride = ctx.stride;
     entry.cmd.width = ctx.width;
     entry.cmd.height = ctx.height;
@@ -202,22 +265,22 @@ module wme_sched_window (
     entry.cmd.stripe = stripe_number_q;
     entry.cmd.depth10 = ctx.depth10;
     entry.stripe_first = (window_q == '0);
-    entry.searches = info_q.two_rows ? {plan.row_searches[StripeSearchWidth-2:0], 1'b0} :
-        plan.row_searches;
+    entry.searches = info_q.two_rows ? {ctx.row_searches[StripeSearchWidth-2:0], 1'b0} :
+        ctx.row_searches;
   end
 
-  // Window of every search
+  // Windows of the stripe
   always_comb begin
     stripe = '0;
     stripe.info = info_q;
-    for (int s = 0; s < NumSearches; s++) begin
-      window_index_t k;
-      k = plan.search_window[s];
-      stripe.search[s].ring = ring_of(plan.chained, first_ring_q, k);
-      stripe.search[s].base = base_q[k];
-      stripe.search[s].tile_col0 = tile_col0_q[k];
-      stripe.search[s].row0 = row0_q[k];
-      stripe.search[s].center = center_q[k];
+    for (int w = 0; w < NumWindows; w++) begin
+      if (3'(w) < ctx.num_windows) begin
+        stripe.window[w].ring = ring_of(ctx.chained, first_ring_q, window_index_t'(w));
+        stripe.window[w].base = base_q[w];
+        stripe.window[w].tile_col0 = tile_col0_q[w];
+        stripe.window[w].row0 = row0_q[w];
+        stripe.window[w].center = center_q[w];
+      end
     end
   end
 
@@ -271,7 +334,7 @@ module wme_sched_window (
 
   center_matches_stripe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |-> stripe_center_i.search_mask == ctx_i[info_i.ctx_id].walk[info_i.walk].mask &&
+      accept |-> stripe_center_i.member_valid == ctx_i[info_i.ctx_id].member_valid &&
                  stripe_center_i.slot == ctx_i[info_i.ctx_id].slot);
 
   no_center_without_stripe :
@@ -283,19 +346,43 @@ module wme_sched_window (
 
   windows_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == WinIssue |-> 3'(window_q) < plan.num_windows);
+      state_q == WinIssue || state_q == WinDivide |-> 3'(window_q) < ctx.num_windows);
 
   // A chained pair starts on an even ring
   chained_on_even_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == WinIssue && plan.chained |-> !ring[0]);
+      state_q == WinIssue && ctx.chained |-> !ring[0]);
 
   // The next stripe starts where this one ends
   rings_rotate :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
-      state_q == WinPair |=> next_ring_q == ring_after(
-      plan.chained, first_ring_q, plan.num_windows[1:0]
+      state_q == WinSum |=> next_ring_q == ring_after(
+      ctx.chained, first_ring_q, ctx.num_windows[1:0]
   ));
+
+  // A shared centre lies between its members' centres, so it never leaves their clamp
+  // interval, whose ends are multiples of 16 and 4
+  function automatic logic center_between(mv_t center, logic [PassSearches-1:0] members,
+                                          mv_t [PassSearches-1:0] centers);
+    logic [3:0] seen;
+    seen = '0;
+    for (int m = 0; m < PassSearches; m++) begin
+      if (members[m]) begin
+        if (center.x >= (centers[m].x & ~16'sd15)) seen[0] = 1'b1;
+        if (center.x <= centers[m].x) seen[1] = 1'b1;
+        if (center.y >= (centers[m].y & ~16'sd3)) seen[2] = 1'b1;
+        if (center.y <= centers[m].y) seen[3] = 1'b1;
+      end
+    end
+    return &seen;
+  endfunction
+
+  for (genvar w = 0; w < NumWindows; w++) begin : gen_center_checks
+    center_within_members :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_q == WinPlace && 3'(w) < ctx.num_windows |->
+        center_between(center_q[w], ctx.window_members[w], member_center_q));
+  end
 `endif
 
 endmodule

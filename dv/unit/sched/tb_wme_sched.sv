@@ -5,7 +5,7 @@ module tb_wme_sched;
 
   localparam wme_cfg_t Cfg = WmeDefaultCfg;
   localparam int MaxJobs = 64;
-  localparam int NumJobs = 40;
+  localparam int NumJobs = 48;
   localparam int StartLatency = 4;
   localparam int HistoryLength = 8;
   localparam int WatchdogCycles = 20000;
@@ -19,6 +19,10 @@ module tb_wme_sched;
 
   job_entry_t [JobSlots-1:0] job_table;
   block_coord_t [JobSlots-1:0] watermark;
+  logic param_req_valid;
+  slot_t param_req_slot;
+  job_search_t param_req_search;
+  search_param_t param;
   logic job_start_valid;
   slot_t job_start_slot;
   logic stripe_req_valid;
@@ -49,6 +53,10 @@ module tb_wme_sched;
       .rst_ni(rst_n),
       .job_table_i(job_table),
       .watermark_i(watermark),
+      .param_req_valid_o(param_req_valid),
+      .param_req_slot_o(param_req_slot),
+      .param_req_search_o(param_req_search),
+      .param_i(param),
       .job_start_valid_o(job_start_valid),
       .job_start_slot_o(job_start_slot),
       .stripe_req_valid_o(stripe_req_valid),
@@ -78,6 +86,8 @@ module tb_wme_sched;
     forever #5 clk = ~clk;
   end
 
+  localparam int OddCounts[3] = '{3, 5, 7};
+
   // Results and run state
   int passed;
   int failed;
@@ -105,11 +115,20 @@ module tb_wme_sched;
   job_t jobs[MaxJobs];
   int job_ring[MaxJobs];
   bit job_invalid[MaxJobs];
-  int job_spatial_offset[MaxJobs][NumSearches];
+  int job_spatial_offset[MaxJobs][NumJobSearches];
   int shape_windows[MaxJobs];
   bit shape_chained[MaxJobs];
   int shape_height[MaxJobs];
-  int job_temporal_offset[MaxJobs][NumSearches];
+  int job_temporal_offset[MaxJobs][NumJobSearches];
+
+  // Further references: parameters of every search k, the pass plan and the directed cases
+  search_param_t job_param[MaxJobs][NumJobSearches];
+  pass_plan_t job_plan[MaxJobs];
+  bit job_aggregate[MaxJobs];
+  int job_case[MaxJobs];
+  int case_passes[MaxJobs];
+  int case_windows[MaxJobs][MaxPasses];
+  int case_members[MaxJobs][MaxPasses];
 
   function automatic int floor_div(int a, int b);
     if (a >= 0) return a / b;
@@ -131,6 +150,19 @@ module tb_wme_sched;
   function automatic bit present(job_t job, int s);
     if (s < 2) return (s % 2) < int'(job.refs_a);
     return job.pair && ((s % 2) < int'(job.refs_b));
+  endfunction
+
+  // Search k = 4 i + s of a job
+  function automatic bit present_k(job_t job, int k);
+    return present(job, k % 4) && (k / 4) <= int'(job.more_refs[k%4]);
+  endfunction
+
+  function automatic bit further(job_t job);
+    return job.more_refs != '0;
+  endfunction
+
+  function automatic int walk_key(int k);
+    return 8 * ((k % 4) / 2) + 2 * (k / 4) + (k % 2);
   endfunction
 
   function automatic bit source_enabled(job_t job, int source);
@@ -258,9 +290,224 @@ module tb_wme_sched;
     if (job.merged && job.pairing) begin
       for (int s = 0; s < NumSearches; s++) job.ref_addr[s] = line_addr_t'(refs_pool[s%2]);
     end
+
+    // Further references on some jobs. Merged and paired jobs keep two references per
+    // index group, the others draw from a few.
+    job_aggregate[n] = 1'b0;
+    job_case[n] = 0;
+    if (shape_windows[n] == 0 && $urandom_range(0, 2) == 0) begin
+      for (int s = 0; s < NumSearches; s++) begin
+        if (present(job, s)) job.more_refs[s] = 2'($urandom_range(0, 3));
+      end
+      job.table_addr = line_addr_t'(32'h60000 + 8 * n);
+      job_aggregate[n] = ($urandom_range(0, 2) == 0);
+    end
+    for (int k = NumSearches; k < NumJobSearches; k++) begin
+      int s;
+      s = k % NumSearches;
+      job_param[n][k] = '0;
+      job_param[n][k].ref_addr = (job.merged && job.pairing) ?
+          line_addr_t'(refs_pool[s%2]) : line_addr_t'(32'h1000 + 64 * $urandom_range(0, 5));
+      job_param[n][k].record_addr = line_addr_t'(32'h90000 + 4096 * n + 256 * k);
+      job_param[n][k].spatial_addr = line_addr_t'(32'h40000 + 1024 * s + 64 * (k / 4));
+      job_param[n][k].temporal_addr = line_addr_t'(32'h50000 + 1024 * s + 64 * (k / 4));
+      job_param[n][k].dist_cur = 6'($urandom_range(1, 16));
+      job_param[n][k].dist_src = 6'($urandom_range(1, 16));
+      // A table search names its list's producers or none
+      if (!present_k(job, k)) begin
+        job_spatial_offset[n][k]  = -1;
+        job_temporal_offset[n][k] = -1;
+      end else begin
+        job_spatial_offset[n][k] = $urandom_range(0, 1) ? job_spatial_offset[n][s] : 0;
+        job_temporal_offset[n][k] = $urandom_range(0, 1) ? job_temporal_offset[n][s] : 0;
+      end
+    end
     jobs[n] = job;
     job_invalid[n] = 1'b0;
+    descriptor_params(n);
   endfunction
+
+  // Index 0 of each list comes from the descriptor
+  function automatic void descriptor_params(int n);
+    for (int k = 0; k < NumJobSearches; k++) begin
+      if (k < NumSearches) begin
+        job_param[n][k].ref_addr = jobs[n].ref_addr[k];
+        job_param[n][k].record_addr = jobs[n].record_addr[k];
+        job_param[n][k].spatial_addr = jobs[n].spatial_addr[k];
+        job_param[n][k].temporal_addr = jobs[n].temporal_addr[k];
+        job_param[n][k].dist_cur = jobs[n].dist_cur[k];
+        job_param[n][k].dist_src = jobs[n].dist_src[k];
+      end
+      job_param[n][k].spatial_producer = offset_byte(job_spatial_offset[n][k]);
+      job_param[n][k].temporal_producer = offset_byte(job_temporal_offset[n][k]);
+    end
+  endfunction
+
+  // Distinct references of a set of searches
+  function automatic int distinct_refs(int n, logic [NumJobSearches-1:0] mask);
+    line_addr_t seen[$];
+    for (int k = 0; k < NumJobSearches; k++) begin
+      if (mask[k] && !(job_param[n][k].ref_addr inside {seen})) begin
+        seen.push_back(job_param[n][k].ref_addr);
+      end
+    end
+    return seen.size();
+  endfunction
+
+  // Pass plan by the rule of the specification: index groups in order, each pass opened by the
+  // lowest group left and filled with every later group that keeps it within the limits. A
+  // pair without pairing plans picture A's groups, then picture B's.
+  function automatic void plan_passes(int n);
+    job_t job;
+    logic [NumJobSearches-1:0] groups[$];
+    int group_picture[$];
+    bit used[$];
+    pass_plan_t plan;
+    int passes;
+    int max_searches;
+    int max_windows;
+    job = jobs[n];
+    max_searches = job_aggregate[n] ? 4 : 8;
+    max_windows = job.merged ? 2 : 4;
+    for (int picture = 0; picture < ((job.pair && !job.pairing) ? 2 : 1); picture++) begin
+      for (int i = 0; i < NumRefIndexes; i++) begin
+        logic [NumJobSearches-1:0] group;
+        group = '0;
+        for (int s = 0; s < NumSearches; s++) begin
+          if ((job.pair && !job.pairing) && (s / 2 != picture)) continue;
+          if (present_k(job, 4 * i + s)) group[4*i+s] = 1'b1;
+        end
+        if (group != '0) begin
+          groups.push_back(group);
+          group_picture.push_back(picture);
+          used.push_back(1'b0);
+        end
+      end
+    end
+    plan = '0;
+    passes = 0;
+    foreach (groups[g]) begin
+      logic [NumJobSearches-1:0] mask;
+      if (used[g]) continue;
+      mask = groups[g];
+      used[g] = 1'b1;
+      for (int h = g + 1; h < groups.size(); h++) begin
+        if (!used[h] && group_picture[h] == group_picture[g] &&
+            $countones(mask | groups[h]) <= max_searches &&
+            distinct_refs(n, mask | groups[h]) <= max_windows) begin
+          mask = mask | groups[h];
+          used[h] = 1'b1;
+        end
+      end
+      plan.mask[passes] = mask;
+      passes++;
+    end
+    plan.last_pass = pass_id_t'(passes - 1);
+    job_plan[n] = plan;
+  endfunction
+
+  // Reference pictures of the directed cases by distance
+  function automatic line_addr_t picture_at(int distance);
+    return line_addr_t'(32'h8000 + 64 * (distance + 64));
+  endfunction
+
+  // Directed further-reference jobs from the specification's examples, with their expected
+  // windows and members per pass; case 0 is a job without further references
+  function automatic void set_case(int n, int kind);
+    job_t job;
+    int refs[NumJobSearches];
+    job = jobs[n];
+    job_case[n] = kind;
+    job_aggregate[n] = 1'b0;
+    job.more_refs = '0;
+    job.pair = 1'b0;
+    job.pairing = 1'b0;
+    job.merged = 1'b0;
+    job.refs_a = 2'd2;
+    job.refs_b = 2'd0;
+    job.width = 13'($urandom_range(17, 64));
+    job.height = 12'($urandom_range(17, 48));
+    job.stride = 16'(blocks_x(job) + 1);
+    job.range_x = 7'($urandom_range(0, 48));
+    job.refine_x = 7'($urandom_range(0, int'(job.range_x)));
+    job.table_addr = line_addr_t'(32'h60000 + 8 * n);
+    for (int k = 0; k < NumJobSearches; k++) refs[k] = 0;
+    case_passes[n] = 1;
+    unique case (kind)
+      1, 2: begin
+        // List 0 {P0, P-8, P8, P16} and list 1 {P8, P16, P0, P-8}
+        job.more_refs = {2'd0, 2'd0, 2'd3, 2'd3};
+        refs = '{0, 8, 0, 0, -8, 16, 0, 0, 8, 0, 0, 0, 16, -8, 0, 0};
+        job_aggregate[n] = (kind == 2);
+        case_passes[n] = (kind == 2) ? 2 : 1;
+        case_windows[n] = '{4, 4, 0, 0, 0, 0, 0, 0};
+        case_members[n] = (kind == 2) ? '{4, 4, 0, 0, 0, 0, 0, 0} : '{8, 0, 0, 0, 0, 0, 0, 0};
+      end
+      3: begin
+        // List 0 {P0, P-8, P-16, P-24} and list 1 {P8, P16, P24, P32}
+        job.more_refs = {2'd0, 2'd0, 2'd3, 2'd3};
+        refs = '{0, 8, 0, 0, -8, 16, 0, 0, -16, 24, 0, 0, -24, 32, 0, 0};
+        case_passes[n] = 2;
+        case_windows[n] = '{4, 4, 0, 0, 0, 0, 0, 0};
+        case_members[n] = '{4, 4, 0, 0, 0, 0, 0, 0};
+      end
+      4, 5: begin
+        // Pair (B1, B3): B1 on {P0, P-8} and {B2, B4}, B3 on {B2, P0} and {B4, P8}
+        job.pair = 1'b1;
+        job.pairing = (kind == 4);
+        job.refs_b = 2'd2;
+        job.more_refs = {2'd1, 2'd1, 2'd1, 2'd1};
+        refs = '{0, 102, 102, 104, -8, 104, 0, 8, 0, 0, 0, 0, 0, 0, 0, 0};
+        case_passes[n] = 2;
+        case_windows[n] = (kind == 4) ? '{3, 4, 0, 0, 0, 0, 0, 0} : '{4, 4, 0, 0, 0, 0, 0, 0};
+        case_members[n] = '{4, 4, 0, 0, 0, 0, 0, 0};
+      end
+      6: begin
+        // Merged pair without pairing, four references per list, all different
+        job.pair = 1'b1;
+        job.merged = 1'b1;
+        job.refs_b = 2'd2;
+        job.more_refs = {2'd3, 2'd3, 2'd3, 2'd3};
+        job.range_x = 7'($urandom_range(0, 96));
+        job.refine_x = 7'($urandom_range(0, int'(job.range_x)));
+        for (int k = 0; k < NumJobSearches; k++) refs[k] = 8 * k - 60;
+        case_passes[n] = 8;
+        case_windows[n] = '{2, 2, 2, 2, 2, 2, 2, 2};
+        case_members[n] = '{2, 2, 2, 2, 2, 2, 2, 2};
+      end
+      7: begin
+        // Three searches of one list on one reference
+        job.refs_a = 2'd1;
+        job.more_refs = {2'd0, 2'd0, 2'd0, 2'd2};
+        case_windows[n] = '{1, 0, 0, 0, 0, 0, 0, 0};
+        case_members[n] = '{3, 0, 0, 0, 0, 0, 0, 0};
+      end
+      8: begin
+        // Four searches of two lists on one reference
+        job.more_refs = {2'd0, 2'd0, 2'd1, 2'd1};
+        case_windows[n] = '{1, 0, 0, 0, 0, 0, 0, 0};
+        case_members[n] = '{4, 0, 0, 0, 0, 0, 0, 0};
+      end
+      default: begin
+        job_case[n] = 0;
+      end
+    endcase
+    for (int k = 0; k < NumJobSearches; k++) begin
+      if (k < NumSearches) job.ref_addr[k] = picture_at(refs[k]);
+      else job_param[n][k].ref_addr = picture_at(refs[k]);
+      job_spatial_offset[n][k]  = present_k(job, k) ? 0 : -1;
+      job_temporal_offset[n][k] = present_k(job, k) ? 0 : -1;
+      if (k < NumSearches) begin
+        job.spatial_producer[k]  = offset_byte(job_spatial_offset[n][k]);
+        job.temporal_producer[k] = offset_byte(job_temporal_offset[n][k]);
+      end
+    end
+    jobs[n] = job;
+    descriptor_params(n);
+  endfunction
+
+  // Further-reference cases in the order they run, each after or before a plain job
+  localparam int FurtherCases[12] = '{1, 0, 3, 4, 0, 5, 6, 0, 2, 7, 8, 0};
 
   // Windows of the directed jobs, plus 10 when chained
   localparam int DirectedShapes[8] = '{1, 3, 11, 3, 11, 4, 12, 1};
@@ -288,6 +535,13 @@ module tb_wme_sched;
       shape_chained[n] = DirectedShapes[k] >= 10;
       shape_height[n]  = (k == $size(DirectedShapes) - 1) ? 64 : 16;
       make_job(n, base + index % 2, 0, 0, 0, 3);
+      index++;
+      n++;
+    end
+
+    foreach (FurtherCases[c]) begin
+      make_job(n, base + index % 2, 0, 0, 0, 3);
+      set_case(n, FurtherCases[c]);
       index++;
       n++;
     end
@@ -363,7 +617,14 @@ module tb_wme_sched;
         end
       endcase
     end
-    for (int i = 0; i < num_jobs; i++) job_ring[i] = i % ring_size;
+    for (int i = 0; i < num_jobs; i++) begin
+      job_ring[i] = i % ring_size;
+      plan_passes(i);
+      if (job_case[i] > 0) begin
+        check(int'(job_plan[i].last_pass) + 1 == case_passes[i], $sformatf(
+              "case %0d plans %0d passes", job_case[i], int'(job_plan[i].last_pass) + 1));
+      end
+    end
   endfunction
 
   // Temporal producer in an earlier group, or none
@@ -407,10 +668,16 @@ module tb_wme_sched;
     entry.done = job_invalid[n];
     entry.failed = job_invalid[n];
     entry.ring_index = ring_index_t'(job_ring[n]);
-    for (int s = 0; s < NumSearches; s++) begin
-      entry.spatial_source_index[s]  = resolve(job_ring[n], job_spatial_offset[n][s]);
-      entry.temporal_source_index[s] = resolve(job_ring[n], job_temporal_offset[n][s]);
+    for (int k = 0; k < NumJobSearches; k++) begin
+      entry.spatial_source_index[k] = resolve(job_ring[n], job_spatial_offset[n][k]);
+      entry.temporal_source_index[k] = resolve(job_ring[n], job_temporal_offset[n][k]);
+      entry.present[k] = present_k(jobs[n], k);
+      entry.spatial_needed[k] = entry.present[k] && source_enabled(jobs[n], 0) &&
+          job_spatial_offset[n][k] != 0;
+      entry.temporal_needed[k] = entry.present[k] && source_enabled(jobs[n], 1) &&
+          job_temporal_offset[n][k] != 0;
     end
+    entry.plan = job_plan[n];
     entry.job = jobs[n];
     tbl[slot] = entry;
     slot_job[slot] = n;
@@ -422,15 +689,15 @@ module tb_wme_sched;
 
   // Positive producers must be in the table before the job is runnable
   function automatic bit forward_producers_fetched(int n);
-    for (int s = 0; s < NumSearches; s++) begin
-      if (!present(jobs[n], s)) continue;
+    for (int k = 0; k < NumJobSearches; k++) begin
+      if (!present_k(jobs[n], k)) continue;
       if (source_enabled(
               jobs[n], 0
-          ) && job_spatial_offset[n][s] > 0 && fetch_next <= n + job_spatial_offset[n][s])
+          ) && job_spatial_offset[n][k] > 0 && fetch_next <= n + job_spatial_offset[n][k])
         return 1'b0;
       if (source_enabled(
               jobs[n], 1
-          ) && job_temporal_offset[n][s] > 0 && fetch_next <= n + job_temporal_offset[n][s])
+          ) && job_temporal_offset[n][k] > 0 && fetch_next <= n + job_temporal_offset[n][k])
         return 1'b0;
     end
     return 1'b1;
@@ -451,15 +718,16 @@ module tb_wme_sched;
   function automatic bit producers_started(table_state_t state, int i);
     job_t job;
     job = state.entry[i].job;
-    for (int s = 0; s < NumSearches; s++) begin
-      if (!present(job, s)) continue;
+    for (int k = 0; k < NumJobSearches; k++) begin
+      if (!present_k(job, k)) continue;
       for (int source = 0; source < 2; source++) begin
-        logic [7:0] offset;
+        bit named;
         ring_index_t index;
-        offset = (source == 0) ? job.spatial_producer[s] : job.temporal_producer[s];
-        index = (source == 0) ? state.entry[i].spatial_source_index[s] :
-            state.entry[i].temporal_source_index[s];
-        if (!source_enabled(job, source) || offset == ProducerNone) continue;
+        named = (source == 0) ? (state.entry[i].spatial_needed[k] == 1'b1) :
+            (state.entry[i].temporal_needed[k] == 1'b1);
+        index = (source == 0) ? state.entry[i].spatial_source_index[k] :
+            state.entry[i].temporal_source_index[k];
+        if (!named) continue;
         for (int k = 0; k < JobSlots; k++) begin
           if (state.entry[k].valid && state.entry[k].ring_index == index &&
               !state.entry[k].started && !state.entry[k].done)
@@ -503,11 +771,12 @@ module tb_wme_sched;
   typedef struct packed {
     int job;
     int slot;
-    int walk;
-    logic [3:0] mask;
+    int pass;
+    logic [NumJobSearches-1:0] mask;
     int row0;
     int rows;
-    bit final_walk;
+    bit last_pass;
+    bit pass_last;
     bit job_last;
   } stripe_plan_t;
 
@@ -534,6 +803,7 @@ module tb_wme_sched;
   stripe_plan_t expect_stripe_plan[$];
   stripe_plan_t centre_plan[$];
   cur_cmd_t expect_cur[$];
+  int expect_cur_unit[$];
   window_expect_t expect_window[$];
   search_expect_t expect_search[$];
   int ring_fill[NumWindows];
@@ -555,38 +825,113 @@ module tb_wme_sched;
   int flight[$];
   bit last_issued[MaxJobs];
   int cur_left[MaxJobs];
+  bit unit_issued[MaxJobs*MaxPasses];
+  int unit_cur_left[MaxJobs*MaxPasses];
   int overlapped_starts;
 
-  // Jobs started whose last search or last block command has not left
-  function automatic int jobs_in_flight();
+  // Further reference coverage
+  int multi_pass_jobs;
+  int pass_starts_overlapped;
+  int eight_member_stripes;
+  int divided_centres;
+  int case_stripes[16];
+  int param_reads;
+
+  // Passes started whose last search or last block command has not left
+  function automatic bit unit_done(int unit);
+    return unit_issued[unit] && unit_cur_left[unit] == 0;
+  endfunction
+
+  function automatic int units_in_flight();
     int count;
     count = 0;
-    foreach (flight[k]) if (!last_issued[flight[k]] || cur_left[flight[k]] > 0) count++;
+    foreach (flight[u]) if (!unit_done(flight[u])) count++;
     return count;
   endfunction
 
-  function automatic logic [3:0] walk_mask(job_t job, int walk, bit two_walks);
-    logic [3:0] mask;
-    for (int s = 0; s < NumSearches; s++) begin
-      mask[s] = present(job, s);
-      if (two_walks && ((walk == 0) != (s < 2))) mask[s] = 1'b0;
+  // Passes before this one that are still in flight; the pass can load with one of them left
+  function automatic int units_before(int unit);
+    int count;
+    count = 0;
+    foreach (flight[u]) begin
+      if (flight[u] == unit) break;
+      if (!unit_done(flight[u])) count++;
     end
-    return mask;
+    return count;
   endfunction
 
-  // Stripe requests, stripe plans and current blocks of one job
+  // Members of a pass in walk order: picture, index, list
+  function automatic void pass_members(logic [NumJobSearches-1:0] mask, ref int members[$]);
+    members.delete();
+    for (int key = 0; key < NumJobSearches; key++) begin
+      for (int k = 0; k < NumJobSearches; k++) begin
+        if (mask[k] && walk_key(k) == key) members.push_back(k);
+      end
+    end
+  endfunction
+
+  // Window of each member, in order of first use. Without further references a picture B
+  // search shares the first untaken picture A window on its reference when the job pairs;
+  // with them every search on one reference shares.
+  function automatic int pass_windows(int n, int members[$], ref int window_of[$],
+                                      ref int window_count[$], ref line_addr_t window_ref[$]);
+    job_t job;
+    bit owner_b[$];
+    bit taken[$];
+    job = jobs[n];
+    window_of.delete();
+    window_count.delete();
+    window_ref.delete();
+    foreach (members[m]) begin
+      int k;
+      int w;
+      k = members[m];
+      w = -1;
+      foreach (window_ref[v]) begin
+        if (w < 0 && window_ref[v] == job_param[n][k].ref_addr) begin
+          if (further(job) ||
+              (job.pair && job.pairing && k % 4 >= 2 && !owner_b[v] && !taken[v])) begin
+            w = v;
+          end
+        end
+      end
+      if (w < 0) begin
+        w = window_ref.size();
+        window_ref.push_back(job_param[n][k].ref_addr);
+        window_count.push_back(0);
+        owner_b.push_back(k % 4 >= 2);
+        taken.push_back(1'b0);
+      end else begin
+        taken[w] = 1'b1;
+      end
+      window_count[w]++;
+      window_of.push_back(w);
+    end
+    return window_ref.size();
+  endfunction
+
+  // Stripe requests, stripe plans and current blocks of one job, pass by pass
   function automatic void plan_job(int n, int slot);
     job_t job;
-    bit   two_walks;
     int   bw;
     int   bh;
     job = jobs[n];
-    two_walks = job.pair && !job.pairing;
     bw = blocks_x(job);
     bh = blocks_y(job);
-    for (int walk = 0; walk < (two_walks ? 2 : 1); walk++) begin
-      logic [3:0] mask;
-      mask = walk_mask(job, walk, two_walks);
+    for (int pass = 0; pass <= int'(job_plan[n].last_pass); pass++) begin
+      logic [NumJobSearches-1:0] mask;
+      int members[$];
+      int unit;
+      bit has_a;
+      bit has_b;
+      mask = job_plan[n].mask[pass];
+      pass_members(mask, members);
+      unit = n * MaxPasses + pass;
+      unit_issued[unit] = 1'b0;
+      unit_cur_left[unit] = 0;
+      flight.push_back(unit);
+      has_a = (mask & 16'h3333) != '0;
+      has_b = (mask & 16'hcccc) != '0;
       for (int row0 = 0; row0 < bh;) begin
         int rows;
         stripe_req_t req;
@@ -594,8 +939,15 @@ module tb_wme_sched;
         rows = (job.level_cplus && row0 + 1 < bh) ? 2 : 1;
         req = '0;
         req.slot = slot_t'(slot);
-        req.picture = two_walks && walk == 1;
-        req.search_mask = mask;
+        req.picture = !has_a;
+        foreach (members[m]) begin
+          req.member_valid[m] = 1'b1;
+          req.member_search[m] = job_search_t'(members[m]);
+          req.member_source[m].spatial_addr = job_param[n][members[m]].spatial_addr;
+          req.member_source[m].temporal_addr = job_param[n][members[m]].temporal_addr;
+          req.member_source[m].dist_cur = job_param[n][members[m]].dist_cur;
+          req.member_source[m].dist_src = job_param[n][members[m]].dist_src;
+        end
         req.row0 = block_coord_t'(row0);
         req.two_rows = (rows == 2);
         req.first = (row0 == 0);
@@ -603,25 +955,28 @@ module tb_wme_sched;
         expect_stripe_req.push_back(req);
         plan.job = n;
         plan.slot = slot;
-        plan.walk = walk;
+        plan.pass = pass;
         plan.mask = mask;
         plan.row0 = row0;
         plan.rows = rows;
-        plan.final_walk = !two_walks || walk == 1;
-        plan.job_last = plan.final_walk && (row0 + rows >= bh);
+        plan.last_pass = (pass == int'(job_plan[n].last_pass));
+        plan.pass_last = (row0 + rows >= bh);
+        plan.job_last = plan.last_pass && plan.pass_last;
         expect_stripe_plan.push_back(plan);
         for (int bx = 0; bx < bw; bx++) begin
           for (int b = 0; b < rows; b++) begin
             for (int picture = 0; picture < 2; picture++) begin
               cur_cmd_t cmd;
-              if (!(|(picture == 0 ? mask[1:0] : mask[3:2]))) continue;
+              if (!(picture == 0 ? has_a : has_b)) continue;
               cmd.slot = slot_t'(slot);
               cmd.picture = picture[0];
               cmd.bx = block_coord_t'(bx);
               cmd.by = block_coord_t'(row0 + b);
               cmd.depth10 = job.depth10;
               expect_cur.push_back(cmd);
+              expect_cur_unit.push_back(unit);
               cur_left[n]++;
+              unit_cur_left[unit]++;
             end
           end
         end
@@ -631,64 +986,49 @@ module tb_wme_sched;
   endfunction
 
   // Window commands and searches of a stripe once its centres are known
-  function automatic void expect_stripe(stripe_plan_t plan, mv_t [NumSearches-1:0] centre);
+  function automatic void expect_stripe(stripe_plan_t plan, mv_t [PassSearches-1:0] centre);
     job_t job;
-    int window_of[NumSearches];
-    int first_search[NumSearches];
-    int partner[NumSearches];
-    bit taken[2];
+    int members[$];
+    int window_of[$];
+    int window_count[$];
+    line_addr_t window_ref[$];
     int windows;
     bit chained;
-    int ring[NumSearches];
-    int cx[NumSearches];
-    int cy[NumSearches];
-    int tile_col0[NumSearches];
-    int row0[NumSearches];
-    int base[NumSearches];
+    int ring[NumWindows];
+    int cx[NumWindows];
+    int cy[NumWindows];
+    int tile_col0[NumWindows];
+    int row0[NumWindows];
+    int base[NumWindows];
     int tiles;
     int num_cols;
     int bw;
-    int last_search;
     int serial;
     bit stripe_first;
     int first;
+    int last_member;
 
     job = jobs[plan.job];
     bw = blocks_x(job);
     tiles = ceil_div(int'(job.range_x), 16);
     num_cols = bw + 2 * tiles;
     serial = stripe_serial++;
-
-    // Windows in order of first appearance; a B search joins an A search on the same reference
-    windows = 0;
-    taken[0] = 1'b0;
-    taken[1] = 1'b0;
-    for (int s = 0; s < NumSearches; s++) begin
-      window_of[s] = -1;
-      if (!plan.mask[s]) continue;
-      if (job.pair && job.pairing && s >= 2) begin
-        for (int a = 0; a < 2; a++) begin
-          if (window_of[s] < 0 && plan.mask[a] && !taken[a] &&
-              job.ref_addr[a] == job.ref_addr[s]) begin
-            taken[a] = 1'b1;
-            window_of[s] = window_of[a];
-            partner[window_of[a]] = s;
-          end
-        end
-      end
-      if (window_of[s] < 0) begin
-        window_of[s] = windows;
-        first_search[windows] = s;
-        partner[windows] = -1;
-        windows++;
-      end
-      last_search = s;
-    end
+    pass_members(plan.mask, members);
+    last_member = members.size() - 1;
+    windows = pass_windows(plan.job, members, window_of, window_count, window_ref);
     chained = (windows <= 2) && (job.merged || job.range_x > 32);
+    if (members.size() == 8) eight_member_stripes++;
     if (shape_windows[plan.job] > 0) begin
       directed_stripes++;
       check(windows == shape_windows[plan.job] && chained == shape_chained[plan.job], $sformatf(
             "directed job %0d walks %0d windows, chained %0d", plan.job, windows, chained));
+    end
+    if (job_case[plan.job] > 0) begin
+      case_stripes[job_case[plan.job]]++;
+      check(windows == case_windows[plan.job][plan.pass] &&
+            members.size() == case_members[plan.job][plan.pass], $sformatf(
+            "case %0d pass %0d has %0d windows and %0d members", job_case[plan.job], plan.pass,
+            windows, members.size()));
     end
 
     // Each stripe starts on the ring after the previous stripe's last one, a chained
@@ -707,37 +1047,45 @@ module tb_wme_sched;
     end
     last_window_job = plan.job;
 
-    for (int k = 0; k < windows; k++) begin
+    for (int w = 0; w < windows; w++) begin
       window_expect_t item;
-      int a;
-      a = first_search[k];
-      ring[k] = (first + (chained ? 2 * k : k)) % 4;
-      cx[k] = int'(centre[a].x);
-      cy[k] = int'(centre[a].y);
-      if (partner[k] >= 0) begin
-        cx[k] = 16 * floor_div(int'(centre[a].x) + int'(centre[partner[k]].x), 32);
-        cy[k] = 4 * floor_div(int'(centre[a].y) + int'(centre[partner[k]].y), 8);
+      int sum_x;
+      int sum_y;
+      sum_x = 0;
+      sum_y = 0;
+      foreach (members[m]) begin
+        if (window_of[m] == w) begin
+          sum_x += int'(centre[m].x);
+          sum_y += int'(centre[m].y);
+        end
       end
-      tile_col0[k] = floor_div(cx[k], 16) - tiles;
-      row0[k] = 16 * plan.row0 + cy[k] - int'(job.range_y);
-      base[k] = ring_fill[ring[k]];
-      ring_fill[ring[k]] = (ring_fill[ring[k]] + num_cols) % 65536;
+      ring[w] = (first + (chained ? 2 * w : w)) % 4;
+      cx[w] = 16 * floor_div(sum_x, 16 * window_count[w]);
+      cy[w] = 4 * floor_div(sum_y, 4 * window_count[w]);
+      if (window_count[w] inside {3, 5, 6, 7}) divided_centres++;
+      // The two centre examples of the specification
+      if (job_case[plan.job] == 7) check(cx[w] == 0 && cy[w] == 0, "centre of three members");
+      if (job_case[plan.job] == 8) check(cx[w] == -16 && cy[w] == 4, "centre of four members");
+      tile_col0[w] = floor_div(cx[w], 16) - tiles;
+      row0[w] = 16 * plan.row0 + cy[w] - int'(job.range_y);
+      base[w] = ring_fill[ring[w]];
+      ring_fill[ring[w]] = (ring_fill[ring[w]] + num_cols) % 65536;
 
       item = '0;
       item.cmd.slot = slot_t'(plan.slot);
-      item.cmd.window = window_id_t'(ring[k]);
+      item.cmd.window = window_id_t'(ring[w]);
       item.cmd.chained = chained;
-      item.cmd.ref_base = addr_t'(job.ref_addr[a]) * 64;
+      item.cmd.ref_base = addr_t'(window_ref[w]) * 64;
       item.cmd.stride = job.stride;
       item.cmd.width = job.width;
       item.cmd.height = job.height;
-      item.cmd.tile_col0 = pel_coord_t'(tile_col0[k]);
+      item.cmd.tile_col0 = pel_coord_t'(tile_col0[w]);
       item.cmd.num_cols = 9'(num_cols);
-      item.cmd.row0 = pel_coord_t'(row0[k]);
+      item.cmd.row0 = pel_coord_t'(row0[w]);
       item.cmd.num_rows = 7'(16 * plan.rows + 2 * int'(job.range_y));
       item.cmd.stripe = stripe_number_t'(window_number);
       item.cmd.depth10 = job.depth10;
-      item.first = (k == 0);
+      item.first = (w == 0);
       item.stripe = serial;
       expect_window.push_back(item);
     end
@@ -746,46 +1094,53 @@ module tb_wme_sched;
     stripe_first = 1'b1;
     for (int bx = 0; bx < bw; bx++) begin
       for (int b = 0; b < plan.rows; b++) begin
-        for (int s = 0; s < NumSearches; s++) begin
+        foreach (members[m]) begin
           search_expect_t item;
           search_t srch;
           int k;
+          int w;
           bit later_same_window;
-          bit first_of_picture;
-          if (!plan.mask[s]) continue;
-          k = window_of[s];
+          bit end_of_stripe;
+          k = members[m];
+          w = window_of[m];
           later_same_window = 1'b0;
-          for (int t = s + 1; t < NumSearches; t++) begin
-            if (plan.mask[t] && window_of[t] == k) later_same_window = 1'b1;
+          for (int later = m + 1; later < members.size(); later++) begin
+            if (window_of[later] == w) later_same_window = 1'b1;
           end
-          first_of_picture = (s % 2 == 0) || !plan.mask[s-1];
+          end_of_stripe = bx == bw - 1 && b == plan.rows - 1 && m == last_member;
           srch = '0;
           srch.slot = slot_t'(plan.slot);
-          srch.search = search_id_t'(s);
+          srch.search = search_id_t'(k % 4);
+          srch.index = ref_index_t'(k / 4);
+          srch.member = member_t'(m);
+          srch.pass = pass_id_t'(plan.pass);
+          srch.pass_last = plan.pass_last && end_of_stripe;
+          srch.bi_hold = (k % 2 == 0) && plan.mask[k+1];
+          srch.record_addr = job_param[plan.job][k].record_addr;
           srch.bx = block_coord_t'(bx);
           srch.by = block_coord_t'(plan.row0 + b);
-          srch.window = window_id_t'(ring[k]);
+          srch.window = window_id_t'(ring[w]);
           srch.chained = chained;
-          srch.seq_left = seq_t'(base[k] + bx);
-          srch.seq_right = seq_t'(base[k] + bx + 2 * tiles);
-          srch.win_x0 = pel_coord_t'(16 * (tile_col0[k] + bx));
-          srch.win_y0 = pel_coord_t'(row0[k]);
-          srch.center.x = mv_comp_t'(cx[k]);
-          srch.center.y = mv_comp_t'(cy[k]);
-          srch.cur_new = first_of_picture;
+          srch.seq_left = seq_t'(base[w] + bx);
+          srch.seq_right = seq_t'(base[w] + bx + 2 * tiles);
+          srch.win_x0 = pel_coord_t'(16 * (tile_col0[w] + bx));
+          srch.win_y0 = pel_coord_t'(row0[w]);
+          srch.center.x = mv_comp_t'(cx[w]);
+          srch.center.y = mv_comp_t'(cy[w]);
+          srch.cur_new = (m == 0) || (members[m-1] % 4 / 2 != k % 4 / 2);
           srch.release_valid = (b == plan.rows - 1) && !later_same_window;
-          srch.release_seq = (bx == bw - 1) ? seq_t'(base[k] + num_cols) : seq_t'(base[k] + bx + 1);
-          srch.bi_pair = (s % 2 == 1) && plan.mask[s-1];
+          srch.release_seq = (bx == bw - 1) ? seq_t'(base[w] + num_cols) : seq_t'(base[w] + bx + 1);
+          srch.bi_pair = (k % 2 == 1) && plan.mask[k-1];
           srch.block_index = 16'((plan.row0 + b) * bw + bx);
-          srch.row_end = plan.final_walk && bx == bw - 1 && b == plan.rows - 1 && s == last_search;
+          srch.row_end = plan.last_pass && end_of_stripe;
           srch.rows_done = block_coord_t'(plan.row0 + plan.rows);
           srch.depth10 = job.depth10;
-          srch.first = stripe_first && plan.row0 == 0 && plan.walk == 0;
-          srch.last = plan.job_last && bx == bw - 1 && b == plan.rows - 1 && s == last_search;
+          srch.first = stripe_first && plan.row0 == 0 && plan.pass == 0;
+          srch.last = plan.job_last && end_of_stripe;
           item.search = srch;
           item.stripe_first = stripe_first;
           stripe_first = 1'b0;
-          item.stripe_last = (bx == bw - 1) && (b == plan.rows - 1) && (s == last_search);
+          item.stripe_last = end_of_stripe;
           item.stripe = serial;
           expect_search.push_back(item);
         end
@@ -804,13 +1159,13 @@ module tb_wme_sched;
     last_row = plan.row0 + plan.rows - 1;
     ready = 1'b1;
     in_flight = 1'b0;
-    for (int s = 0; s < NumSearches; s++) begin
-      if (!plan.mask[s]) continue;
+    for (int k = 0; k < NumJobSearches; k++) begin
+      if (!plan.mask[k]) continue;
       for (int source = 0; source < 2; source++) begin
         int offset;
         int need;
         ring_index_t index;
-        offset = (source == 0) ? job_spatial_offset[plan.job][s] : job_temporal_offset[plan.job][s];
+        offset = (source == 0) ? job_spatial_offset[plan.job][k] : job_temporal_offset[plan.job][k];
         if (!source_enabled(job, source) || offset == 0) continue;
         index = resolve(job_ring[plan.job], offset);
         if (source == 1) begin
@@ -882,6 +1237,7 @@ module tb_wme_sched;
     expect_stripe_plan.delete();
     centre_plan.delete();
     expect_cur.delete();
+    expect_cur_unit.delete();
     expect_window.delete();
     expect_search.delete();
     mvp_pending.delete();
@@ -917,6 +1273,10 @@ module tb_wme_sched;
       last_issued[i] = 1'b0;
       cur_left[i] = 0;
     end
+    for (int u = 0; u < MaxJobs * MaxPasses; u++) begin
+      unit_issued[u] = 1'b0;
+      unit_cur_left[u] = 0;
+    end
   endfunction
 
   // Values the fake units drive in the next cycle
@@ -929,6 +1289,7 @@ module tb_wme_sched;
   logic next_done_valid;
   search_t next_done;
   logic next_abort;
+  search_param_t next_param;
 
   // Checks on everything that happened in the cycle that just ended
   task automatic observe();
@@ -953,7 +1314,7 @@ module tb_wme_sched;
       check(!abort, "start during abort");
       check(expect_stripe_req.size() == 0,
             "start before the last stripe request of the previous job");
-      check(jobs_in_flight() < 2, "start with two jobs in flight");
+      check(units_in_flight() < 2, "start with two passes in flight");
       if (walk_active) overlapped_starts++;
       if (pick != slot) check(1'b0, $sformatf("start slot %0d, expected %0d", slot, pick));
       else check(1'b1, "");
@@ -970,8 +1331,8 @@ module tb_wme_sched;
       wm[slot] = '0;
       walked_job = slot_job[slot];
       walk_active = 1'b1;
-      flight.push_back(slot_job[slot]);
       starts++;
+      if (job_plan[slot_job[slot]].last_pass != '0) multi_pass_jobs++;
       begin
         job_t job;
         job = jobs[slot_job[slot]];
@@ -1013,6 +1374,9 @@ module tb_wme_sched;
               "stripe requested more than two stripes ahead of the searches");
         stripes_requested++;
         if (in_flight) in_flight_stripes++;
+        if (plan.pass > 0 && plan.row0 == 0 && !unit_issued[plan.job*MaxPasses+plan.pass-1]) begin
+          pass_starts_overlapped++;
+        end
         centre_plan.push_back(plan);
         mvp_pending.push_back(stripe_req);
         mvp_due.push_back(cycle + $urandom_range(1, 12));
@@ -1029,7 +1393,7 @@ module tb_wme_sched;
         plan = centre_plan.pop_front();
         if (jobs[plan.job].pair && jobs[plan.job].pairing) shared_windows++;
         if (jobs[plan.job].merged || jobs[plan.job].range_x > 32) chained_stripes++;
-        expect_stripe(plan, stripe_center.center);
+        expect_stripe(plan, stripe_center.member_center);
       end
       centre_busy = 1'b0;
     end
@@ -1080,6 +1444,7 @@ module tb_wme_sched;
         if (last_cur_depth >= 0 && int'(cur_cmd.depth10) != last_cur_depth) cur_depth_changes++;
         last_cur_depth = int'(cur_cmd.depth10);
         cur_left[slot_job[want.slot]]--;
+        unit_cur_left[expect_cur_unit.pop_front()]--;
         if (cur_cmd != want) begin
           check(1'b0, $sformatf("cur command %p, expected %p", cur_cmd, want));
         end else begin
@@ -1119,10 +1484,13 @@ module tb_wme_sched;
         ime_last_due = (ime_last_due > cycle ? ime_last_due : cycle) + $urandom_range(1, 4);
         entry.due = ime_last_due;
         ime_queue.push_back(entry);
+        if (search.pass_last) begin
+          unit_issued[slot_job[search.slot] * MaxPasses + int'(search.pass)] = 1'b1;
+        end
         if (search.last) begin
           last_issued[slot_job[search.slot]] = 1'b1;
           walk_active = 1'b0;
-          foreach (flight[k]) if (!last_issued[flight[k]]) walk_active = 1'b1;
+          foreach (flight[u]) if (!unit_issued[flight[u]]) walk_active = 1'b1;
         end
       end
     end
@@ -1153,8 +1521,19 @@ module tb_wme_sched;
       end
     end
 
-    // A stripe whose producers are ready must be requested soon
+    // Search parameters of a pass being loaded
+    if (param_req_valid && !abort) begin
+      int n;
+      n = slot_job[param_req_slot];
+      param_reads++;
+      check(n >= 0 && tbl[param_req_slot].started && present_k(jobs[n], int'(param_req_search)),
+            $sformatf("parameters of search %0d of slot %0d", param_req_search, param_req_slot));
+    end
+
+    // A stripe whose producers are ready must be requested soon, once its pass can be
+    // loaded into a free context
     if (expect_stripe_plan.size() > 0 && !abort && mvp_pending.size() < 3 &&
+        units_before(expect_stripe_plan[0].job * MaxPasses + expect_stripe_plan[0].pass) <= 1 &&
         stripes_requested < stripes_searched + 2 &&
         !(stripe_req_valid && stripe_req_ready)) begin
       bit in_flight;
@@ -1169,7 +1548,7 @@ module tb_wme_sched;
 
     // A ready job must start soon once the previous job's stripes are requested
     pick = expected_pick(history[0]);
-    if (expect_stripe_req.size() == 0 && jobs_in_flight() < 2 && !abort && pick >= 0 &&
+    if (expect_stripe_req.size() == 0 && units_in_flight() < 2 && !abort && pick >= 0 &&
         !job_start_valid) begin
       start_miss++;
     end else begin
@@ -1258,18 +1637,38 @@ module tb_wme_sched;
       void'(mvp_due.pop_front());
       next_center = '0;
       next_center.slot = req.slot;
-      next_center.search_mask = req.search_mask;
-      for (int s = 0; s < NumSearches; s++) begin
-        if (req.search_mask[s]) begin
-          next_center.center[s].x = mv_comp_t'(16 * ($urandom_range(0, 8) - 4));
-          next_center.center[s].y = mv_comp_t'(4 * ($urandom_range(0, 12) - 6));
+      next_center.member_valid = req.member_valid;
+      next_center.search_mask = 4'($urandom);
+      next_center.center = {$urandom, $urandom, $urandom, $urandom};
+      for (int m = 0; m < PassSearches; m++) begin
+        if (req.member_valid[m] && $urandom_range(0, 7) == 0) begin
+          next_center.member_center[m].x = mv_comp_t'(16 * ($urandom_range(0, 512) - 256));
+          next_center.member_center[m].y = mv_comp_t'(4 * ($urandom_range(0, 1200) - 600));
+        end else if (req.member_valid[m]) begin
+          next_center.member_center[m].x = mv_comp_t'(16 * ($urandom_range(0, 8) - 4));
+          next_center.member_center[m].y = mv_comp_t'(4 * ($urandom_range(0, 12) - 6));
         end else begin
-          next_center.center[s] = mv_t'($urandom);
+          next_center.member_center[m] = mv_t'($urandom);
         end
+      end
+      // The centre examples of the specification
+      if (job_case[slot_job[req.slot]] == 7) begin
+        next_center.member_center[2:0] = {mv_t'({16'sd4, -16'sd32}), mv_t'({-16'sd4, 16'sd48}),
+                                          mv_t'({16'sd8, 16'sd16})};
+      end
+      if (job_case[slot_job[req.slot]] == 8) begin
+        next_center.member_center[3:0] = {mv_t'({16'sd12, -16'sd32}), mv_t'({-16'sd8, 16'sd16}),
+                                          mv_t'({16'sd8, -16'sd16}), mv_t'({16'sd4, -16'sd16})};
       end
       centre_busy = 1'b1;
     end
     next_center_valid = centre_busy && !abort;
+
+    // ctl's parameter port answers in the next cycle and holds nothing beyond it
+    next_param = search_param_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    if (param_req_valid && slot_job[param_req_slot] >= 0) begin
+      next_param = job_param[slot_job[param_req_slot]][param_req_search];
+    end
 
     // ime finishes searches in order
     next_done_valid = 1'b0;
@@ -1317,6 +1716,7 @@ module tb_wme_sched;
       ime_done_valid <= 1'b0;
       ime_done <= '0;
       abort <= 1'b0;
+      param <= '0;
     end else begin
       observe();
       drive_ctl();
@@ -1335,6 +1735,7 @@ module tb_wme_sched;
       ime_done_valid <= next_done_valid;
       ime_done <= next_done;
       abort <= next_abort;
+      param <= next_param;
       for (int i = 0; i < JobSlots; i++) begin
         job_table[i] <= tbl[i];
         watermark[i] <= wm[i];
@@ -1357,6 +1758,12 @@ module tb_wme_sched;
     aborts_done = 0;
     starts = 0;
     overlapped_starts = 0;
+    multi_pass_jobs = 0;
+    pass_starts_overlapped = 0;
+    eight_member_stripes = 0;
+    divided_centres = 0;
+    param_reads = 0;
+    for (int c = 0; c < 16; c++) case_stripes[c] = 0;
     last_search_job = -1;
     last_cur_depth = -1;
     last_search_depth = -1;
@@ -1386,6 +1793,20 @@ module tb_wme_sched;
     fetch_wait = 5;
     abort_left = 0;
     abort_armed = 1'b1;
+    // The window stage's divider over its whole input range
+    begin
+      int divider_errors;
+      divider_errors = 0;
+      for (int value = -(1 << 17); value < (1 << 17); value++) begin
+        foreach (OddCounts[d]) begin
+          if (int'(wme_sched_pkg::floor_divide(18'(value), 3'(OddCounts[d]))) !=
+              floor_div(value, OddCounts[d])) begin
+            divider_errors++;
+          end
+        end
+      end
+      check(divider_errors == 0, $sformatf("%0d divider results wrong", divider_errors));
+    end
     make_scenario();
     abort_at_job = num_jobs / 3 + $urandom_range(0, num_jobs / 3);
     for (int i = 0; i < MaxJobs; i++) begin
@@ -1431,6 +1852,17 @@ module tb_wme_sched;
     check(aborts_done == 1, "abort was exercised");
     check(overlapped_starts > 0, "starts during the previous job's walk were exercised");
     check(started_depth[0] > 0 && started_depth[1] > 0, "jobs of both depths were exercised");
+    check(multi_pass_jobs > 0 && pass_starts_overlapped > 0,
+          "jobs of several passes, loaded during the previous pass, were exercised");
+    check(eight_member_stripes > 0 && divided_centres > 0 && param_reads > 0,
+          "passes of eight members and centres of 3, 5, 6 or 7 members were exercised");
+    for (int c = 1; c <= 8; c++) begin
+      check(case_stripes[c] > 0, $sformatf("further reference case %0d was walked", c));
+    end
+    $display(
+        "passes: %0d jobs of several passes, %0d passes loaded during a walk, %0d stripes of eight members, %0d divided centres, %0d parameter reads",
+        multi_pass_jobs, pass_starts_overlapped, eight_member_stripes, divided_centres,
+        param_reads);
     check(cur_depth_changes > 0 && search_depth_changes > 0 && window_depth_changes > 0,
           "depth changes between consecutive commands and searches were exercised");
     check(early_fills_other_depth > 0,
