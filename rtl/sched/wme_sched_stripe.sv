@@ -79,7 +79,17 @@ module wme_sched_stripe (
   logic info_push_ready;
   logic req_pop_valid;
   logic info_pop_valid;
-  stripe_req_t req;
+  // Stripe request as queued
+  typedef struct packed {
+    ctx_id_t ctx_id;
+    block_coord_t row0;
+    logic two_rows;
+    logic first;
+    logic last;
+  } req_entry_t;
+
+  req_entry_t req;
+  req_entry_t req_out;
   stripe_info_t info;
   /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the pass
   pass_ctx_t ctx;
@@ -194,14 +204,11 @@ module wme_sched_stripe (
     end
   end
 
-  // Request and its stripe
+  // Request and its stripe. The queue holds the stripe only; the members come from the
+  // context, which stays loaded until its pass has issued its last search.
   always_comb begin
     req = '0;
-    req.slot = ctx.slot;
-    req.picture = ctx.picture;
-    req.member_valid = ctx.member_valid;
-    req.member_search = ctx.member_search;
-    req.member_source = ctx.source;
+    req.ctx_id = ctx_id_q;
     req.row0 = row0_q;
     req.two_rows = two_rows;
     req.first = (row0_q == '0);
@@ -217,7 +224,7 @@ module wme_sched_stripe (
   end
 
   wme_fifo #(
-      .data_t(stripe_req_t),
+      .data_t(req_entry_t),
       .Depth (2)
   ) u_req_fifo (
       .clk_i(clk_i),
@@ -228,7 +235,7 @@ module wme_sched_stripe (
       .push_data_i(req),
       .pop_valid_o(req_pop_valid),
       .pop_ready_i(stripe_req_ready_i),
-      .pop_data_o(stripe_req_o),
+      .pop_data_o(req_out),
       /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
       .count_o()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -251,6 +258,19 @@ module wme_sched_stripe (
       .count_o()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  always_comb begin
+    stripe_req_o = '0;
+    stripe_req_o.slot = ctx_i[req_out.ctx_id].slot;
+    stripe_req_o.picture = ctx_i[req_out.ctx_id].picture;
+    stripe_req_o.member_valid = ctx_i[req_out.ctx_id].member_valid;
+    stripe_req_o.member_search = ctx_i[req_out.ctx_id].member_search;
+    stripe_req_o.member_source = ctx_i[req_out.ctx_id].source;
+    stripe_req_o.row0 = req_out.row0;
+    stripe_req_o.two_rows = req_out.two_rows;
+    stripe_req_o.first = req_out.first;
+    stripe_req_o.last = req_out.last;
+  end
 
   assign stripe_req_valid_o = req_pop_valid;
   assign info_valid_o = info_pop_valid;
