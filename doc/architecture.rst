@@ -458,20 +458,38 @@ count events from the units.
 wme_sched
 ~~~~~~~~~
 
-sched picks the next job by the start rule, assigns windows (one per search, except
-that a search of picture B shares the window of a search of picture A on the same
-reference when pairing is on; chained when a walk has at most two windows and a
-range above 32 or is merged), rotates the rings from stripe to stripe and passes
-each stripe's rings and base sequence numbers to the walker with the stripe, requests
-stripe centres from mvp up to two stripes ahead, sends window and block commands,
-and issues searches. A producer that has left the job table counts as started,
-because ctl retires an entry only after its completion. The next job starts once the
-previous job's last stripe request has been accepted. Two job contexts hold the jobs
-in flight, each stage reads the context of the stripe it works on, and a context is
-freed after its job's last search and block command. The stripe look-ahead runs across the job boundary, so the next job's
-predictor reads and first fills overlap the previous job's last stripe. With the
-rings rotating and the integer search's cost table double-buffered, a boundary costs
-about 7 cycles at 20 blocks wide (``top_perf_top_41``).
+sched picks the next job by the start rule, which looks at the producers of all
+sixteen searches of every job, and walks the job one pass at a time as ctl planned it.
+A job without further references has one pass, or two (picture A, then B) when it is a
+pair without pairing, so it walks exactly as before. A pass is loaded like a job: into
+the free one of two contexts, as soon as the previous pass has had its last stripe
+request accepted and the context's previous pass has issued its last search and block
+command. Only the first pass raises job start. The load orders the pass's searches
+into members (picture, then reference index, then list), reads each member's
+parameters from ctl one per cycle, and assigns the windows as the parameters come
+back. A member without further references in the job gets a window of its own, except
+that a search of picture B joins the first untaken window of picture A on the same
+reference when pairing is on. With further references every member on one reference
+joins the same window. A pass has at most eight members and four windows. Stripe
+requests wait for the last member's sources, which arrive while the first stripe's
+producer needs are worked out, so a pass of up to four members starts as fast as a
+job did.
+
+The window stage takes one centre per member from mvp and gives each window the
+floored mean of its members' centres, ``16 * floor(sum / (16 n))`` in x and
+``4 * floor(sum / (4 n))`` in y. For n of 1, 2, 4 and 8 this is a shift, so jobs
+without further references keep their timing. For 3, 5, 6 and 7 one more cycle per
+window goes through a reciprocal divider, exact over its whole input range (checked
+exhaustively in ``unit_sched_s1``). Windows are chained when a pass has at most two
+windows and a range above 32 or is merged. sched rotates the rings from stripe to
+stripe, passes each stripe's rings and base sequence numbers to the walker, requests
+stripe centres from mvp up to two stripes ahead across pass and job boundaries, sends
+window and block commands, and issues searches with the member's record address,
+index, pass and bi-prediction flags. Only the job's last pass marks row ends, so a
+consumer's watermark moves with that pass alone. A producer that has left the job
+table counts as started, because ctl retires an entry only after its completion.
+With the rings rotating and the integer search's cost table double-buffered, a
+boundary costs about 7 cycles at 20 blocks wide (``top_perf_top_41``).
 
 wme_rdma
 ~~~~~~~~
