@@ -543,6 +543,28 @@ At the smallest regions, with one pass every two cycles, it must stay high and n
 may wait, in two jobs back to back of every residue of bw and bh modulo four (bw 8 to
 11, bh 4 to 7).
 
+Scheduler unit testbench
+------------------------
+
+``tb_wme_sched`` drives wme_sched alone and plays ctl, mvp, swm, cur and ime. Its
+ctl fetches a ring of jobs into the table with their producers, present searches and
+pass plans, and answers the parameter port one cycle after each request, with random
+values in every other cycle. The plans come from the testbench's own planner, written
+from Passes in the interface specification. For every pass the testbench orders the
+members, assigns the windows by the sharing rule, averages the centres that its mvp
+returns and expects every stripe request, fill command, block command and search
+field by field, in order. Each run starts with directed jobs: the one-stripe window
+layouts of release 1.2, and then the specification's examples of further references
+(the eight-search B picture in one pass and, with aggregation, in two; the B picture
+on eight references; the five-reference pair with pairing set and clear; the merged
+pair with eight passes; three and four searches on one reference with the two centre
+examples), each after or before a job without further references. A third of the
+random jobs then draw further references, so passes meet producers, watermark
+stalls and the abort. The window stage's divider is checked against integer division
+over its whole input range before the run. The testbench fails when a directed case
+was not walked or when none of its passes held eight members, loaded during the
+previous pass's walk, or shared a centre among three, five, six or seven members.
+
 Reading of the specification
 ----------------------------
 
