@@ -197,10 +197,8 @@ module wme_sched #(
       job_search_t k;
       k = search_at(4'(position));
       if (mask[k]) begin
-        if (plan_members < member_count_t'(PassSearches)) begin
-          plan_ctx.member_valid[plan_members[2:0]] = 1'b1;
-          plan_ctx.member_search[plan_members[2:0]] = k;
-        end
+        plan_ctx.member_valid[plan_members[2:0]] = 1'b1;
+        plan_ctx.member_search[plan_members[2:0]] = k;
         plan_members = plan_members + 1'b1;
       end
     end
