@@ -558,12 +558,14 @@ layouts of release 1.2, and then the specification's examples of further referen
 (the eight-search B picture in one pass and, with aggregation, in two; the B picture
 on eight references; the five-reference pair with pairing set and clear; the merged
 pair with eight passes; three and four searches on one reference with the two centre
-examples), each after or before a job without further references. A third of the
-random jobs then draw further references, so passes meet producers, watermark
-stalls and the abort. The window stage's divider is checked against integer division
+examples), each after or before a job without further references, and a consumer
+whose only producer is named by a table search. A third of the random jobs then draw
+further references, half of them with producers named by their table searches only,
+so passes meet producers, watermark stalls and the abort. The window stage's divider is checked against integer division
 over its whole input range before the run. The testbench fails when a directed case
 was not walked or when none of its passes held eight members, loaded during the
-previous pass's walk, or shared a centre among three, five, six or seven members.
+previous pass's walk, shared a centre among three, five, six or seven members, or
+waited for a producer of table searches only.
 
 Reading of the specification
 ----------------------------

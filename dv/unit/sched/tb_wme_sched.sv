@@ -301,6 +301,17 @@ module tb_wme_sched;
       end
       job.table_addr = line_addr_t'(32'h60000 + 8 * n);
       job_aggregate[n] = ($urandom_range(0, 2) == 0);
+      // Sometimes only the table searches name the producers
+      if (job.more_refs != '0 && $urandom_range(0, 1) == 0) begin
+        for (int s = 0; s < NumSearches; s++) begin
+          if (present(job, s)) begin
+            job_spatial_offset[n][s] = 0;
+            job_temporal_offset[n][s] = 0;
+            job.spatial_producer[s] = ProducerNone;
+            job.temporal_producer[s] = ProducerNone;
+          end
+        end
+      end
     end
     for (int k = NumSearches; k < NumJobSearches; k++) begin
       int s;
@@ -313,13 +324,13 @@ module tb_wme_sched;
       job_param[n][k].temporal_addr = line_addr_t'(32'h50000 + 1024 * s + 64 * (k / 4));
       job_param[n][k].dist_cur = 6'($urandom_range(1, 16));
       job_param[n][k].dist_src = 6'($urandom_range(1, 16));
-      // A table search names its list's producers or none
+      // A table search names the job's producers or none, whatever index 0 of its list names
       if (!present_k(job, k)) begin
         job_spatial_offset[n][k]  = -1;
         job_temporal_offset[n][k] = -1;
       end else begin
-        job_spatial_offset[n][k] = $urandom_range(0, 1) ? job_spatial_offset[n][s] : 0;
-        job_temporal_offset[n][k] = $urandom_range(0, 1) ? job_temporal_offset[n][s] : 0;
+        job_spatial_offset[n][k] = $urandom_range(0, 1) ? spatial_offset : 0;
+        job_temporal_offset[n][k] = $urandom_range(0, 1) ? temporal_offset : 0;
       end
     end
     jobs[n] = job;
@@ -488,6 +499,13 @@ module tb_wme_sched;
         case_windows[n] = '{1, 0, 0, 0, 0, 0, 0, 0};
         case_members[n] = '{4, 0, 0, 0, 0, 0, 0, 0};
       end
+      9: begin
+        // Two searches of list 0 on one reference; the table search names the producer
+        job.refs_a = 2'd1;
+        job.more_refs = {2'd0, 2'd0, 2'd0, 2'd1};
+        case_windows[n] = '{1, 0, 0, 0, 0, 0, 0, 0};
+        case_members[n] = '{2, 0, 0, 0, 0, 0, 0, 0};
+      end
       default: begin
         job_case[n] = 0;
       end
@@ -502,6 +520,7 @@ module tb_wme_sched;
         job.temporal_producer[k] = offset_byte(job_temporal_offset[n][k]);
       end
     end
+    if (kind == 9) job_spatial_offset[n][4] = -1;
     jobs[n] = job;
     descriptor_params(n);
   endfunction
@@ -545,6 +564,14 @@ module tb_wme_sched;
       index++;
       n++;
     end
+
+    // A consumer whose only producer is named by its table search, right behind it
+    make_job(n, base + index % 2, 0, 0, 0, 3);
+    set_case(n, 0);
+    make_job(n + 1, base + index % 2, 1, -1, 0, blocks_y(jobs[n]));
+    set_case(n + 1, 9);
+    index++;
+    n += 2;
 
     while (n < num_jobs) begin
       // Tags alternate, so a later group can carry the tag of the oldest one
@@ -836,6 +863,7 @@ module tb_wme_sched;
   int divided_centres;
   int case_stripes[16];
   int param_reads;
+  int table_only_stalls;
 
   // Passes started whose last search or last block command has not left
   function automatic bit unit_done(int unit);
@@ -1352,7 +1380,13 @@ module tb_wme_sched;
     // Stripe requests
     if (expect_stripe_plan.size() > 0 && !abort) begin
       bit in_flight;
-      if (!stripe_producers_ready(expect_stripe_plan[0], in_flight)) stall_cycles++;
+      stripe_plan_t plan;
+      plan = expect_stripe_plan[0];
+      if (!stripe_producers_ready(plan, in_flight)) begin
+        stall_cycles++;
+        plan.mask = plan.mask & 16'h000f;
+        if (stripe_producers_ready(plan, in_flight)) table_only_stalls++;
+      end
     end
     if (stripe_req_valid && stripe_req_ready && !abort) begin
       last_progress = cycle;
@@ -1763,6 +1797,7 @@ module tb_wme_sched;
     eight_member_stripes = 0;
     divided_centres = 0;
     param_reads = 0;
+    table_only_stalls = 0;
     for (int c = 0; c < 16; c++) case_stripes[c] = 0;
     last_search_job = -1;
     last_cur_depth = -1;
@@ -1854,15 +1889,16 @@ module tb_wme_sched;
     check(started_depth[0] > 0 && started_depth[1] > 0, "jobs of both depths were exercised");
     check(multi_pass_jobs > 0 && pass_starts_overlapped > 0,
           "jobs of several passes, loaded during the previous pass, were exercised");
+    check(table_only_stalls > 0, "stripes waiting for a producer of table searches only");
     check(eight_member_stripes > 0 && divided_centres > 0 && param_reads > 0,
           "passes of eight members and centres of 3, 5, 6 or 7 members were exercised");
-    for (int c = 1; c <= 8; c++) begin
+    for (int c = 1; c <= 9; c++) begin
       check(case_stripes[c] > 0, $sformatf("further reference case %0d was walked", c));
     end
     $display(
-        "passes: %0d jobs of several passes, %0d passes loaded during a walk, %0d stripes of eight members, %0d divided centres, %0d parameter reads",
+        "passes: %0d jobs of several passes, %0d passes loaded during a walk, %0d stripes of eight members, %0d divided centres, %0d parameter reads, %0d stall cycles for table searches only",
         multi_pass_jobs, pass_starts_overlapped, eight_member_stripes, divided_centres,
-        param_reads);
+        param_reads, table_only_stalls);
     check(cur_depth_changes > 0 && search_depth_changes > 0 && window_depth_changes > 0,
           "depth changes between consecutive commands and searches were exercised");
     check(early_fills_other_depth > 0,
