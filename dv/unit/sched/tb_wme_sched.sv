@@ -1672,8 +1672,6 @@ module tb_wme_sched;
       next_center = '0;
       next_center.slot = req.slot;
       next_center.member_valid = req.member_valid;
-      next_center.search_mask = 4'($urandom);
-      next_center.center = {$urandom, $urandom, $urandom, $urandom};
       for (int m = 0; m < PassSearches; m++) begin
         if (req.member_valid[m] && $urandom_range(0, 7) == 0) begin
           next_center.member_center[m].x = mv_comp_t'(16 * ($urandom_range(0, 512) - 256));
