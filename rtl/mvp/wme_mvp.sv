@@ -1,7 +1,8 @@
 // Predictors and window centres. The stripe engine takes one stripe request at a
-// time: it reads the source records of every search in the mask, scales their
-// vectors into the stripe's buffer, sums the primary predictors of the stripe's
-// blocks and answers with the clamped centres. Searches then read the buffer to
+// time: for each valid member, in member order, it reads the source records named
+// by the member's source fields, scales their vectors into the member's part of the
+// stripe's buffer, sums the primary predictors of the stripe's blocks and answers
+// with the clamped centre of every member. Searches then read the buffer by member to
 // pick up their rounded and clamped predictors (wme_mvp_search), and the buffer is
 // freed after the stripe's last search.
 module wme_mvp #(
@@ -44,8 +45,8 @@ module wme_mvp #(
 
   localparam int unsigned ColWidth = $clog2(Cfg.SourceRowBlocks);
   localparam int unsigned BxWidth = $clog2(Cfg.MaxWidth / BlockSize);
-  localparam int unsigned SpatialDepth = NumSearches * SourceRows * Cfg.SourceRowBlocks;
-  localparam int unsigned TemporalDepth = NumSearches * StripeRows * (Cfg.MaxWidth / BlockSize);
+  localparam int unsigned SpatialDepth = PassSearches * SourceRows * Cfg.SourceRowBlocks;
+  localparam int unsigned TemporalDepth = PassSearches * StripeRows * (Cfg.MaxWidth / BlockSize);
   localparam int unsigned SpatialAddrWidth = $clog2(SpatialDepth);
   localparam int unsigned TemporalAddrWidth = $clog2(TemporalDepth);
   localparam int unsigned LineShift = $clog2(TileBytes);
@@ -83,17 +84,17 @@ module wme_mvp #(
     BufReady
   } buffer_state_e;
 
-  function automatic search_id_t lowest_search(logic [NumSearches-1:0] mask);
-    search_id_t index;
+  function automatic member_t lowest_member(logic [PassSearches-1:0] mask);
+    member_t index;
     index = '0;
-    for (int s = NumSearches - 1; s >= 0; s--) if (mask[s]) index = search_id_t'(s);
+    for (int m = PassSearches - 1; m >= 0; m--) if (mask[m]) index = member_t'(m);
     return index;
   endfunction
 
-  function automatic search_id_t highest_search(logic [NumSearches-1:0] mask);
-    search_id_t index;
+  function automatic member_t highest_member(logic [PassSearches-1:0] mask);
+    member_t index;
     index = '0;
-    for (int s = 0; s < NumSearches; s++) if (mask[s]) index = search_id_t'(s);
+    for (int m = 0; m < PassSearches; m++) if (mask[m]) index = member_t'(m);
     return index;
   endfunction
 
@@ -192,12 +193,13 @@ module wme_mvp #(
   assign reach_up = stripe_bottom & 12'hFFC;
   assign reach_down = (job.height - 12'd1 - stripe_y0 + {7'd0, job.range_y}) & 12'hFFC;
 
-  // Per-search scale of temporal vectors
-  logic [NumSearches-1:0][ScaleWidth-1:0] temporal_scale_q;
+  // Per-member scale of temporal vectors
+  logic [PassSearches-1:0][ScaleWidth-1:0] temporal_scale_q;
 
   // Fetch sequencer
-  logic [NumSearches-1:0] remaining_q;
-  search_id_t search_q;
+  logic [PassSearches-1:0] remaining_q;
+  member_t member_q;
+  search_source_t source;
   logic phase_temporal_q;
   logic [7:0] row_q;
   logic [ColWidth-1:0] col_q;
@@ -212,6 +214,7 @@ module wme_mvp #(
   logic [1:0] issue_row_index;
   logic [7:0] temporal_row;
 
+  assign source = stripe_q.member_source[member_q];
   assign temporal_row = stripe_q.row0 + row_q;
   assign issue_row_index = phase_temporal_q ? row_q[1:0] : 2'(row_q - sby_q[0] + 8'd1);
   assign read_req_valid_o = !abort_i && (state_q == StIssue) && tag_free;
@@ -232,7 +235,7 @@ module wme_mvp #(
   logic pass_data_valid_q;
   logic pass_last;
   logic [4:0] multiply_count_q;
-  mv_t [NumSearches-1:0] centers;
+  mv_t [PassSearches-1:0] centers;
   mv_t pass_vector;
   mv_t spatial_pass_data;
   mv_t temporal_pass_data;
@@ -251,7 +254,7 @@ module wme_mvp #(
       recip_valid_q <= '0;
       divide_count_q <= '0;
       remaining_q <= '0;
-      search_q <= '0;
+      member_q <= '0;
       phase_temporal_q <= 1'b0;
       row_q <= '0;
       col_q <= '0;
@@ -280,15 +283,15 @@ module wme_mvp #(
         end
         StGeometry: state_q <= StBounds;
         StBounds: begin
-          remaining_q <= stripe_q.search_mask;
+          remaining_q <= stripe_q.member_valid;
           state_q <= StSearch;
         end
         StSearch: begin
           if (remaining_q == '0) begin
             state_q <= StDrain;
           end else begin
-            search_q <= lowest_search(remaining_q);
-            remaining_q[lowest_search(remaining_q)] <= 1'b0;
+            member_q <= lowest_member(remaining_q);
+            remaining_q[lowest_member(remaining_q)] <= 1'b0;
             state_q <= StScale;
           end
         end
@@ -322,7 +325,7 @@ module wme_mvp #(
         end
         StDrain: begin
           if (!records_busy) begin
-            remaining_q <= stripe_q.search_mask;
+            remaining_q <= stripe_q.member_valid;
             state_q <= StPassStart;
           end
         end
@@ -330,8 +333,8 @@ module wme_mvp #(
           if (remaining_q == '0) begin
             state_q <= StRespond;
           end else begin
-            search_q <= lowest_search(remaining_q);
-            remaining_q[lowest_search(remaining_q)] <= 1'b0;
+            member_q <= lowest_member(remaining_q);
+            remaining_q[lowest_member(remaining_q)] <= 1'b0;
             pass_row_q <= '0;
             pass_bx_q <= '0;
             state_q <= StPass;
@@ -419,10 +422,10 @@ module wme_mvp #(
     end
   end
 
-  // Temporal scale f per search
+  // Temporal scale f per member
   always_ff @(posedge clk_i) begin
     if (state_q == StScale) begin
-      temporal_scale_q[search_q] <= temporal_factor(job.dist_cur[search_q], job.dist_src[search_q]);
+      temporal_scale_q[member_q] <= temporal_factor(source.dist_cur, source.dist_src);
     end
   end
 
@@ -435,9 +438,8 @@ module wme_mvp #(
       col_last_q <= phase_temporal_q ? ColWidth'(blocks_x - 9'd1) : col_high_q;
     end
     if (state_q == StRowAddress) begin
-      issue_addr_q <= (AddrWidth'(phase_temporal_q ? job.temporal_addr[search_q] :
-                                  job.spatial_addr[search_q]) + AddrWidth'(row_product_q))
-          << LineShift;
+      issue_addr_q <= (AddrWidth'(phase_temporal_q ? source.temporal_addr : source.spatial_addr) +
+                       AddrWidth'(row_product_q)) << LineShift;
     end else if (issue_fire) begin
       issue_addr_q <= issue_addr_q + AddrWidth'(TileBytes);
     end
@@ -450,7 +452,7 @@ module wme_mvp #(
   mv_t   write_vector;
 
   assign issue_dest.temporal = phase_temporal_q;
-  assign issue_dest.search = search_q;
+  assign issue_dest.member = member_q;
   assign issue_dest.row = issue_row_index;
   assign issue_dest.col = DestColWidth'(col_q);
 
@@ -510,7 +512,7 @@ module wme_mvp #(
       .step_i(state_q == StMultiply),
       .round_i(state_q == StRound),
       .clamp_i(state_q == StClamp),
-      .search_i(search_q),
+      .member_i(member_q),
       .bound_x_low_i(bound_x_low_q),
       .bound_x_high_i(bound_x_high_q),
       .bound_y_low_i(bound_y_low_q),
@@ -521,10 +523,10 @@ module wme_mvp #(
 
   assign stripe_center_valid_o = (state_q == StRespond) && !abort_i;
   assign stripe_center_o.slot = stripe_q.slot;
-  assign stripe_center_o.search_mask = stripe_q.search_mask;
-  assign stripe_center_o.center = centers;
-  assign stripe_center_o.member_valid = '0;
-  assign stripe_center_o.member_center = '0;
+  assign stripe_center_o.search_mask = '0;
+  assign stripe_center_o.center = '0;
+  assign stripe_center_o.member_valid = stripe_q.member_valid;
+  assign stripe_center_o.member_center = centers;
 
   // Buffer states
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -535,10 +537,10 @@ module wme_mvp #(
       fill_ptr_q <= '0;
       buffer_state_q <= {Buffers{BufFree}};
     end else begin
-      if (stripe_accept && stripe_req_i.search_mask != '0) begin
+      if (stripe_accept && stripe_req_i.member_valid != '0) begin
         buffer_state_q[fill_ptr_q] <= BufFilling;
       end
-      if (respond_done && stripe_q.search_mask != '0) begin
+      if (respond_done && stripe_q.member_valid != '0) begin
         buffer_state_q[fill_ptr_q] <= BufReady;
         fill_ptr_q <= fill_ptr_q + 1'b1;
       end
@@ -551,8 +553,8 @@ module wme_mvp #(
       buffer_meta_q[fill_ptr_q].slot <= stripe_req_i.slot;
       buffer_meta_q[fill_ptr_q].row0 <= stripe_req_i.row0;
       buffer_meta_q[fill_ptr_q].two_rows <= stripe_req_i.two_rows;
-      buffer_meta_q[fill_ptr_q].search_mask <= stripe_req_i.search_mask;
-      buffer_meta_q[fill_ptr_q].last_search <= highest_search(stripe_req_i.search_mask);
+      buffer_meta_q[fill_ptr_q].member_valid <= stripe_req_i.member_valid;
+      buffer_meta_q[fill_ptr_q].last_member <= highest_member(stripe_req_i.member_valid);
     end
     if (state_q == StBounds) begin
       buffer_meta_q[fill_ptr_q].sby[0] <= sby_clamped[0];
@@ -604,8 +606,8 @@ module wme_mvp #(
   spatial_addr_t  pass_spatial_addr;
   temporal_addr_t pass_temporal_addr;
 
-  assign pass_spatial_addr  = SpatialAddrWidth'({search_q, pass_row_index, pass_sbx});
-  assign pass_temporal_addr = TemporalAddrWidth'({search_q, pass_row_q, pass_bx_q});
+  assign pass_spatial_addr  = SpatialAddrWidth'({member_q, pass_row_index, pass_sbx});
+  assign pass_temporal_addr = TemporalAddrWidth'({member_q, pass_row_q, pass_bx_q});
 
   wme_mvp_buffers #(
       .Cfg(Cfg)
@@ -664,14 +666,14 @@ module wme_mvp #(
     assert property ((search_spatial_read[b] || search_temporal_read[b]) |->
                      buffer_state_q[b] == BufReady);
   end
-  for (genvar s = 0; s < NumSearches; s++) begin : gen_center_checks
+  for (genvar m = 0; m < PassSearches; m++) begin : gen_center_checks
     center_inside_bounds :
-    assert property (stripe_center_valid_o && stripe_q.search_mask[s] |->
-                     (centers[s].x >= bound_x_low_q) && (centers[s].x <= bound_x_high_q) &&
-                     (centers[s].y >= bound_y_low_q) && (centers[s].y <= bound_y_high_q));
+    assert property (stripe_center_valid_o && stripe_q.member_valid[m] |->
+                     (centers[m].x >= bound_x_low_q) && (centers[m].x <= bound_x_high_q) &&
+                     (centers[m].y >= bound_y_low_q) && (centers[m].y <= bound_y_high_q));
     center_on_grid :
     assert property (stripe_center_valid_o |->
-                     (centers[s].x[3:0] == '0) && (centers[s].y[1:0] == '0));
+                     (centers[m].x[3:0] == '0) && (centers[m].y[1:0] == '0));
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

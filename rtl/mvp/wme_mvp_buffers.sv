@@ -4,9 +4,9 @@
 // have drained, so one RAM port serves both.
 module wme_mvp_buffers #(
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg,
-    localparam int unsigned SpatialDepth = wme_pkg::NumSearches * wme_mvp_pkg::SourceRows *
+    localparam int unsigned SpatialDepth = wme_pkg::PassSearches * wme_mvp_pkg::SourceRows *
         Cfg.SourceRowBlocks,
-    localparam int unsigned TemporalDepth = wme_pkg::NumSearches * wme_mvp_pkg::StripeRows *
+    localparam int unsigned TemporalDepth = wme_pkg::PassSearches * wme_mvp_pkg::StripeRows *
         (Cfg.MaxWidth / wme_pkg::BlockSize),
     localparam int unsigned SpatialAddrWidth = $clog2(SpatialDepth),
     localparam int unsigned TemporalAddrWidth = $clog2(TemporalDepth)
@@ -50,10 +50,10 @@ module wme_mvp_buffers #(
   temporal_addr_t write_temporal_addr;
 
   assign write_spatial_addr = SpatialAddrWidth'({
-    write_dest_i.search, write_dest_i.row, write_dest_i.col
+    write_dest_i.member, write_dest_i.row, write_dest_i.col
   });
   assign write_temporal_addr = TemporalAddrWidth'({
-    write_dest_i.search, write_dest_i.row[0], BxWidth'(write_dest_i.col)
+    write_dest_i.member, write_dest_i.row[0], BxWidth'(write_dest_i.col)
   });
 
   logic [Buffers-1:0] spatial_read;

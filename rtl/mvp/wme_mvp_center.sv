@@ -1,4 +1,4 @@
-// Centre arithmetic of the stripe engine. Sums the primary predictors of one search over the
+// Centre arithmetic of the stripe engine. Sums the primary predictors of one member over the
 // stripe's blocks, multiplies the sums by the reciprocal of the block count one multiplier bit a
 // cycle (most significant first), rounds to the centre grid and clamps into the stripe's bounds.
 // The stripe engine sequences the steps, and every step takes the previous step's registers.
@@ -16,17 +16,17 @@ module wme_mvp_center (
     input logic [wme_mvp_pkg::RecipWidth-1:0] multiplier_i,
     input logic                               step_i,
 
-    // Round and clamp into the centre of one search
+    // Round and clamp into the centre of one member
     input logic                round_i,
     input logic                clamp_i,
-    input wme_pkg::search_id_t search_i,
+    input wme_pkg::member_t    member_i,
     input wme_pkg::mv_comp_t   bound_x_low_i,
     input wme_pkg::mv_comp_t   bound_x_high_i,
     input wme_pkg::mv_comp_t   bound_y_low_i,
     input wme_pkg::mv_comp_t   bound_y_high_i,
 
     input  logic                                    reset_centers_i,
-    output wme_pkg::mv_t [wme_pkg::NumSearches-1:0] centers_o
+    output wme_pkg::mv_t [wme_pkg::PassSearches-1:0] centers_o
 );
 
   import wme_pkg::*;
@@ -39,7 +39,7 @@ module wme_mvp_center (
   logic [RecipWidth-1:0] multiplier_q;
   logic signed [CenterWidth-1:0] center_x_q;
   logic signed [CenterWidth-1:0] center_y_q;
-  mv_t [NumSearches-1:0] centers_q;
+  mv_t [PassSearches-1:0] centers_q;
 
   // Sums of the stripe's primary predictors
   always_ff @(posedge clk_i) begin
@@ -81,8 +81,8 @@ module wme_mvp_center (
     end else if (reset_centers_i) begin
       centers_q <= '0;
     end else if (clamp_i) begin
-      centers_q[search_i].x <= clamp_center(center_x_q, bound_x_low_i, bound_x_high_i);
-      centers_q[search_i].y <= clamp_center(center_y_q, bound_y_low_i, bound_y_high_i);
+      centers_q[member_i].x <= clamp_center(center_x_q, bound_x_low_i, bound_x_high_i);
+      centers_q[member_i].y <= clamp_center(center_y_q, bound_y_low_i, bound_y_high_i);
     end
   end
 

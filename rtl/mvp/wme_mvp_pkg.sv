@@ -20,7 +20,7 @@ package wme_mvp_pkg;
   // Where a source record's scaled vector goes in the buffer
   typedef struct packed {
     logic temporal;
-    search_id_t search;
+    member_t member;
     logic [1:0] row;
     logic [DestColWidth-1:0] col;
   } dest_t;
@@ -30,8 +30,8 @@ package wme_mvp_pkg;
     slot_t slot;
     block_coord_t row0;
     logic two_rows;
-    logic [NumSearches-1:0] search_mask;
-    search_id_t last_search;
+    logic [PassSearches-1:0] member_valid;
+    member_t last_member;
     logic [StripeRows-1:0][7:0] sby;
   } buffer_meta_t;
 

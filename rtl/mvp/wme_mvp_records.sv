@@ -23,10 +23,10 @@ module wme_mvp_records #(
     input wme_pkg::read_beat_t beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Spatial scales of the job, temporal scale of each search
+    // Spatial scales of the job, temporal scale of each member
     input logic signed [wme_mvp_pkg::ScaleWidth-1:0] spatial_scale_x_i,
     input logic signed [wme_mvp_pkg::ScaleWidth-1:0] spatial_scale_y_i,
-    input logic [wme_pkg::NumSearches-1:0][wme_mvp_pkg::ScaleWidth-1:0] temporal_scale_i,
+    input logic [wme_pkg::PassSearches-1:0][wme_mvp_pkg::ScaleWidth-1:0] temporal_scale_i,
 
     // Buffer write
     output logic               write_valid_o,
@@ -86,8 +86,8 @@ module wme_mvp_records #(
   logic signed [ScaleWidth-1:0] scale_x;
   logic signed [ScaleWidth-1:0] scale_y;
 
-  assign scale_x = beat_dest_q.temporal ? temporal_scale_i[beat_dest_q.search] : spatial_scale_x_i;
-  assign scale_y = beat_dest_q.temporal ? temporal_scale_i[beat_dest_q.search] : spatial_scale_y_i;
+  assign scale_x = beat_dest_q.temporal ? temporal_scale_i[beat_dest_q.member] : spatial_scale_x_i;
+  assign scale_y = beat_dest_q.temporal ? temporal_scale_i[beat_dest_q.member] : spatial_scale_y_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

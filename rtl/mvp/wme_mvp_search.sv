@@ -1,14 +1,14 @@
 // Search path of the predictor unit. Each search locates its co-located source
 // block, reads the five spatial vectors and the temporal vector of its block from
-// the stripe's buffer over five cycles, and rounds and clamps every predictor into
-// the range around the search's own centre. Results queue in a small FIFO; a
-// search enters the read stage only with a FIFO place reserved, so nothing behind
-// the RAM read ever stalls.
+// its member's part of the stripe's buffer over five cycles, and rounds and clamps
+// every predictor into the range around the search's own centre. Results queue in
+// a small FIFO; a search enters the read stage only with a FIFO place reserved, so
+// nothing behind the RAM read ever stalls.
 module wme_mvp_search #(
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg,
-    localparam int unsigned SpatialDepth = wme_pkg::NumSearches * wme_mvp_pkg::SourceRows *
+    localparam int unsigned SpatialDepth = wme_pkg::PassSearches * wme_mvp_pkg::SourceRows *
         Cfg.SourceRowBlocks,
-    localparam int unsigned TemporalDepth = wme_pkg::NumSearches * wme_mvp_pkg::StripeRows *
+    localparam int unsigned TemporalDepth = wme_pkg::PassSearches * wme_mvp_pkg::StripeRows *
         (Cfg.MaxWidth / wme_pkg::BlockSize),
     localparam int unsigned SpatialAddrWidth = $clog2(SpatialDepth),
     localparam int unsigned TemporalAddrWidth = $clog2(TemporalDepth)
@@ -82,7 +82,7 @@ module wme_mvp_search #(
   assign accept_blocks_x = 9'((accept_job.width + 13'd15) >> 4);
   assign stripe_last = (9'(search_i.bx) == accept_blocks_x - 9'd1) &&
       (search_i.by == meta.row0 + block_coord_t'(meta.two_rows)) &&
-      (search_i.search == meta.last_search);
+      (search_i.member == meta.last_member);
   assign search_ready_o = !abort_i && s0_ready && buffer_ready_i[read_ptr_q];
   assign accept = search_valid_i && search_ready_o;
 
@@ -303,16 +303,16 @@ module wme_mvp_search #(
       s2_search_q <= s1_search_q;
       s2_buffer_q <= s1_buffer_q;
       s2_last_q <= s1_last_q;
-      s2_addr_q[PredSpatial-PredSpatial] <= {s1_search_q.search, row_center, ColWidth'(sbx)};
+      s2_addr_q[PredSpatial-PredSpatial] <= {s1_search_q.member, row_center, ColWidth'(sbx)};
       s2_addr_q[PredSpatialLeft-PredSpatial] <= {
-        s1_search_q.search, row_center, ColWidth'(sbx_left)
+        s1_search_q.member, row_center, ColWidth'(sbx_left)
       };
       s2_addr_q[PredSpatialRight-PredSpatial] <= {
-        s1_search_q.search, row_center, ColWidth'(sbx_right)
+        s1_search_q.member, row_center, ColWidth'(sbx_right)
       };
-      s2_addr_q[PredSpatialUp-PredSpatial] <= {s1_search_q.search, row_up, ColWidth'(sbx)};
-      s2_addr_q[PredSpatialDown-PredSpatial] <= {s1_search_q.search, row_down, ColWidth'(sbx)};
-      s2_temporal_addr_q <= {s1_search_q.search, s1_row_q, BxWidth'(s1_search_q.bx)};
+      s2_addr_q[PredSpatialUp-PredSpatial] <= {s1_search_q.member, row_up, ColWidth'(sbx)};
+      s2_addr_q[PredSpatialDown-PredSpatial] <= {s1_search_q.member, row_down, ColWidth'(sbx)};
+      s2_temporal_addr_q <= {s1_search_q.member, s1_row_q, BxWidth'(s1_search_q.bx)};
     end
     if (r_enter) begin
       r_search_q <= s2_search_q;
@@ -403,8 +403,8 @@ module wme_mvp_search #(
   search_in_stripe_rows :
   assert property (accept |-> (search_i.by == meta.row0) ||
                    (meta.two_rows && search_i.by == meta.row0 + 8'd1));
-  search_in_stripe_mask :
-  assert property (accept |-> meta.search_mask[search_i.search]);
+  search_in_stripe_members :
+  assert property (accept |-> meta.member_valid[search_i.member]);
   source_rows_in_buffer :
   assert property (s1_valid_q && s2_ready |->
                    (sby_up + 8'd1 >= s1_meta.sby[0]) && (sby_down <= s1_meta.sby[0] + 8'd2));
