@@ -139,10 +139,12 @@ module tb_wme_mvp;
   endfunction
 
   // Record memory: every record's partition 0 vector follows from its address and
-  // the pan of its field, with a few extreme vectors for saturation
+  // the pan of its field, with a few extreme vectors for saturation. Fields are
+  // FieldLines apart from FieldBase, so a record finds its field by division.
+  localparam longint unsigned FieldBase = 64'h0010_0000;
+  localparam longint unsigned FieldLines = 40000;
+
   typedef struct {
-    longint unsigned base;
-    longint unsigned records;
     longint pan_x;
     longint pan_y;
     longint slope_x;
@@ -167,12 +169,14 @@ module tb_wme_mvp;
     h = hash64(addr);
     x = longint'(h[7:0]) - 128;
     y = longint'(h[15:8]) - 128;
-    foreach (fields[i]) begin
-      if (addr >= fields[i].base && addr < fields[i].base + 64 * fields[i].records) begin
-        longint index;
-        index = longint'((addr - fields[i].base) / 64);
-        x += fields[i].pan_x + fields[i].slope_x * (index % 256);
-        y += fields[i].pan_y + fields[i].slope_y * ((index / 5) % 64);
+    if (addr >= 64 * FieldBase) begin
+      longint unsigned field;
+      longint index;
+      field = (addr / 64 - FieldBase) / FieldLines;
+      index = longint'((addr / 64 - FieldBase) % FieldLines);
+      if (field < fields.size()) begin
+        x += fields[field].pan_x + fields[field].slope_x * (index % 256);
+        y += fields[field].pan_y + fields[field].slope_y * ((index / 5) % 64);
       end
     end
     if (h[23:20] == 4'hF) x = longint'(h[39:24]) - 32768;
@@ -211,19 +215,21 @@ module tb_wme_mvp;
     return min_l(((16 * by + 8) * longint'(job.pos_scale_y)) >> 20, longint'(job.src_blocks_y) - 1);
   endfunction
 
-  function automatic longint unsigned spatial_record_addr(job_t job, int s, longint row,
-                                                          longint col);
-    return longint'(job.spatial_addr[s]) * 64 + (row * longint'(job.src_blocks_x) + col) * 64;
+  function automatic longint unsigned spatial_record_addr(job_t job, search_source_t source,
+                                                          longint row, longint col);
+    return longint'(source.spatial_addr) * 64 + (row * longint'(job.src_blocks_x) + col) * 64;
   endfunction
 
-  function automatic longint unsigned temporal_record_addr(job_t job, int s, int bx, int by);
-    return longint'(job.temporal_addr[s]) * 64 + (longint'(by) * blocks_x(job) + bx) * 64;
+  function automatic longint unsigned temporal_record_addr(job_t job, search_source_t source,
+                                                           int bx, int by);
+    return longint'(source.temporal_addr) * 64 + (longint'(by) * blocks_x(job) + bx) * 64;
   endfunction
 
-  function automatic vec_t spatial_vector(job_t job, int s, longint row, longint col);
+  function automatic vec_t spatial_vector(job_t job, search_source_t source, longint row,
+                                          longint col);
     logic [31:0] word;
     vec_t v;
-    word = record_word(spatial_record_addr(job, s, row, col));
+    word = record_word(spatial_record_addr(job, source, row, col));
     v.x  = (vec_x(word) * longint'(job.mv_scale_x) + 128) >>> 8;
     v.y  = (vec_y(word) * longint'(job.mv_scale_y) + 128) >>> 8;
     if (v.x != sat16(v.x) || v.y != sat16(v.y)) saturated_spatial++;
@@ -232,14 +238,14 @@ module tb_wme_mvp;
     return v;
   endfunction
 
-  function automatic vec_t temporal_vector(job_t job, int s, int bx, int by);
+  function automatic vec_t temporal_vector(job_t job, search_source_t source, int bx, int by);
     logic [31:0] word;
     longint dist_src;
     longint f;
     vec_t v;
-    word = record_word(temporal_record_addr(job, s, bx, by));
-    dist_src = signed6(job.dist_src[s]);
-    f = signed6(job.dist_cur[s]) * ((dist_src < 0) ? -1 : 1) *
+    word = record_word(temporal_record_addr(job, source, bx, by));
+    dist_src = signed6(source.dist_src);
+    f = signed6(source.dist_cur) * ((dist_src < 0) ? -1 : 1) *
         recip_table(int'(dist_src < 0 ? -dist_src : dist_src));
     v.x = (vec_x(word) * f + 8192) >>> 14;
     v.y = (vec_y(word) * f + 8192) >>> 14;
@@ -250,7 +256,8 @@ module tb_wme_mvp;
   endfunction
 
   // Predictors 2 to 7 of a block, before rounding
-  function automatic void block_predictors(job_t job, int s, int bx, int by, output vec_t preds[8]);
+  function automatic void block_predictors(job_t job, search_source_t source, int bx, int by,
+                                           output vec_t preds[8]);
     longint sbx;
     longint sby;
     longint last_x;
@@ -261,23 +268,26 @@ module tb_wme_mvp;
     last_y = longint'(job.src_blocks_y) - 1;
     preds[0] = '{0, 0};
     preds[1] = '{0, 0};
-    preds[2] = spatial_vector(job, s, sby, sbx);
-    preds[3] = spatial_vector(job, s, sby, max_l(sbx - 1, 0));
-    preds[4] = spatial_vector(job, s, sby, min_l(sbx + 1, last_x));
-    preds[5] = spatial_vector(job, s, max_l(sby - 1, 0), sbx);
-    preds[6] = spatial_vector(job, s, min_l(sby + 1, last_y), sbx);
-    preds[7] = temporal_vector(job, s, bx, by);
+    preds[2] = spatial_vector(job, source, sby, sbx);
+    preds[3] = spatial_vector(job, source, sby, max_l(sbx - 1, 0));
+    preds[4] = spatial_vector(job, source, sby, min_l(sbx + 1, last_x));
+    preds[5] = spatial_vector(job, source, max_l(sby - 1, 0), sbx);
+    preds[6] = spatial_vector(job, source, min_l(sby + 1, last_y), sbx);
+    preds[7] = temporal_vector(job, source, bx, by);
   endfunction
 
-  function automatic vec_t primary(job_t job, int s, int bx, int by);
+  function automatic vec_t primary(job_t job, search_source_t source, int bx, int by);
     vec_t zero;
     zero = '{0, 0};
-    if (job.pred_enable[2]) return spatial_vector(job, s, source_y(job, by), source_x(job, bx));
-    if (job.pred_enable[7]) return temporal_vector(job, s, bx, by);
+    if (job.pred_enable[2]) begin
+      return spatial_vector(job, source, source_y(job, by), source_x(job, bx));
+    end
+    if (job.pred_enable[7]) return temporal_vector(job, source, bx, by);
     return zero;
   endfunction
 
-  function automatic vec_t stripe_centre(job_t job, int s, int row0, bit two_rows);
+  function automatic vec_t stripe_centre(job_t job, search_source_t source, int row0,
+                                         bit two_rows);
     longint sum_x;
     longint sum_y;
     longint n;
@@ -299,7 +309,7 @@ module tb_wme_mvp;
     for (int row = 0; row < (two_rows ? 2 : 1); row++) begin
       for (int bx = 0; bx < bw; bx++) begin
         vec_t p;
-        p = primary(job, s, bx, row0 + row);
+        p = primary(job, source, bx, row0 + row);
         sum_x += p.x;
         sum_y += p.y;
       end
@@ -330,6 +340,42 @@ module tb_wme_mvp;
   int unsigned field_line;
   int unsigned next_ring_index;
 
+  // Source fields of every search k of each slot's job: k below four from the
+  // descriptor, the others as a search table would give them
+  search_source_t sources[JobSlots][NumJobSearches];
+
+  function automatic line_addr_t new_field(bit temporal);
+    line_addr_t line;
+    longint pan;
+    line = line_addr_t'(field_line);
+    field_line += FieldLines;
+    if (!temporal) begin
+      // Pans of up to 128 pixels, in quarter pel, and a slope across the field
+      pan = ($urandom_range(0, 3) == 0) ? 512 * ($urandom_range(0, 2) - 1) :
+          longint'($urandom_range(0, 1000)) - 500;
+      fields.push_back('{pan, longint'($urandom_range(0, 1000)) - 500,
+                         longint'($urandom_range(0, 16)) - 8, longint'($urandom_range(0, 16)) - 8});
+    end else begin
+      fields.push_back('{longint'($urandom_range(0, 256)) - 128,
+                         longint'($urandom_range(0, 256)) - 128, longint'($urandom_range(0, 4)) - 2,
+                         longint'($urandom_range(0, 4)) - 2});
+    end
+    return line;
+  endfunction
+
+  function automatic search_source_t new_source();
+    search_source_t source;
+    int dist_cur;
+    int dist_src;
+    dist_cur = $urandom_range(1, 16) * (($urandom_range(0, 1) == 0) ? -1 : 1);
+    dist_src = $urandom_range(1, 16) * (($urandom_range(0, 1) == 0) ? -1 : 1);
+    source.dist_cur = 6'(dist_cur);
+    source.dist_src = 6'(dist_src);
+    source.spatial_addr = new_field(1'b0);
+    source.temporal_addr = new_field(1'b1);
+    return source;
+  endfunction
+
   function automatic int pick_width();
     int unsigned width;
     unique case ($urandom_range(
@@ -351,7 +397,6 @@ module tb_wme_mvp;
     int unsigned height;
     int unsigned src_width;
     int unsigned src_height;
-    longint pan;
     entry = '0;
     job = '0;
     width = pick_width();
@@ -401,27 +446,21 @@ module tb_wme_mvp;
     job.src_blocks_y = 8'(min_l((src_height + 15) / 16 + $urandom_range(0, 1), 144));
     if (job.src_blocks_x == 0) job.src_blocks_x = 1;
     if (job.src_blocks_y == 0) job.src_blocks_y = 1;
+    for (int k = 0; k < NumJobSearches; k++) sources[slot][k] = new_source();
+    // Now and then a table search names the field of another search
+    for (int k = NumSearches; k < NumJobSearches; k++) begin
+      unique case ($urandom_range(0, 7))
+        0: sources[slot][k] = sources[slot][$urandom_range(0, k - 1)];
+        1: sources[slot][k].spatial_addr = sources[slot][$urandom_range(0, k - 1)].spatial_addr;
+        2: sources[slot][k].temporal_addr = sources[slot][$urandom_range(0, k - 1)].temporal_addr;
+        default: ;
+      endcase
+    end
     for (int s = 0; s < NumSearches; s++) begin
-      int dist_cur;
-      int dist_src;
-      dist_cur = $urandom_range(1, 16) * (($urandom_range(0, 1) == 0) ? -1 : 1);
-      dist_src = $urandom_range(1, 16) * (($urandom_range(0, 1) == 0) ? -1 : 1);
-      job.dist_cur[s] = 6'(dist_cur);
-      job.dist_src[s] = 6'(dist_src);
-      job.spatial_addr[s] = field_line;
-      field_line += 40000;
-      job.temporal_addr[s] = field_line;
-      field_line += 40000;
-      // Pans of up to 128 pixels, in quarter pel, and a slope across the field
-      pan = ($urandom_range(0, 3) == 0) ? 512 * ($urandom_range(0, 2) - 1) :
-          longint'($urandom_range(0, 1000)) - 500;
-      fields.push_back('{longint'(job.spatial_addr[s]) * 64, 40000, pan,
-                       longint'($urandom_range(0, 1000)) - 500, longint'($urandom_range(0, 16)) - 8,
-                       longint'($urandom_range(0, 16)) - 8});
-      fields.push_back('{longint'(job.temporal_addr[s]) * 64, 40000,
-                       longint'($urandom_range(0, 256)) - 128,
-                       longint'($urandom_range(0, 256)) - 128, longint'($urandom_range(0, 4)) - 2,
-                       longint'($urandom_range(0, 4)) - 2});
+      job.dist_cur[s] = sources[slot][s].dist_cur;
+      job.dist_src[s] = sources[slot][s].dist_src;
+      job.spatial_addr[s] = sources[slot][s].spatial_addr;
+      job.temporal_addr[s] = sources[slot][s].temporal_addr;
     end
     entry.valid = 1'b1;
     entry.runnable = 1'b1;
@@ -445,62 +484,89 @@ module tb_wme_mvp;
   burst_t bursts[$];
   int unsigned reads_seen;
   int unsigned stripes_accepted;
-  int unsigned read_stripe[longint unsigned];
   stripe_req_t fetch_stripe;
 
-  // Records a stripe may read: temporal blocks of its rows, spatial records of the
-  // source rows around its co-located rows
-  function automatic bit read_allowed(stripe_req_t req, longint unsigned addr);
+  // Records a stripe reads for each member: the temporal blocks of its rows when
+  // predictor 7 is enabled, and when any of predictors 2 to 6 is, the source rows
+  // of its co-located rows (one more above and below with predictors 5 and 6) from
+  // column 0 to the last co-located column (one more with predictor 4). The members
+  // read one after the other in member order, each of its records once.
+  int unsigned member_reads[PassSearches][longint unsigned];
+  int unsigned member_reads_left[PassSearches];
+  int read_member;
+
+  function automatic void expect_reads(stripe_req_t req);
     job_t job;
-    int   rows;
+    int rows;
     job  = job_table[req.slot].job;
     rows = req.two_rows ? 2 : 1;
-    for (int s = 0; s < NumSearches; s++) begin
-      if (req.search_mask[s]) begin
-        longint unsigned temporal_low;
-        longint unsigned spatial_base;
+    for (int m = 0; m < PassSearches; m++) begin
+      search_source_t source;
+      member_reads[m].delete();
+      member_reads_left[m] = 0;
+      if (!req.member_valid[m]) continue;
+      source = req.member_source[m];
+      if (job.pred_enable[7]) begin
+        for (int row = 0; row < rows; row++) begin
+          for (int bx = 0; bx < blocks_x(job); bx++) begin
+            member_reads[m][temporal_record_addr(job, source, bx, req.row0 + row)]++;
+            member_reads_left[m]++;
+          end
+        end
+      end
+      if (job.pred_enable[6:2] != '0) begin
         longint low_row;
         longint high_row;
         longint high_col;
-        temporal_low = temporal_record_addr(job, s, 0, req.row0);
-        if (addr >= temporal_low && addr < temporal_low + 64 * blocks_x(job) * rows) return 1'b1;
-        low_row = max_l(source_y(job, req.row0) - 1, 0);
-        high_row = min_l(source_y(job, req.row0 + rows - 1) + 1, longint'(job.src_blocks_y) - 1);
-        high_col = min_l(source_x(job, blocks_x(job) - 1) + 1, longint'(job.src_blocks_x) - 1);
-        spatial_base = longint'(job.spatial_addr[s]) * 64;
+        low_row = source_y(job, req.row0);
+        high_row = source_y(job, req.row0 + rows - 1);
+        high_col = source_x(job, blocks_x(job) - 1);
+        if (job.pred_enable[5]) low_row = max_l(low_row - 1, 0);
+        if (job.pred_enable[6]) high_row = min_l(high_row + 1, longint'(job.src_blocks_y) - 1);
+        if (job.pred_enable[4]) high_col = min_l(high_col + 1, longint'(job.src_blocks_x) - 1);
         for (longint row = low_row; row <= high_row; row++) begin
-          if (addr >= spatial_record_addr(
-                  job, s, row, 0
-              ) && addr <= spatial_record_addr(
-                  job, s, row, high_col
-              )) begin
-            return 1'b1;
+          for (longint col = 0; col <= high_col; col++) begin
+            member_reads[m][spatial_record_addr(job, source, row, col)]++;
+            member_reads_left[m]++;
           end
         end
       end
     end
-    return 1'b0;
+    read_member = 0;
+  endfunction
+
+  function automatic int unsigned reads_left();
+    int unsigned left;
+    left = 0;
+    for (int m = 0; m < PassSearches; m++) left += member_reads_left[m];
+    return left;
   endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
       cycle <= cycle + 1;
       if (stripe_req_valid && stripe_req_ready) begin
+        check(reads_left() == 0, $sformatf("%0d records of the previous stripe not read",
+                                           reads_left()));
         stripes_accepted++;
         fetch_stripe = stripe_req;
+        expect_reads(stripe_req);
       end
       if (read_req_valid && read_req_ready) begin
         burst_t burst;
+        bit expected;
         reads_seen++;
         check(read_req.addr[5:0] == 0, "read address not 64-byte aligned");
         check(read_req.slot == fetch_stripe.slot, "read with the wrong job slot");
-        check(read_allowed(fetch_stripe, read_req.addr), $sformatf(
-              "read at %h outside the stripe's records", read_req.addr));
-        if (read_stripe.exists(read_req.addr)) begin
-          check(read_stripe[read_req.addr] != stripes_accepted, $sformatf(
-                "record %h read twice in one stripe", read_req.addr));
+        while (read_member < PassSearches && member_reads_left[read_member] == 0) read_member++;
+        expected = read_member < PassSearches && member_reads[read_member].exists(read_req.addr);
+        if (expected) expected = member_reads[read_member][read_req.addr] != 0;
+        check(expected, $sformatf("read at %h is not a record of member %0d of the stripe",
+                                  read_req.addr, read_member));
+        if (expected) begin
+          member_reads[read_member][read_req.addr]--;
+          member_reads_left[read_member]--;
         end
-        read_stripe[read_req.addr] = stripes_accepted;
         burst.addr = read_req.addr;
         burst.tag = read_req.tag;
         burst.due = cycle + $urandom_range(2, 80);
@@ -553,7 +619,7 @@ module tb_wme_mvp;
 
   typedef struct {
     stripe_req_t req;
-    vec_t centre[NumSearches];
+    vec_t centre[PassSearches];
   } expected_centre_t;
 
   expected_centre_t expected_centres[$];
@@ -578,22 +644,23 @@ module tb_wme_mvp;
         expected_centre_t want;
         want = expected_centres.pop_front();
         check(
-            stripe_center.slot == want.req.slot && stripe_center.search_mask ==
-              want.req.search_mask,
+            stripe_center.slot == want.req.slot && stripe_center.member_valid ==
+              want.req.member_valid,
             "centre for the wrong stripe");
-        for (int s = 0; s < NumSearches; s++) begin
-          if (want.req.search_mask[s]) begin
+        for (int m = 0; m < PassSearches; m++) begin
+          if (want.req.member_valid[m]) begin
             check(
-                longint'(stripe_center.center[s].x) == want.centre[s].x &&
-                  longint'(stripe_center.center[s].y) == want.centre[s].y,
+                longint'(stripe_center.member_center[m].x) == want.centre[m].x &&
+                  longint'(stripe_center.member_center[m].y) == want.centre[m].y,
                 $sformatf(
-                "stripe row %0d search %0d: centre (%0d,%0d), expected (%0d,%0d)",
+                "stripe row %0d member %0d (search %0d): centre (%0d,%0d), expected (%0d,%0d)",
                 want.req.row0,
-                s,
-                stripe_center.center[s].x,
-                stripe_center.center[s].y,
-                want.centre[s].x,
-                want.centre[s].y
+                m,
+                want.req.member_search[m],
+                stripe_center.member_center[m].x,
+                stripe_center.member_center[m].y,
+                want.centre[m].x,
+                want.centre[m].y
                 ));
           end
         end
@@ -620,7 +687,8 @@ module tb_wme_mvp;
           if (want.pred_valid[i] && ime_cmd.pred[i] != want.pred[i]) same = 1'b0;
         end
         if (!same) begin
-          $display("search %0d block (%0d,%0d) slot %0d:", want.search.search, want.search.bx,
+          $display("search %0d index %0d member %0d block (%0d,%0d) slot %0d:",
+                   want.search.search, want.search.index, want.search.member, want.search.bx,
                    want.search.by, want.search.slot);
           for (int i = 0; i < NumPredictors; i++) begin
             $display("  pred %0d valid %0d got (%0d,%0d) want (%0d,%0d)", i, want.pred_valid[i],
@@ -634,21 +702,24 @@ module tb_wme_mvp;
     end
   end
 
+  // The search's own sources, found by its k and not by its member
   function automatic ime_cmd_t expected_cmd(search_t sent);
     ime_cmd_t cmd;
     job_t job;
+    search_source_t source;
     vec_t preds[8];
     vec_t p;
     longint cx;
     longint cy;
     job = job_table[sent.slot].job;
-    block_predictors(job, sent.search, sent.bx, sent.by, preds);
+    source = sources[sent.slot][NumSearches*int'(sent.index)+int'(sent.search)];
+    block_predictors(job, source, sent.bx, sent.by, preds);
     cx = longint'(sent.center.x);
     cy = longint'(sent.center.y);
     cmd = '0;
     cmd.search = sent;
     cmd.pred_valid = job.pred_enable;
-    p = primary(job, sent.search, sent.bx, sent.by);
+    p = primary(job, source, sent.bx, sent.by);
     cmd.cost_pred.x = 16'(p.x);
     cmd.cost_pred.y = 16'(p.y);
     for (int i = 0; i < NumPredictors; i++) begin
@@ -693,11 +764,12 @@ module tb_wme_mvp;
     int unsigned start;
     job = job_table[req.slot].job;
     want.req = req;
-    for (int s = 0; s < NumSearches; s++) begin
-      if (req.search_mask[s]) begin
-        want.centre[s] = stripe_centre(job, s, req.row0, req.two_rows);
+    for (int m = 0; m < PassSearches; m++) begin
+      if (req.member_valid[m]) begin
+        want.centre[m] = stripe_centre(job, sources[req.slot][req.member_search[m]], req.row0,
+                                       req.two_rows);
       end else begin
-        want.centre[s] = '{0, 0};
+        want.centre[m] = '{0, 0};
       end
     end
     expected_centres.push_back(want);
@@ -721,10 +793,17 @@ module tb_wme_mvp;
     search = 'x;
   endtask
 
-  function automatic search_t random_search(int slot, int s, int bx, int by, mv_t centre);
+  function automatic search_t random_search(int slot, job_search_t k, int member, int bx, int by,
+                                            mv_t centre);
     search_t sent;
     sent.slot = 2'(slot);
-    sent.search = 2'(s);
+    sent.search = k[1:0];
+    sent.index = k[3:2];
+    sent.member = member_t'(member);
+    sent.pass = pass_id_t'($urandom_range(0, MaxPasses - 1));
+    sent.pass_last = 1'($urandom_range(0, 1));
+    sent.bi_hold = 1'($urandom_range(0, 1));
+    sent.record_addr = line_addr_t'($urandom);
     sent.bx = 8'(bx);
     sent.by = 8'(by);
     sent.window = 2'($urandom_range(0, 3));
@@ -759,8 +838,14 @@ module tb_wme_mvp;
     return sent;
   endfunction
 
-  // Stripe requests of one walk
-  function automatic void walk_requests(int slot, logic [NumSearches-1:0] mask, int stripe_list[$],
+  // Stripe requests of one walk, with its members in walk order. Member slots past
+  // the last carry junk that mvp must ignore.
+  int unsigned eight_member_stripes;
+  int unsigned shared_source_stripes;
+  int unsigned unordered_stripes;
+  int unsigned renumbered_stripes;
+
+  function automatic void walk_requests(int slot, job_search_t members[$], int stripe_list[$],
                                         ref stripe_req_t reqs[$]);
     job_t job;
     int   rows_per_stripe;
@@ -768,9 +853,19 @@ module tb_wme_mvp;
     rows_per_stripe = job.level_cplus ? 2 : 1;
     foreach (stripe_list[i]) begin
       stripe_req_t req;
+      req = '0;
       req.slot = 2'(slot);
-      req.picture = 1'(mask[2] || mask[3]);
-      req.search_mask = mask;
+      req.picture = members[0][1];
+      for (int m = 0; m < PassSearches; m++) begin
+        if (m < members.size()) begin
+          req.member_valid[m] = 1'b1;
+          req.member_search[m] = members[m];
+          req.member_source[m] = sources[slot][members[m]];
+        end else begin
+          req.member_search[m] = job_search_t'($urandom);
+          req.member_source[m] = {$urandom, $urandom, $urandom};
+        end
+      end
       req.row0 = 8'(stripe_list[i] * rows_per_stripe);
       req.two_rows = job.level_cplus && (stripe_list[i] * 2 + 1 < blocks_y(job));
       // The first stripe of a walk may come without its flag, as in the second walk
@@ -778,6 +873,32 @@ module tb_wme_mvp;
       req.first = (i == 0) && ($urandom_range(0, 2) != 0);
       req.last = (i == stripe_list.size() - 1);
       reqs.push_back(req);
+    end
+    if (members.size() == PassSearches) eight_member_stripes += stripe_list.size();
+    for (int m = 1; m < members.size(); m++) begin
+      if (members[m] < members[m-1]) begin
+        unordered_stripes += stripe_list.size();
+        break;
+      end
+    end
+    foreach (members[m]) begin
+      if (members[m] < NumSearches && int'(members[m]) != m) begin
+        renumbered_stripes += stripe_list.size();
+        break;
+      end
+    end
+    begin
+      bit shared;
+      shared = 1'b0;
+      foreach (members[m]) begin
+        for (int n = 0; n < m; n++) begin
+          if (sources[slot][members[m]].spatial_addr == sources[slot][members[n]].spatial_addr ||
+              sources[slot][members[m]].temporal_addr == sources[slot][members[n]].temporal_addr) begin
+            shared = 1'b1;
+          end
+        end
+      end
+      if (shared) shared_source_stripes += stripe_list.size();
     end
   endfunction
 
@@ -807,10 +928,10 @@ module tb_wme_mvp;
           centre = received_centres.pop_front();
           for (int bx = 0; bx < blocks_x(job); bx++) begin
             for (int row = 0; row < (reqs[i].two_rows ? 2 : 1); row++) begin
-              for (int s = 0; s < NumSearches; s++) begin
-                if (reqs[i].search_mask[s]) begin
-                  send_search(random_search(
-                              reqs[i].slot, s, bx, reqs[i].row0 + row, centre.center[s]));
+              for (int m = 0; m < PassSearches; m++) begin
+                if (reqs[i].member_valid[m]) begin
+                  send_search(random_search(reqs[i].slot, reqs[i].member_search[m], m, bx,
+                                            reqs[i].row0 + row, centre.member_center[m]));
                 end
               end
             end
@@ -821,9 +942,9 @@ module tb_wme_mvp;
     join
   endtask
 
-  task automatic run_walk(int slot, logic [NumSearches-1:0] mask, int stripe_list[$]);
+  task automatic run_walk(int slot, job_search_t members[$], int stripe_list[$]);
     stripe_req_t reqs[$];
-    walk_requests(slot, mask, stripe_list, reqs);
+    walk_requests(slot, members, stripe_list, reqs);
     run_stripes(reqs);
   endtask
 
@@ -843,10 +964,44 @@ module tb_wme_mvp;
     end
   endfunction
 
-  function automatic logic [NumSearches-1:0] random_mask();
-    logic [NumSearches-1:0] mask;
-    do mask = 4'($urandom_range(1, 15)); while (mask == '0);
-    return mask;
+  // Members of a walk without further references: the searches of a mask in s order
+  function automatic void mask_members(logic [NumSearches-1:0] mask, output job_search_t members[$]);
+    members.delete();
+    for (int s = 0; s < NumSearches; s++) if (mask[s]) members.push_back(job_search_t'(s));
+  endfunction
+
+  // Members of a pass: the searches of the pictures, lists and indexes drawn, in the
+  // order picture, index, list, and at most eight (four with aggregation). Now and
+  // then the order is shuffled, which mvp must not mind.
+  function automatic void pass_members(output job_search_t members[$]);
+    logic [NumSearches-1:0] lists;
+    logic [NumRefIndexes-1:0] indexes;
+    int limit;
+    do lists = 4'($urandom_range(1, 15)); while (lists == '0);
+    do indexes = 4'($urandom_range(1, 15)); while (indexes == '0);
+    limit = ($urandom_range(0, 2) == 0) ? PassSearches / 2 : PassSearches;
+    members.delete();
+    for (int picture = 0; picture < 2; picture++) begin
+      for (int index = 0; index < NumRefIndexes; index++) begin
+        for (int list = 0; list < 2; list++) begin
+          if (lists[2*picture+list] && indexes[index]) begin
+            members.push_back(job_search_t'(NumSearches * index + 2 * picture + list));
+          end
+        end
+      end
+    end
+    while (members.size() > limit) members.delete($urandom_range(0, members.size() - 1));
+    if ($urandom_range(0, 4) == 0) members.shuffle();
+  endfunction
+
+  function automatic void random_members(output job_search_t members[$]);
+    if ($urandom_range(0, 2) == 0) begin
+      logic [NumSearches-1:0] mask;
+      do mask = 4'($urandom_range(1, 15)); while (mask == '0);
+      mask_members(mask, members);
+    end else begin
+      pass_members(members);
+    end
   endfunction
 
   task automatic wait_idle(int unsigned limit, string what);
@@ -861,11 +1016,11 @@ module tb_wme_mvp;
 
   task automatic run_round();
     for (int slot = 0; slot < JobSlots; slot++) begin
-      job_t job;
-      int   stripe_list[$];
-      job = job_table[slot].job;
-      pick_stripes(job, stripe_list);
-      run_walk(slot, random_mask(), stripe_list);
+      job_search_t members[$];
+      int stripe_list[$];
+      pick_stripes(job_table[slot].job, stripe_list);
+      random_members(members);
+      run_walk(slot, members, stripe_list);
     end
   endtask
 
@@ -873,12 +1028,60 @@ module tb_wme_mvp;
   task automatic run_round_overlapped();
     stripe_req_t reqs[$];
     for (int slot = 0; slot < JobSlots; slot++) begin
+      job_search_t members[$];
       int stripe_list[$];
       pick_stripes(job_table[slot].job, stripe_list);
-      walk_requests(slot, random_mask(), stripe_list, reqs);
+      random_members(members);
+      walk_requests(slot, members, stripe_list, reqs);
     end
     run_stripes(reqs);
   endtask
+
+  // Directed walks, one a slot, with predictors 2 and 7 on so that both fields count
+  task automatic run_directed();
+    job_search_t members[$];
+    int stripe_list[$];
+    for (int slot = 0; slot < JobSlots; slot++) job_table[slot].job.pred_enable[7:2] = 6'b111111;
+
+    // Pair with pairing and two references a list: eight members on their own fields,
+    // in walk order and so not in k order
+    members = '{0, 1, 4, 5, 2, 3, 6, 7};
+    foreach (members[m]) sources[0][members[m]] = new_source();
+    pick_stripes(job_table[0].job, stripe_list);
+    run_walk(0, members, stripe_list);
+
+    // Members on the same fields: (0, 1) repeats (0, 0), (1, 1) shares the spatial
+    // field of (1, 0) with other distances, and (0, 2) the temporal field of (0, 1)
+    members = '{0, 1, 4, 5, 8, 12};
+    foreach (members[m]) sources[1][members[m]] = new_source();
+    sources[1][4] = sources[1][0];
+    sources[1][5].spatial_addr = sources[1][1].spatial_addr;
+    sources[1][8].temporal_addr = sources[1][4].temporal_addr;
+    pick_stripes(job_table[1].job, stripe_list);
+    run_walk(1, members, stripe_list);
+
+    // Pair with pairing clear and no further references: picture A with members 0
+    // and 1 on s 0 and 1, then picture B with members 0 and 1 on s 2 and 3
+    pick_stripes(job_table[2].job, stripe_list);
+    mask_members(4'b0011, members);
+    run_walk(2, members, stripe_list);
+    mask_members(4'b1100, members);
+    run_walk(2, members, stripe_list);
+
+    // P picture with one list, and picture B of a pair with list 0 only
+    pick_stripes(job_table[3].job, stripe_list);
+    mask_members(4'b0001, members);
+    run_walk(3, members, stripe_list);
+    mask_members(4'b0100, members);
+    run_walk(3, members, stripe_list);
+  endtask
+
+  function automatic void clear_reads();
+    for (int m = 0; m < PassSearches; m++) begin
+      member_reads[m].delete();
+      member_reads_left[m] = 0;
+    end
+  endfunction
 
   initial begin
     passed = 0;
@@ -900,7 +1103,12 @@ module tb_wme_mvp;
     clamped_top = 0;
     clamped_bottom = 0;
     clamped_preds = 0;
-    field_line = 32'h0010_0000;
+    eight_member_stripes = 0;
+    shared_source_stripes = 0;
+    unordered_stripes = 0;
+    renumbered_stripes = 0;
+    clear_reads();
+    field_line = FieldBase;
     next_ring_index = 0;
     rst_n = 1'b0;
     abort = 1'b0;
@@ -915,6 +1123,11 @@ module tb_wme_mvp;
 
     for (int round = 0; round < NumRounds; round++) begin
       for (int slot = 0; slot < JobSlots; slot++) make_job(slot);
+      if (round == 0) begin
+        run_directed();
+        wait_idle(20000, "not idle after the directed walks");
+        for (int slot = 0; slot < JobSlots; slot++) make_job(slot);
+      end
       if (round % 2 == 1) run_round_overlapped();
       else run_round();
       wait_idle(20000, "not idle after a round");
@@ -933,6 +1146,7 @@ module tb_wme_mvp;
         expected_centres.delete();
         received_centres.delete();
         expected_cmds.delete();
+        clear_reads();
         abort = 1'b0;
         @(negedge clk);
         check(idle, "not idle after abort");
@@ -946,6 +1160,11 @@ module tb_wme_mvp;
     $display("saturated vectors: spatial %0d, temporal %0d", saturated_spatial, saturated_temporal);
     $display("stripes requested while another slot's stripe was searched: %0d", overlapped_stripes);
     check(overlapped_stripes != 0, "no stripe request overlapped the previous walk");
+    $display("stripes with eight members %0d, members on a shared field %0d, members out of k order %0d, members numbered apart from s %0d",
+             eight_member_stripes, shared_source_stripes, unordered_stripes, renumbered_stripes);
+    check(eight_member_stripes != 0 && shared_source_stripes != 0 && unordered_stripes != 0 &&
+          renumbered_stripes != 0, "a kind of member plan never ran");
+    check(reads_left() == 0, "records of the last stripe not read");
     $display("ime commands of 8-bit jobs %0d, of 10-bit jobs %0d", depth_cmds[0], depth_cmds[1]);
     check(depth_cmds[0] != 0 && depth_cmds[1] != 0, "ime commands of both depths");
     check(saturated_spatial != 0 && saturated_temporal != 0, "no vector saturated");
