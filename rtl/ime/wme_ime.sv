@@ -457,9 +457,9 @@ module wme_ime #(
       sad_q.bx <= header_q[SadStage].bx;
       sad_q.by <= header_q[SadStage].by;
       sad_q.job_last <= header_q[SadStage].job_last;
-      sad_q.member <= '0;
-      sad_q.record_addr <= '0;
-      sad_q.pass_last <= header_q[SadStage].job_last;
+      sad_q.member <= header_q[SadStage].member;
+      sad_q.record_addr <= header_q[SadStage].record_addr;
+      sad_q.pass_last <= header_q[SadStage].pass_last;
       sad_q.cost_pred <= header_q[SadStage].cost_pred;
       sad_q.region <= header_q[SadStage].region;
       sad_q.refine_x <= header_q[SadStage].refine_x;

@@ -374,9 +374,12 @@ module wme_ime_issue #(
     header_o <= '{
         slot: engine_search_q.slot,
         search: engine_search_q.search,
+        member: engine_search_q.member,
+        record_addr: engine_search_q.record_addr,
         bx: engine_search_q.bx,
         by: engine_search_q.by,
         job_last: engine_search_q.last,
+        pass_last: engine_search_q.pass_last,
         cost_pred: engine_cost_pred_q,
         region: '{x: engine_row_x_q, y: engine_region_y_q},
         refine_x: engine_refine_x_q,

@@ -66,9 +66,12 @@ package wme_ime_pkg;
   typedef struct packed {
     slot_t slot;
     search_id_t search;
+    member_t member;
+    line_addr_t record_addr;
     block_coord_t bx;
     block_coord_t by;
     logic job_last;
+    logic pass_last;
     mv_t cost_pred;
     mv_t region;
     logic [6:0] refine_x;
