@@ -1,6 +1,6 @@
-// Bi-prediction and record packing. The list-0 result of a picture with two references
-// is held until its list-1 search; a list-1 result with bi_pair set is averaged with
-// the held prediction, scored against the current block with both vector costs, and
+// Bi-prediction and record packing. A list-0 result with bi_hold set is held until the
+// list-1 search of its index; a list-1 result with bi_pair set is averaged with the
+// held prediction, scored against the current block with both vector costs, and
 // every result is packed into a 64-byte record for wdma. The pipeline has three stages
 // that move together whenever the record register is free, so one result a cycle can
 // pass. Vector costs are scaled by the lambda of each result's own job, so no table
@@ -77,6 +77,9 @@ module wme_bip #(
   typedef struct packed {
     slot_t slot;
     search_id_t search;
+    ref_index_t index;
+    pass_id_t pass;
+    logic pass_last;
     mv_t [NumPartitions-1:0] best;
     cost_t [NumPartitions-1:0] cost;
     logic frac_enable;
@@ -118,9 +121,7 @@ module wme_bip #(
   assign fme_result_ready_o = !abort_i && advance;
   assign accept = fme_result_valid_i && fme_result_ready_o;
   assign bi_now = fme_result_i.search.bi_pair && held_valid_q;
-  assign hold_now = !fme_result_i.search.search[0] &&
-      ((fme_result_i.search.search[1] ? job_table_i[fme_result_i.search.slot].job.refs_b :
-      job_table_i[fme_result_i.search.slot].job.refs_a) == 2'd2);
+  assign hold_now = fme_result_i.search.bi_hold;
 
   // Held list-0 result
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -159,6 +160,9 @@ module wme_bip #(
     if (advance && accept) begin
       stage1_info_q.slot <= fme_result_i.search.slot;
       stage1_info_q.search <= fme_result_i.search.search;
+      stage1_info_q.index <= fme_result_i.search.index;
+      stage1_info_q.pass <= fme_result_i.search.pass;
+      stage1_info_q.pass_last <= fme_result_i.search.pass_last;
       stage1_info_q.best <= fme_result_i.best;
       stage1_info_q.cost <= fme_result_i.cost;
       stage1_info_q.frac_enable <= job_table_i[fme_result_i.search.slot].job.frac_enable;
@@ -183,8 +187,7 @@ module wme_bip #(
           engine_cfg_i.cost_table, fme_result_i.best[Part16x16], fme_result_i.cost_pred
       );
       stage1_lambda_q <= job_table_i[fme_result_i.search.slot].job.lambda;
-      stage1_base_q <= addr_t'(job_table_i[fme_result_i.search.slot].job.record_addr[
-          fme_result_i.search.search]) << BlockIndexShift;
+      stage1_base_q <= addr_t'(fme_result_i.search.record_addr) << BlockIndexShift;
       stage1_offset_q <= addr_t'(fme_result_i.search.block_index) << BlockIndexShift;
     end
   end
@@ -251,9 +254,9 @@ module wme_bip #(
       data[FracBit] = stage2_info_q.frac_enable;
 
       record_q.slot <= stage2_info_q.slot;
-      record_q.index <= '0;
-      record_q.pass <= '0;
-      record_q.pass_last <= stage2_info_q.last;
+      record_q.index <= stage2_info_q.index;
+      record_q.pass <= stage2_info_q.pass;
+      record_q.pass_last <= stage2_info_q.pass_last;
       record_q.search <= stage2_info_q.search;
       record_q.addr <= stage2_addr_q;
       record_q.data <= data;
@@ -288,6 +291,30 @@ module wme_bip #(
       accept && fme_result_i.search.bi_pair |-> held_valid_q &&
       held_q.slot == fme_result_i.search.slot && held_q.bx == fme_result_i.search.bx &&
       held_q.by == fme_result_i.search.by);
+
+  // The pair is list 0 and list 1 of one picture and reference index
+  ref_index_t held_index_q;
+  logic held_picture_q;
+
+  always_ff @(posedge clk_i) begin
+    if (accept && hold_now) begin
+      held_index_q <= fme_result_i.search.index;
+      held_picture_q <= fme_result_i.search.search[1];
+    end
+  end
+
+  hold_on_list0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && fme_result_i.search.bi_hold |-> !fme_result_i.search.search[0]);
+  pair_on_list1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && fme_result_i.search.bi_pair |-> fme_result_i.search.search[0]);
+  pair_of_held_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && fme_result_i.search.bi_pair |->
+      held_index_q == fme_result_i.search.index &&
+      held_picture_q == fme_result_i.search.search[1]);
+
   no_ready_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !fme_result_ready_o);
 

@@ -29,11 +29,14 @@ module tb_wme_bip;
   typedef struct {record_t rec;} expect_t;
   expect_t expected[$];
 
-  // Held list-0 state of the reference model
-  logic model_held;
-  block_t model_pred;
-  mv_t model_vec;
-  mv_t model_cost_pred;
+  // List-0 results of the reference model, by slot, picture, index and block
+  typedef struct {
+    block_t pred;
+    mv_t vector;
+    mv_t cost_pred;
+  } list0_t;
+  list0_t model_list0[longint];
+  int bi_records;
 
   wme_bip u_dut (
       .clk_i             (clk),
@@ -103,39 +106,51 @@ module tb_wme_bip;
     if (value != 0) bytes[index/8] = bytes[index/8] | (8'd1 << (index % 8));
   endfunction
 
-  // Expected record of one input, updating the model's held list-0 state
-  function automatic record_t model(fme_result_t r);
+  function automatic longint list0_key(search_t search);
+    return {search.slot, search.search[1], search.index, search.bx, search.by};
+  endfunction
+
+  // Expected record of one input. A list-1 result is averaged with the list-0 result of
+  // its picture, index and block when the job has that search, which is what the model
+  // keeps; a list-0 result of a search whose list-1 partner is absent is never kept.
+  function automatic record_t model(fme_result_t r, bit partner);
     record_t e;
     int bi_cost;
     bit bi_valid;
     job_t job;
+    longint key;
     job = job_table[r.search.slot].job;
-    bi_valid = r.search.bi_pair;
+    key = list0_key(r.search);
+    bi_valid = r.search.search[0] && model_list0.exists(key);
     bi_cost = 0;
     if (bi_valid) begin
       int sad;
+      list0_t list0;
+      list0 = model_list0[key];
       sad = 0;
       for (int y = 0; y < 16; y++) begin
         for (int x = 0; x < 16; x++) begin
           int b;
           int d;
-          b = (int'(model_pred[y][x]) + int'(r.pred[y][x]) + 1) >> 1;
+          b = (int'(list0.pred[y][x]) + int'(r.pred[y][x]) + 1) >> 1;
           d = int'(r.cur[y][x]) - b;
           sad += (d < 0) ? -d : d;
         end
       end
-      bi_cost = sad + mv_cost(model_vec, model_cost_pred, job.lambda) +
+      bi_cost = sad + mv_cost(list0.vector, list0.cost_pred, job.lambda) +
           mv_cost(r.best[0], r.cost_pred, job.lambda);
+      model_list0.delete(key);
+      bi_records++;
     end
-    if (r.search.search[0] == 1'b0) begin
-      model_held = 1'b1;
-      model_pred = r.pred;
-      model_vec = r.best[0];
-      model_cost_pred = r.cost_pred;
+    if (!r.search.search[0] && partner) begin
+      model_list0[key] = '{pred: r.pred, vector: r.best[0], cost_pred: r.cost_pred};
     end
     e.slot = r.search.slot;
     e.search = r.search.search;
-    e.addr = (addr_t'(job.record_addr[r.search.search]) << 6) + addr_t'(r.search.block_index) * 64;
+    e.index = r.search.index;
+    e.pass = r.search.pass;
+    e.pass_last = r.search.pass_last;
+    e.addr = (addr_t'(r.search.record_addr) << 6) + addr_t'(r.search.block_index) * 64;
     e.data = pack(r, bi_cost, bi_valid, job.frac_enable);
     e.cost16 = r.cost[0];
     e.bi_valid = bi_valid;
@@ -185,20 +200,32 @@ module tb_wme_bip;
               ));
         check(rec.row_end === e.row_end && rec.rows_done === e.rows_done && rec.last === e.last,
               "record bookkeeping mismatch");
+        check(rec.index === e.index && rec.pass === e.pass && rec.pass_last === e.pass_last,
+              $sformatf("record index %0d pass %0d pass_last %0d expected %0d %0d %0d", rec.index,
+                        rec.pass, rec.pass_last, e.index, e.pass, e.pass_last));
       end
     end
   end
 
   always @(posedge clk) rec_ready <= ($urandom_range(99) < ready_percent);
 
-  function automatic fme_result_t random_result(slot_t slot, search_id_t search, bit bi_pair,
-                                                int bx, int by, bit first, bit last);
+  // A result of search (s, index). The record field and pass fields are random, as
+  // bip only copies them.
+  function automatic fme_result_t random_result(slot_t slot, search_id_t search, int index,
+                                                bit bi_hold, bit bi_pair, int bx, int by,
+                                                bit first, bit last);
     fme_result_t r;
     r = '0;
     r.search.slot = slot;
     r.search.search = search;
+    r.search.index = ref_index_t'(index);
+    r.search.member = member_t'($urandom());
+    r.search.pass = pass_id_t'($urandom());
+    r.search.pass_last = 1'($urandom());
+    r.search.record_addr = line_addr_t'($urandom());
     r.search.bx = block_coord_t'(bx);
     r.search.by = block_coord_t'(by);
+    r.search.bi_hold = bi_hold;
     r.search.bi_pair = bi_pair;
     r.search.block_index = 16'(by * 40 + bx);
     r.search.first = first;
@@ -225,7 +252,8 @@ module tb_wme_bip;
     return r;
   endfunction
 
-  task automatic send(fme_result_t r, int gap_percent);
+  // partner: the job has the other list's search of the same picture and index
+  task automatic send(fme_result_t r, int gap_percent, bit partner);
     int count_before;
     while ($urandom_range(99) < gap_percent) @(negedge clk);
     count_before = accepted;
@@ -234,7 +262,28 @@ module tb_wme_bip;
     do @(negedge clk); while (accepted == count_before);
     in_valid = 1'b0;
     in_data  = 'x;
-    expected.push_back('{rec: model(r)});
+    expected.push_back('{rec: model(r, partner)});
+  endtask
+
+  // The results of one block and picture in walk order: list 0 before list 1 of each
+  // reference index, with refs0 and refs1 references in the two lists
+  task automatic send_block(slot_t slot, bit picture, int refs0, int refs1, int bx, int by,
+                            bit first, bit last, int gap_percent);
+    int sent;
+    sent = 0;
+    for (int index = 0; index < NumRefIndexes; index++) begin
+      for (int list = 0; list < 2; list++) begin
+        bit partner;
+        fme_result_t r;
+        if (index >= ((list == 0) ? refs0 : refs1)) continue;
+        partner = index < ((list == 0) ? refs1 : refs0);
+        r = random_result(slot, {picture, list[0]}, index, list == 0 && partner,
+                          list == 1 && partner, bx, by, first && sent == 0,
+                          last && sent == refs0 + refs1 - 1);
+        send(r, gap_percent, partner);
+        sent++;
+      end
+    end
   endtask
 
   task automatic new_job(slot_t slot);
@@ -244,6 +293,11 @@ module tb_wme_bip;
     for (int s = 0; s < 4; s++) job_table[slot].job.record_addr[s] = $urandom();
     job_table[slot].job.refs_a = 2'($urandom_range(1, 2));
     job_table[slot].job.refs_b = 2'($urandom_range(1, 2));
+    for (int s = 0; s < 4; s++) begin
+      job_table[slot].job.more_refs[s] = ($urandom_range(1) == 0) ? 2'd0 : 2'($urandom());
+    end
+    if (job_table[slot].job.refs_a != 2) job_table[slot].job.more_refs[1] = 2'd0;
+    if (job_table[slot].job.refs_b != 2) job_table[slot].job.more_refs[3] = 2'd0;
     for (int i = 0; i < 64; i++) engine_cfg.cost_table[i] = 8'($urandom());
   endtask
 
@@ -258,27 +312,42 @@ module tb_wme_bip;
     check(idle === 1'b1, "not idle at drain");
   endtask
 
-  // One job of blocks, each block with one or two references
+  // One job of blocks, each block of one picture with one or two lists and up to four
+  // references in each
   task automatic run_job(slot_t slot, int blocks, int gap_percent);
-    int sent;
+    job_t job;
     new_job(slot);
-    sent = 0;
+    job = job_table[slot].job;
     for (int b = 0; b < blocks; b++) begin
-      bit two_refs;
       bit picture;
-      picture  = $urandom_range(1);
-      two_refs = (picture ? job_table[slot].job.refs_b : job_table[slot].job.refs_a) == 2;
-      send(random_result(
-           slot, {picture, 1'b0}, 1'b0, b % 40, b / 40, sent == 0, !two_refs && b == blocks - 1),
-           gap_percent);
-      sent++;
-      if (two_refs) begin
-        send(random_result(slot, {picture, 1'b1}, 1'b1, b % 40, b / 40, 1'b0, b == blocks - 1),
-             gap_percent);
-        sent++;
-      end
+      int refs0;
+      int refs1;
+      picture = $urandom_range(1);
+      refs0 = 1 + int'(job.more_refs[2*picture]);
+      refs1 = ((picture ? job.refs_b : job.refs_a) == 2) ? 1 + int'(job.more_refs[2*picture+1]) : 0;
+      send_block(slot, picture, refs0, refs1, b % 40, b / 40, b == 0, b == blocks - 1,
+                 gap_percent);
     end
     wait_drain();
+  endtask
+
+  // Blocks with further references: two index pairs in a row, list-1 searches without
+  // their list-0 partner, list-0 searches without theirs, four pairs, and a block with
+  // one list. Expected bi costs come from the list-0 result of the same index only.
+  task automatic run_indexes(slot_t slot);
+    int bi_before;
+    int refs[7][2];
+    refs = '{'{2, 2}, '{1, 3}, '{3, 1}, '{4, 4}, '{2, 1}, '{3, 0}, '{1, 2}};
+    new_job(slot);
+    ready_percent = 70;
+    bi_before = bi_records;
+    for (int b = 0; b < 7; b++) begin
+      send_block(slot, b == 4, refs[b][0], refs[b][1], b, 3, b == 0, b == 6, (b % 2) * 40);
+    end
+    wait_drain();
+    check(bi_records - bi_before == 2 + 1 + 1 + 4 + 1 + 0 + 1, $sformatf(
+          "%0d bi-predicted records, expected 10", bi_records - bi_before));
+    check(model_list0.size() == 0, "list-0 results left without their list-1 search");
   endtask
 
   // Back-to-back pairs at full rate, to see one result a cycle pass
@@ -289,8 +358,8 @@ module tb_wme_bip;
     ready_percent = 100;
     start = cycle;
     for (int b = 0; b < 32; b++) begin
-      send(random_result(slot, 2'd0, 1'b0, b, 0, b == 0, 1'b0), 0);
-      send(random_result(slot, 2'd1, 1'b1, b, 0, 1'b0, b == 31), 0);
+      send(random_result(slot, 2'd0, 0, 1'b1, 1'b0, b, 0, b == 0, 1'b0), 0, 1'b1);
+      send(random_result(slot, 2'd1, 0, 1'b0, 1'b1, b, 0, 1'b0, b == 31), 0, 1'b1);
     end
     check(cycle - start < 64 + 80, $sformatf("64 results took %0d cycles", cycle - start));
     wait_drain();
@@ -314,8 +383,8 @@ module tb_wme_bip;
     for (int job = 0; job < 2; job++) begin
       slot = (job == 0) ? first_slot : second_slot;
       for (int b = 0; b < 8; b++) begin
-        send(random_result(slot, 2'd0, 1'b0, b, 0, b == 0, 1'b0), 0);
-        send(random_result(slot, 2'd1, 1'b1, b, 0, 1'b0, b == 7), 0);
+        send(random_result(slot, 2'd0, 0, 1'b1, 1'b0, b, 0, b == 0, 1'b0), 0, 1'b1);
+        send(random_result(slot, 2'd1, 0, 1'b0, 1'b1, b, 0, 1'b0, b == 7), 0, 1'b1);
       end
     end
     check(stalled == stalled_before, $sformatf(
@@ -329,8 +398,8 @@ module tb_wme_bip;
     new_job(slot);
     job_table[slot].job.refs_a = 2'd2;
     ready_percent = 30;
-    first_list0 = random_result(slot, 2'd0, 1'b0, 3, 1, 1'b1, 1'b0);
-    send(first_list0, 0);
+    first_list0 = random_result(slot, 2'd0, 0, 1'b1, 1'b0, 3, 1, 1'b1, 1'b0);
+    send(first_list0, 0, 1'b1);
     repeat ($urandom_range(4)) @(negedge clk);
     abort = 1'b1;
     @(negedge clk);
@@ -340,12 +409,12 @@ module tb_wme_bip;
     @(negedge clk);
     check(idle === 1'b1, "not idle after abort");
     check(u_dut.held_valid_q === 1'b0, "held prediction survived abort");
-    model_held = 1'b0;
+    model_list0.delete();
     ready_percent = 70;
     new_job(slot);
     job_table[slot].job.refs_a = 2'd2;
-    send(random_result(slot, 2'd0, 1'b0, 4, 1, 1'b1, 1'b0), 0);
-    send(random_result(slot, 2'd1, 1'b1, 4, 1, 1'b0, 1'b1), 0);
+    send(random_result(slot, 2'd0, 0, 1'b1, 1'b0, 4, 1, 1'b1, 1'b0), 0, 1'b1);
+    send(random_result(slot, 2'd1, 0, 1'b0, 1'b1, 4, 1, 1'b0, 1'b1), 0, 1'b1);
     wait_drain();
   endtask
 
@@ -362,8 +431,8 @@ module tb_wme_bip;
     for (int b = 0; b < 6; b++) begin
       fme_result_t list0;
       fme_result_t list1;
-      list0 = random_result(slot, 2'd0, 1'b0, b, 2, b == 0, 1'b0);
-      list1 = random_result(slot, 2'd1, 1'b1, b, 2, 1'b0, b == 5);
+      list0 = random_result(slot, 2'd0, 0, 1'b1, 1'b0, b, 2, b == 0, 1'b0);
+      list1 = random_result(slot, 2'd1, 0, 1'b0, 1'b1, b, 2, 1'b0, b == 5);
       for (int y = 0; y < 16; y++) begin
         for (int x = 0; x < 16; x++) begin
           int pick;
@@ -388,8 +457,8 @@ module tb_wme_bip;
         list1.cost_pred = '{x: mv_comp_t'(-200), y: mv_comp_t'(-200)};
         list1.cur = '0;
       end
-      send(list0, 0);
-      send(list1, 0);
+      send(list0, 0, 1'b1);
+      send(list1, 0, 1'b1);
       if (b == 4) begin
         check(expected[$].rec.bi_cost > cost_t'(2 ** 18 + 2 ** 17),
               $sformatf("largest bi cost only %0d", expected[$].rec.bi_cost));
@@ -406,7 +475,7 @@ module tb_wme_bip;
     failed = 0;
     cycle = 0;
     ready_percent = 70;
-    model_held = 1'b0;
+    bi_records = 0;
     in_valid = 1'b0;
     in_data = '0;
     abort = 1'b0;
@@ -436,6 +505,9 @@ module tb_wme_bip;
     ready_percent = 60;
     run_job(2'd3, 16, 10);
     run_rounding(2'd1);
+    run_indexes(2'd2);
+    ready_percent = 100;
+    run_indexes(2'd0);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_wme_bip failed");
