@@ -384,7 +384,10 @@ module wme_agg_front (
   assign left_pred_o = s4_left_pred_q;
 
   // Stage 5: bank accesses. Lane l of a beat sits in bank (column + l) mod 4 of a map,
-  // so the four lanes always use four different banks.
+  // so the four lanes always use four different banks. A block outside every complete
+  // quadrant has no lane in a map, and its rotation comes from a map state that may
+  // never have been written. The empty lane test keeps its accesses off in simulation,
+  // where that state is unknown.
   lane_t own_rotation;
   lane_t left_rotation;
   map_addr_t [Lanes-1:0] own_addr;
@@ -409,13 +412,13 @@ module wme_agg_front (
       lane_t left_lane;
       own_lane = lane_t'(bank) - own_rotation;
       left_lane = lane_t'(bank) - left_rotation;
-      own_op[bank].valid = s4_tag_q.valid && s4_own_q[own_lane];
+      own_op[bank].valid = s4_tag_q.valid && (s4_own_q != '0) && s4_own_q[own_lane];
       own_op[bank].write = 1'b1;
       own_op[bank].add = !is_first_block;
       own_op[bank].search = s4_tag_q.search;
       own_op[bank].addr = own_addr[own_lane];
       own_op[bank].sad = s4_sad_q[own_lane];
-      left_op[bank].valid = s4_tag_q.valid && s4_half_q[left_lane];
+      left_op[bank].valid = s4_tag_q.valid && (s4_half_q != '0) && s4_half_q[left_lane];
       left_op[bank].write = 1'b0;
       left_op[bank].add = 1'b1;
       left_op[bank].search = s4_tag_q.search;
