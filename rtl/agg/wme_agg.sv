@@ -2,8 +2,10 @@
 // search into one map per 32x32 quadrant, whose last block closes the quadrant and,
 // on the right, the 64x32 candidates of the stripe. The top stripe of an area carries
 // its 64x32 list to the bottom stripe, whose last walked block queues the area record
-// for wdma. Beats have no ready, so ready_o lets ime start a search only while the
-// queue has room for every record it may close.
+// for wdma. State is kept per member of the pass, at most four, and each pass walks
+// every stripe from the top, so the next pass's members start clean. Beats have no
+// ready, so ready_o lets ime start a search only while the queue has room for every
+// record it may close.
 module wme_agg #(
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg
 ) (
@@ -168,7 +170,6 @@ module wme_agg #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .abort_i(abort_i),
-      .job_table_i(job_table_i),
       .geometry_i(geometry),
       .tag_i(close_tag),
       .lanes_i(close_lanes),

@@ -1,8 +1,8 @@
 // Area closes. The top stripe of an area leaves its 64x32 list and 32x32 results in a
-// carried entry per area column and search. The bottom stripe reads the entry back,
+// carried entry per area column and member. The bottom stripe reads the entry back,
 // adds the bottom 32x32 SADs of the carried vectors as its quadrants close, and its
-// last walked block builds the record. Per-search registers are read and written at
-// one stage, in stream order.
+// last walked block builds the record at its search's record field. Per-member
+// registers are read and written at one stage, in stream order.
 module wme_agg_area #(
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg
 ) (
@@ -10,9 +10,6 @@ module wme_agg_area #(
     input logic rst_ni,
     input logic abort_i,
 
-    /* verilator lint_off UNUSEDSIGNAL */  // only the record field addresses are used
-    input wme_pkg::job_entry_t    [wme_pkg::JobSlots-1:0] job_table_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wme_agg_pkg::geometry_t [wme_pkg::JobSlots-1:0] geometry_i,
 
     // Beat at stage 17 with its block's results
@@ -38,7 +35,7 @@ module wme_agg_area #(
   localparam int unsigned AreaColumns = (Cfg.MaxWidth + BlockSize * AreaBlocks - 1) /
       (BlockSize * AreaBlocks);
   localparam int unsigned ColumnWidth = (AreaColumns > 1) ? $clog2(AreaColumns) : 1;
-  localparam int unsigned CarryDepth = NumSearches << ColumnWidth;
+  localparam int unsigned CarryDepth = Members << ColumnWidth;
   localparam int unsigned CarryAddrWidth = $clog2(CarryDepth);
   localparam int unsigned AreaRowWidth = 2 * AreaCoordWidth + 1;
   localparam int unsigned OffsetWidth = 17;
@@ -92,7 +89,7 @@ module wme_agg_area #(
   end
 
   // Stage 17: left quadrant results, carried entry write and read
-  area_result_t [NumSearches-1:0] left_result_q;
+  area_result_t [Members-1:0] left_result_q;
   area_result_t left_now;
   area_result_t left_part;
   logic left_last;
@@ -106,11 +103,11 @@ module wme_agg_area #(
 
   assign left_last  = tag_i.quad_close && !tag_i.right;
   assign right_last = tag_i.quad_close && tag_i.right;
-  assign left_now   = left_last ? quad_result_i : left_result_q[tag_i.search];
+  assign left_now   = left_last ? quad_result_i : left_result_q[tag_i.member];
   assign left_part  = tag_i.left_complete ? left_now : '0;
 
   always_ff @(posedge clk_i) begin
-    if (tag_i.valid && tag_i.last && left_last) left_result_q[tag_i.search] <= quad_result_i;
+    if (tag_i.valid && tag_i.last && left_last) left_result_q[tag_i.member] <= quad_result_i;
   end
 
   always_comb begin
@@ -135,7 +132,7 @@ module wme_agg_area #(
   assign carry_write = tag_i.valid && tag_i.last && tag_i.top && tag_i.close;
   assign carry_read = tag_i.valid && tag_i.first && !tag_i.top &&
       (tag_i.quad_close || tag_i.record_close);
-  assign carry_addr = {tag_i.search, ColumnWidth'(tag_i.area_x)};
+  assign carry_addr = {tag_i.member, ColumnWidth'(tag_i.area_x)};
 
   wme_ram_1r1w #(
       .Depth(CarryDepth),
@@ -225,7 +222,7 @@ module wme_agg_area #(
     top_q[19][1] <= entry.top_left;
     top_q[19][2] <= entry.top_right;
     bottom_stage_q[19] <= bottom_q;
-    base_q[19] <= job_table_i[tag_q[18].slot].job.record_addr[tag_q[18].search];
+    base_q[19] <= tag_q[18].record_addr;
     for (int stage = 20; stage <= LastStage; stage++) begin
       top_q[stage] <= top_q[stage-1];
       bottom_stage_q[stage] <= bottom_stage_q[stage-1];
@@ -239,7 +236,7 @@ module wme_agg_area #(
   // Stage 19: sums of the captured vectors. The bottom-left close adds its SAD to the
   // 64x32 top cost and to the left 32x64 base. The bottom-right close adds its SAD to
   // what the bottom-left close left and to the right 32x64 base.
-  capture_t [NumSearches-1:0][ListLength-1:0] bottom_left_q;
+  capture_t [Members-1:0][ListLength-1:0] bottom_left_q;
   capture_t [ListLength-1:0] capture_q;
   magnitude_t [ListLength-1:0] magnitude_q;
   logic [AreaRowWidth:0] area_index_q;
@@ -251,7 +248,7 @@ module wme_agg_area #(
         if (tag_q[19].first || hit_any_q[place]) begin
           area_cost_t full_base;
           area_cost_t side_base;
-          full_base = tag_q[19].right ? bottom_left_q[tag_q[19].search][place].full :
+          full_base = tag_q[19].right ? bottom_left_q[tag_q[19].member][place].full :
               AreaCostWidth'(carried_q[place].cost);
           side_base = AreaCostWidth'(tag_q[19].right ? carried_q[place].right_cost :
                                                        carried_q[place].left_cost);
@@ -276,7 +273,7 @@ module wme_agg_area #(
     offset_blocks_q <= blocks_q;
   end
 
-  // Stage 20: the bottom-left close keeps its sums per search, and the bottom-right
+  // Stage 20: the bottom-left close keeps its sums per member, and the bottom-right
   // close forms the 64x64, 32x64 left and 32x64 right candidates
   logic bottom_right;
   candidates_t [2:0] candidates;
@@ -287,19 +284,19 @@ module wme_agg_area #(
   always_ff @(posedge clk_i) begin
     if (tag_q[20].valid && tag_q[20].last && !tag_q[20].top && tag_q[20].quad_close &&
         !tag_q[20].right) begin
-      bottom_left_q[tag_q[20].search] <= capture_q;
+      bottom_left_q[tag_q[20].member] <= capture_q;
     end
   end
 
   always_comb begin
     for (int place = 0; place < ListLength; place++) begin
       logic left_valid;
-      left_valid = bottom_left_q[tag_q[20].search][place].valid;
+      left_valid = bottom_left_q[tag_q[20].member][place].valid;
       candidates[0][place].valid = bottom_right && carried_valid_stage_q[place] &&
           capture_q[place].valid && left_valid;
       candidates[0][place].cost = capture_q[place].full;
       candidates[1][place].valid = bottom_right && carried_valid_stage_q[place] && left_valid;
-      candidates[1][place].cost = bottom_left_q[tag_q[20].search][place].side;
+      candidates[1][place].cost = bottom_left_q[tag_q[20].member][place].side;
       candidates[2][place].valid = bottom_right && carried_valid_stage_q[place] &&
           capture_q[place].valid;
       candidates[2][place].cost = capture_q[place].side;
@@ -364,13 +361,13 @@ module wme_agg_area #(
   end
 
   logic record_close_valid;
-  search_id_t record_close_search;
+  member_id_t record_close_member;
   area_coord_t record_close_area_x;
   area_coord_t record_close_area_y;
 
   assign record_close_valid = tag_q[LastStage].valid && tag_q[LastStage].last &&
       tag_q[LastStage].record_close;
-  assign record_close_search = tag_q[LastStage].search;
+  assign record_close_member = tag_q[LastStage].member;
   assign record_close_area_x = tag_q[LastStage].area_x;
   assign record_close_area_y = tag_q[LastStage].area_y;
 
@@ -397,7 +394,7 @@ module wme_agg_area #(
 
   // Each area's top stripe closes once before its bottom stripe reads the entry, and
   // its record is written once
-  logic [NumSearches-1:0][AreaColumns-1:0] top_closed_q;
+  logic [Members-1:0][AreaColumns-1:0] top_closed_q;
   logic [ColumnWidth-1:0] column;
 
   assign column = ColumnWidth'(tag_i.area_x);
@@ -408,56 +405,54 @@ module wme_agg_area #(
     end else if (abort_i) begin
       top_closed_q <= '0;
     end else if (tag_i.valid && tag_i.last && tag_i.close) begin
-      top_closed_q[tag_i.search][column] <= tag_i.top && !tag_i.record_close;
+      top_closed_q[tag_i.member][column] <= tag_i.top && !tag_i.record_close;
     end
   end
 
   one_top_close :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    carry_write |-> !top_closed_q[tag_i.search][column]);
+    carry_write |-> !top_closed_q[tag_i.member][column]);
 
   bottom_reads_written_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    carry_read |-> top_closed_q[tag_i.search][column]);
+    carry_read |-> top_closed_q[tag_i.member][column]);
 
   // verilog_format: off
   bottom_close_after_top :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tag_i.valid && tag_i.last && tag_i.close && !tag_i.top |->
-      top_closed_q[tag_i.search][column]);
+      top_closed_q[tag_i.member][column]);
   // verilog_format: on
 
-  // Records of a search close in area order within a job, each once
-  logic [NumSearches-1:0] closed_valid_q;
-  logic [NumSearches-1:0][2*AreaCoordWidth-1:0] closed_area_q;
-  logic job_start_out;
+  // Records of a member close in area order within a pass, each once. The pass's last
+  // record closes after every other record of the pass.
+  logic [Members-1:0] closed_valid_q;
+  logic [Members-1:0][2*AreaCoordWidth-1:0] closed_area_q;
+  logic pass_end;
 
-  assign job_start_out = tag_q[LastStage].valid && tag_q[LastStage].first &&
-      tag_q[LastStage].job_start;
+  assign pass_end = record_close_valid && tag_q[LastStage].pass_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       closed_valid_q <= '0;
-    end else if (abort_i) begin
+    end else if (abort_i || pass_end) begin
       closed_valid_q <= '0;
     end else if (record_close_valid) begin
-      closed_valid_q[record_close_search] <= 1'b1;
-    end else if (job_start_out) begin
-      closed_valid_q[record_close_search] <= 1'b0;
+      closed_valid_q[record_close_member] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (record_close_valid) begin
-      closed_area_q[record_close_search] <= {record_close_area_y, record_close_area_x};
+      closed_area_q[record_close_member] <= {record_close_area_y, record_close_area_x};
     end
   end
 
   // verilog_format: off
   record_once_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    record_close_valid && closed_valid_q[record_close_search] && !tag_q[LastStage].job_start |->
-      {record_close_area_y, record_close_area_x} > closed_area_q[record_close_search]);
+    record_close_valid && closed_valid_q[record_close_member] |->
+      {record_close_area_y, record_close_area_x} > closed_area_q[record_close_member]);
   // verilog_format: on
 
   // Carried costs fit their narrowed fields

@@ -1,7 +1,7 @@
-// One bank of a quadrant map. A word holds the entries of the four searches side by
-// side. Every access reads the whole word, changes its own search's entry and writes
-// the whole word back three cycles after the read, so the word written is always the
-// latest one and no write mask is needed. The RAM data and the access's own entry are
+// One bank of a quadrant map. A word holds the entries of the four members of a pass
+// side by side. Every access reads the whole word, changes its own member's entry and
+// writes the whole word back three cycles after the read, so the word written is always
+// the latest one and no write mask is needed. The RAM data and the access's own entry are
 // registered before the add, and the three writes still in flight when a read returns
 // are forwarded: the two older ones into those registers and the newest one at the
 // add.
@@ -60,7 +60,7 @@ module wme_agg_bank (
       forward_late_q <= write_valid_q && (write_addr_q == op_i.addr);
       forward_near_q <= update_q.valid && update_q.write && (update_q.addr == access_q.addr);
       forward_value_q <= update_q.valid && update_q.write && (update_q.addr == access_q.addr) &&
-          (update_q.search == access_q.search) && access_q.add;
+          (update_q.member == access_q.member) && access_q.add;
     end
   end
 
@@ -81,12 +81,12 @@ module wme_agg_bank (
       .write_data_i(write_word_q)
   );
 
-  function automatic entry_t field(word_t word, search_id_t search);
-    return word[search*EntryWidth+:EntryWidth];
+  function automatic entry_t field(word_t word, member_id_t member);
+    return word[member*EntryWidth+:EntryWidth];
   endfunction
 
   // Read stage. The entry is picked out here, so the add starts from a register and
-  // the search select of the word runs beside it. An access that writes its entry
+  // the member select of the word runs beside it. An access that writes its entry
   // without adding takes zero.
   word_t read_source;
 
@@ -98,7 +98,7 @@ module wme_agg_bank (
 
   always_ff @(posedge clk_i) begin
     read_word_q  <= read_source;
-    read_entry_q <= access_q.add ? field(read_source, access_q.search) : '0;
+    read_entry_q <= access_q.add ? field(read_source, access_q.member) : '0;
   end
 
   // Add stage
@@ -113,7 +113,7 @@ module wme_agg_bank (
 
   always_comb begin
     new_word = read_word;
-    new_word[update_q.search*EntryWidth+:EntryWidth] = new_entry;
+    new_word[update_q.member*EntryWidth+:EntryWidth] = new_entry;
   end
 
   // Write stage
@@ -132,8 +132,8 @@ module wme_agg_bank (
 
   // Entries in access order, to check that every add sees the latest value of the
   // entries it carries, forwarded or not
-  entry_t shadow_q[MapDepth][NumSearches];
-  logic [MapDepth-1:0][NumSearches-1:0] known_q;
+  entry_t shadow_q[MapDepth][Members];
+  logic [MapDepth-1:0][Members-1:0] known_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,20 +141,20 @@ module wme_agg_bank (
     end else if (abort_i) begin
       known_q <= '0;
     end else if (update_q.valid && update_q.write) begin
-      known_q[update_q.addr][update_q.search] <= 1'b1;
+      known_q[update_q.addr][update_q.member] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (update_q.valid && update_q.write) shadow_q[update_q.addr][update_q.search] <= new_entry;
+    if (update_q.valid && update_q.write) shadow_q[update_q.addr][update_q.member] <= new_entry;
   end
 
-  for (genvar search = 0; search < NumSearches; search++) begin : gen_search_checks
+  for (genvar member = 0; member < Members; member++) begin : gen_member_checks
     // verilog_format: off
     forwarded_entry_current :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !abort_i && update_q.valid && known_q[update_q.addr][search] |->
-        read_word[search*EntryWidth+:EntryWidth] == shadow_q[update_q.addr][search]);
+      !abort_i && update_q.valid && known_q[update_q.addr][member] |->
+        read_word[member*EntryWidth+:EntryWidth] == shadow_q[update_q.addr][member]);
     // verilog_format: on
   end
 
@@ -163,13 +163,13 @@ module wme_agg_bank (
   entry_from_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     update_q.valid |->
-      old_entry == (update_q.add ? field(read_word, update_q.search) : '0));
+      old_entry == (update_q.add ? field(read_word, update_q.member) : '0));
   // verilog_format: on
 
   // Added-to entries have been written since the last abort
   added_entry_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !abort_i && update_q.valid && update_q.add |-> known_q[update_q.addr][update_q.search]);
+    !abort_i && update_q.valid && update_q.add |-> known_q[update_q.addr][update_q.member]);
 
   entry_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -93,9 +93,10 @@ module wme_agg_front (
     tag.first = beat.first;
     tag.last = beat.last;
     tag.slot = beat.slot;
-    tag.search = beat.search;
+    tag.member = member_id_t'(beat.member);
+    tag.record_addr = beat.record_addr;
     tag.job_last = beat.job_last;
-    tag.job_start = (beat.bx == '0) && (beat.by == '0);
+    tag.pass_last = beat.pass_last;
     tag.area_x = beat.bx[BlockCoordWidth-1:2];
     tag.area_y = beat.by[BlockCoordWidth-1:2];
     tag.top = !beat.by[1];
@@ -221,17 +222,17 @@ module wme_agg_front (
     s1_groups_q <= GroupWidth'((8'(s0_beat_q.refine_x) + 8'd2) >> 1);
   end
 
-  // Stage 2: quadrant state. The first beat of a quadrant's first block starts its
-  // map, the first beat of every later block narrows the intersection, and the other
-  // beats read the state their block's first beat left.
-  map_state_t [NumSearches-1:0][NumMaps-1:0] state_q;
+  // Stage 2: quadrant state of each member. The first beat of a quadrant's first block
+  // starts its map, the first beat of every later block narrows the intersection, and
+  // the other beats read the state their block's first beat left.
+  map_state_t [Members-1:0][NumMaps-1:0] state_q;
   map_state_t own_state;
   map_state_t left_state;
   map_state_t own_now;
   logic starts_map;
 
-  assign own_state  = state_q[s1_tag_q.search][s1_tag_q.right];
-  assign left_state = state_q[s1_tag_q.search][LeftMap];
+  assign own_state  = state_q[s1_tag_q.member][s1_tag_q.right];
+  assign left_state = state_q[s1_tag_q.member][LeftMap];
   assign starts_map = s1_tag_q.first && (s1_tag_q.block == 2'd0);
 
   always_comb begin
@@ -248,7 +249,7 @@ module wme_agg_front (
 
   always_ff @(posedge clk_i) begin
     if (s1_tag_q.valid && s1_tag_q.first && s1_tag_q.complete) begin
-      state_q[s1_tag_q.search][s1_tag_q.right] <= own_now;
+      state_q[s1_tag_q.member][s1_tag_q.right] <= own_now;
     end
   end
 
@@ -415,13 +416,13 @@ module wme_agg_front (
       own_op[bank].valid = s4_tag_q.valid && (s4_own_q != '0) && s4_own_q[own_lane];
       own_op[bank].write = 1'b1;
       own_op[bank].add = !is_first_block;
-      own_op[bank].search = s4_tag_q.search;
+      own_op[bank].member = s4_tag_q.member;
       own_op[bank].addr = own_addr[own_lane];
       own_op[bank].sad = s4_sad_q[own_lane];
       left_op[bank].valid = s4_tag_q.valid && (s4_half_q != '0) && s4_half_q[left_lane];
       left_op[bank].write = 1'b0;
       left_op[bank].add = 1'b1;
-      left_op[bank].search = s4_tag_q.search;
+      left_op[bank].member = s4_tag_q.member;
       left_op[bank].addr = left_addr[left_lane];
       left_op[bank].sad = '0;
     end
@@ -476,6 +477,10 @@ module wme_agg_front (
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff of the assertions samples the reset
 
+  // A pass of an aggregating job has at most four members
+  member_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> 32'(sad_i.member) < Members);
+
   // Lanes of a beat are contiguous from lane 0
   beat_lanes_contiguous :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -506,6 +511,8 @@ module wme_agg_front (
   // them and none is left without its block's first or last beat
   logic in_block_q;
   search_id_t block_search_q;
+  member_t block_member_q;
+  line_addr_t block_record_q;
   block_coord_t block_x_q;
   block_coord_t block_y_q;
 
@@ -522,6 +529,8 @@ module wme_agg_front (
   always_ff @(posedge clk_i) begin
     if (accept && sad_i.first) begin
       block_search_q <= sad_i.search;
+      block_member_q <= sad_i.member;
+      block_record_q <= sad_i.record_addr;
       block_x_q <= sad_i.bx;
       block_y_q <= sad_i.by;
     end
@@ -534,7 +543,8 @@ module wme_agg_front (
   block_beats_contiguous :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept && !sad_i.first |->
-      sad_i.search == block_search_q && sad_i.bx == block_x_q && sad_i.by == block_y_q);
+      sad_i.search == block_search_q && sad_i.member == block_member_q &&
+        sad_i.record_addr == block_record_q && sad_i.bx == block_x_q && sad_i.by == block_y_q);
   // verilog_format: on
 
   // Every active lane lies in its map, inside the quadrant's first region

@@ -10,6 +10,10 @@ package wme_agg_pkg;
   localparam int unsigned RightMap = 1;
   localparam int unsigned ListLength = AreaListLength;
 
+  // A pass of an aggregating job holds at most four searches, and its state is kept by
+  // member, so a later pass reuses it
+  localparam int unsigned Members = 4;
+
   // ime can hold this many started searches whose region pass has not begun
   localparam int unsigned StartedSearches = 3;
 
@@ -39,7 +43,7 @@ package wme_agg_pkg;
   // Map entries hold a sum of up to four 16x16 SADs
   localparam int unsigned EntryWidth = Sad16Width + 2;
   localparam int unsigned HalfWidth = EntryWidth + 1;
-  localparam int unsigned WordWidth = NumSearches * EntryWidth;
+  localparam int unsigned WordWidth = Members * EntryWidth;
 
   // Region offsets within a map, and its row length in words
   localparam int unsigned RowWidth = 6;
@@ -69,6 +73,7 @@ package wme_agg_pkg;
   typedef logic [AreaKeyWidth-1:0] area_key_t;
   typedef logic [CountWidth-1:0] list_count_t;
   typedef logic [1:0] lane_t;
+  typedef logic [$clog2(Members)-1:0] member_id_t;
 
   // Areas per row and blocks of a job slot's record field
   typedef struct packed {
@@ -82,7 +87,7 @@ package wme_agg_pkg;
     logic valid;
     logic write;
     logic add;
-    search_id_t search;
+    member_id_t member;
     map_addr_t addr;
     sad16_t sad;
   } bank_op_t;
@@ -93,9 +98,10 @@ package wme_agg_pkg;
     logic first;
     logic last;
     slot_t slot;
-    search_id_t search;
+    member_id_t member;
+    line_addr_t record_addr;
     logic job_last;
-    logic job_start;
+    logic pass_last;
     area_coord_t area_x;
     area_coord_t area_y;
     logic top;

@@ -268,9 +268,12 @@ module wme_agg_formal (
     sad = beat_data_i;
     sad.slot = slot_q;
     sad.search = search_q;
+    sad.member = member_t'(search_q);
+    sad.record_addr = field_base(slot_q, search_q, base[slot_q]);
     sad.bx = block_coord_t'(bx_q);
     sad.by = block_coord_t'(row0_q) + block_coord_t'(bottom_q);
     sad.job_last = final_pass;
+    sad.pass_last = final_pass;
     sad.first = !in_pass_q;
     sad.last = beat_last_i;
   end
@@ -632,8 +635,11 @@ module wme_agg_formal (
     assert property (@(posedge clk_i) !checking || (tags[stage].valid == shadow_q[stage].valid &&
         (!shadow_q[stage].valid || (tags[stage].first == shadow_q[stage].first &&
          tags[stage].last == shadow_q[stage].last && tags[stage].slot == shadow_q[stage].slot &&
-         tags[stage].search == shadow_q[stage].search &&
+         tags[stage].member == shadow_q[stage].search &&
+         tags[stage].record_addr == field_base(shadow_q[stage].slot, shadow_q[stage].search,
+                                               base[shadow_q[stage].slot]) &&
          tags[stage].job_last == shadow_q[stage].job_last &&
+         tags[stage].pass_last == shadow_q[stage].job_last &&
          tags[stage].area_x == 6'(shadow_q[stage].column) &&
          tags[stage].area_y == 6'(shadow_q[stage].row) &&
          tags[stage].record_close == shadow_q[stage].record_close &&

@@ -8,8 +8,8 @@ module wme_agg_sva #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Ports of the design. The checker reads the block, search and flags of a beat and
-    // the slot and address of a record.
+    // Ports of the design. The checker reads the block, record field and flags of a beat
+    // and the slot and address of a record.
     /* verilator lint_off UNUSEDSIGNAL */
     input wme_pkg::job_entry_t  [wme_pkg::JobSlots-1:0] job_table_i,
     input logic                 [wme_pkg::JobSlots-1:0] job_aggregate_i,
@@ -42,9 +42,12 @@ module wme_agg_sva #(
   localparam int unsigned Stages = 23;
   localparam int unsigned Drain = Stages + Cfg.AreaQueueDepth + wme_agg_pkg::StartedSearches + 3;
 
+  // A job's searches are told apart by their record fields, at most one per search
+  localparam int unsigned Fields = NumJobSearches;
+
   typedef struct {
     bit found;
-    int search;
+    int field;
     int area;
   } record_id_t;
 
@@ -60,14 +63,28 @@ module wme_agg_sva #(
     return (blocks + AreaBlocks - 1) / AreaBlocks;
   endfunction
 
-  // Closes and taken records of the current job of each slot. The harness walks the
-  // jobs itself; here the closes are read from the beats.
-  bit closed_q[JobSlots][NumSearches][Areas];
-  bit emitted_q[JobSlots][NumSearches][Areas];
+  // Closes and taken records of the current job of each slot, by record field. The
+  // harness walks the jobs itself; here the closes and fields are read from the beats.
+  bit closed_q[JobSlots][Fields][Areas];
+  bit emitted_q[JobSlots][Fields][Areas];
+  line_addr_t field_q[JobSlots][Fields];
+  int fields_q[JobSlots];
   int pending_q[JobSlots];
   bit final_known_q[JobSlots];
-  int final_search_q[JobSlots];
+  int final_field_q[JobSlots];
   int final_area_q[JobSlots];
+
+  // Field of a beat: a field seen before in its job, or the next free one
+  int beat_field;
+
+  always_comb begin
+    beat_field = fields_q[sad_i.slot];
+    for (int field = 0; field < Fields; field++) begin
+      if (field < fields_q[sad_i.slot] && field_q[sad_i.slot][field] == sad_i.record_addr) begin
+        beat_field = field;
+      end
+    end
+  end
 
   // A beat's close
   int beat_bw;
@@ -90,26 +107,27 @@ module wme_agg_sva #(
         int'(sad_i.by) == ((4 * area_y + 3 < beat_bh - 1) ? 4 * area_y + 3 : beat_bh - 1);
   end
 
-  // The record's search and area from its address. Search fields may lie anywhere, so
-  // a search whose record is still due is preferred.
+  // The record's field and area from its address. Fields may lie anywhere, so a field
+  // whose record is still due is preferred.
   /* verilator lint_off UNUSEDSIGNAL */  // the record's data is not needed
   function automatic record_id_t find_record(area_record_t record);
     record_id_t id;
     int bw;
     int bh;
     longint line;
-    id = '{found: 1'b0, search: 0, area: 0};
+    id = '{found: 1'b0, field: 0, area: 0};
     bw = blocks_of(int'(job_table_i[record.slot].job.width));
     bh = blocks_of(int'(job_table_i[record.slot].job.height));
     line = longint'(record.addr) >> 6;
     if (record.addr[5:0] != '0) return id;
-    for (int search = 0; search < NumSearches; search++) begin
+    for (int field = 0; field < Fields; field++) begin
       longint first;
-      first = longint'(job_table_i[record.slot].job.record_addr[search]) + bw * bh;
+      if (field >= fields_q[record.slot]) continue;
+      first = longint'(field_q[record.slot][field]) + bw * bh;
       if (line >= first && line < first + areas_of(bw) * areas_of(bh)) begin
-        if (!id.found || (closed_q[record.slot][search][int'(line - first)] &&
-                          !emitted_q[record.slot][search][int'(line - first)])) begin
-          id = '{found: 1'b1, search: search, area: int'(line - first)};
+        if (!id.found || (closed_q[record.slot][field][int'(line - first)] &&
+                          !emitted_q[record.slot][field][int'(line - first)])) begin
+          id = '{found: 1'b1, field: field, area: int'(line - first)};
         end
       end
     end
@@ -128,10 +146,10 @@ module wme_agg_sva #(
 
   always_comb begin
     taken = find_record(area_o);
-    taken_closed = taken.found && closed_q[area_o.slot][taken.search][taken.area];
-    taken_emitted = taken.found && emitted_q[area_o.slot][taken.search][taken.area];
+    taken_closed = taken.found && closed_q[area_o.slot][taken.field][taken.area];
+    taken_emitted = taken.found && emitted_q[area_o.slot][taken.field][taken.area];
     taken_final = taken.found && final_known_q[area_o.slot] &&
-        taken.search == final_search_q[area_o.slot] && taken.area == final_area_q[area_o.slot];
+        taken.field == final_field_q[area_o.slot] && taken.area == final_area_q[area_o.slot];
     pending_total = 0;
     for (int slot = 0; slot < JobSlots; slot++) pending_total += pending_q[slot];
   end
@@ -155,28 +173,35 @@ module wme_agg_sva #(
   // An abort clears the state in its first cycle, and a reset in every cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni || (abort_i && !abort_q)) begin
-      foreach (closed_q[slot, search, area]) begin
-        closed_q[slot][search][area]  <= 1'b0;
-        emitted_q[slot][search][area] <= 1'b0;
+      foreach (closed_q[slot, field, area]) begin
+        closed_q[slot][field][area]  <= 1'b0;
+        emitted_q[slot][field][area] <= 1'b0;
       end
+      fields_q <= '{default: 0};
       pending_q <= '{default: 0};
       final_known_q <= '{default: 1'b0};
     end else if (!abort_i) begin
-      if (close_now) closed_q[sad_i.slot][sad_i.search][beat_area] <= 1'b1;
+      if (sad_valid_i && job_aggregate_i[sad_i.slot] && beat_field == fields_q[sad_i.slot] &&
+          beat_field < Fields) begin
+        field_q[sad_i.slot][beat_field] <= sad_i.record_addr;
+        fields_q[sad_i.slot] <= beat_field + 1;
+      end
+      if (close_now) closed_q[sad_i.slot][beat_field][beat_area] <= 1'b1;
       if (sad_valid_i && sad_i.job_last && job_aggregate_i[sad_i.slot]) begin
         final_known_q[sad_i.slot] <= 1'b1;
-        final_search_q[sad_i.slot] <= int'(sad_i.search);
+        final_field_q[sad_i.slot] <= beat_field;
         final_area_q[sad_i.slot] <= beat_area;
       end
-      if (take && taken_closed) emitted_q[area_o.slot][taken.search][taken.area] <= 1'b1;
+      if (take && taken_closed) emitted_q[area_o.slot][taken.field][taken.area] <= 1'b1;
       // The job of the slot ends with its last record
       if (take && area_o.last) begin
-        for (int search = 0; search < NumSearches; search++) begin
+        for (int field = 0; field < Fields; field++) begin
           for (int area = 0; area < Areas; area++) begin
-            closed_q[area_o.slot][search][area]  <= 1'b0;
-            emitted_q[area_o.slot][search][area] <= 1'b0;
+            closed_q[area_o.slot][field][area]  <= 1'b0;
+            emitted_q[area_o.slot][field][area] <= 1'b0;
           end
         end
+        fields_q[area_o.slot] <= 0;
         final_known_q[area_o.slot] <= 1'b0;
       end
       pending_q <= pending_next;
@@ -189,8 +214,10 @@ module wme_agg_sva #(
     logic first;
     logic last;
     slot_t slot;
-    search_id_t search;
+    member_t member;
+    line_addr_t record_addr;
     logic job_last;
+    logic pass_last;
     logic [BlockCoordWidth-3:0] area_x;
     logic [BlockCoordWidth-3:0] area_y;
     logic record_close;
@@ -213,8 +240,10 @@ module wme_agg_sva #(
     shadow_in.first = sad_i.first;
     shadow_in.last = sad_i.last;
     shadow_in.slot = sad_i.slot;
-    shadow_in.search = sad_i.search;
+    shadow_in.member = sad_i.member;
+    shadow_in.record_addr = sad_i.record_addr;
     shadow_in.job_last = sad_i.job_last;
+    shadow_in.pass_last = sad_i.pass_last;
     shadow_in.area_x = (BlockCoordWidth - 2)'(area_x);
     shadow_in.area_y = (BlockCoordWidth - 2)'(area_y);
     shadow_in.record_close =
@@ -270,8 +299,11 @@ module wme_agg_sva #(
     tag_follows_shadow :
     assert property (tags[stage].valid == shadow_q[stage].valid && (!shadow_q[stage].valid ||
         (tags[stage].first == shadow_q[stage].first && tags[stage].last == shadow_q[stage].last &&
-         tags[stage].slot == shadow_q[stage].slot && tags[stage].search == shadow_q[stage].search &&
+         tags[stage].slot == shadow_q[stage].slot &&
+         32'(tags[stage].member) == 32'(shadow_q[stage].member) &&
+         tags[stage].record_addr == shadow_q[stage].record_addr &&
          tags[stage].job_last == shadow_q[stage].job_last &&
+         tags[stage].pass_last == shadow_q[stage].pass_last &&
          tags[stage].area_x == shadow_q[stage].area_x &&
          tags[stage].area_y == shadow_q[stage].area_y &&
          tags[stage].record_close == shadow_q[stage].record_close &&
@@ -304,13 +336,15 @@ module wme_agg_sva #(
   abort_until_idle :
   assert property ($fell(abort_i) |-> $past(idle_o));
   close_once :
-  assert property (close_now |-> !closed_q[sad_i.slot][sad_i.search][beat_area]);
+  assert property (close_now |-> !closed_q[sad_i.slot][beat_field][beat_area]);
+  fields_enough :
+  assert property (sad_valid_i && job_aggregate_i[sad_i.slot] |-> beat_field < Fields);
 
   for (genvar slot = 0; slot < JobSlots; slot++) begin : gen_slot
     table_fixed :
     assert property (pending_q[slot] != 0 && !abort_i |->
         $stable(job_aggregate_i[slot]) && $stable(job_table_i[slot].job.width) &&
-        $stable(job_table_i[slot].job.height) && $stable(job_table_i[slot].job.record_addr));
+        $stable(job_table_i[slot].job.height));
   end
 
   // Every record taken is one the walk closed, at most once, with last on the job's

@@ -130,6 +130,7 @@ module tb_wme_agg;
   int cover_four;
   int cover_high_cost;
   int cover_ten_bit;
+  int cover_later_walk;
 
   // Scoreboard of area records by slot and byte address
   area_expect expected[longint];
@@ -155,7 +156,7 @@ module tb_wme_agg;
     left_of_job[job.uid] = 0;
     if (!job.aggregate) return;
     model = new(job, engine_cfg.cost_table);
-    for (int s = 0; s < 4; s++) begin
+    for (int s = 0; s < JobSearches; s++) begin
       if (!job.present(s)) continue;
       for (int r = 0; r < job.ah; r++) begin
         for (int a = 0; a < job.aw; a++) begin
@@ -271,6 +272,7 @@ module tb_wme_agg;
             ));
     end
     if (rec.data === e.data) begin
+      if (e.job.search_walk[e.search] > 0) cover_later_walk++;
       if (e.empty_hit) cover_empty++;
       if (e.short_hit) cover_short++;
       if (e.right_edge) cover_right++;
@@ -482,7 +484,7 @@ module tb_wme_agg;
     a = p.bx / 4;
     r = p.by / 4;
     key = area_key(job, p.search, a, r);
-    search_key = (longint'(job.uid) << 2) | longint'(p.search);
+    search_key = (longint'(job.uid) << 4) | longint'(p.search);
     if (!area_passes.exists(key)) area_passes[key] = 0;
     if (!open_areas.exists(search_key)) open_areas[search_key] = 0;
     if (area_passes[key] == 0) begin
@@ -539,10 +541,13 @@ module tb_wme_agg;
     row = k / job.groups();
     group = k % job.groups();
     b.slot = slot_t'(job.slot);
-    b.search = search_id_t'(p.search);
+    b.search = search_id_t'(p.search % 4);
+    b.member = member_t'(p.member);
+    b.record_addr = line_addr_t'(job.record_addr[p.search]);
     b.bx = block_coord_t'(p.bx);
     b.by = block_coord_t'(p.by);
     b.job_last = p.job_last;
+    b.pass_last = p.walk_last;
     b.cost_pred.x = mv_comp_t'(job.pred_x[i]);
     b.cost_pred.y = mv_comp_t'(job.pred_y[i]);
     b.region.x = mv_comp_t'(job.origin_x[i]);
@@ -567,7 +572,7 @@ module tb_wme_agg;
   endfunction
 
   // Repeat of a vector of one search within three cycles
-  function automatic void note_repeat(agg_job job, sad_beat_t b);
+  function automatic void note_repeat(agg_job job, int search, sad_beat_t b);
     int lanes;
     bit hit;
     bit adjacent;
@@ -577,7 +582,7 @@ module tb_wme_agg;
     adjacent = 1'b0;
     while (recent.size() > 0 && recent[0].cycle < cycle - 3) void'(recent.pop_front());
     foreach (recent[n]) begin
-      if (recent[n].uid == job.uid && recent[n].search == int'(b.search) &&
+      if (recent[n].uid == job.uid && recent[n].search == search &&
           (recent[n].bx != int'(b.bx) || recent[n].by != int'(b.by)) &&
           recent[n].vy == int'(b.vector.y) && recent[n].vx <= int'(b.vector.x) + lanes - 1 &&
           int'(b.vector.x) <= recent[n].vx + recent[n].lanes - 1) begin
@@ -587,7 +592,7 @@ module tb_wme_agg;
     end
     if (hit) cover_repeat++;
     if (adjacent) cover_adjacent++;
-    recent.push_back('{cycle, job.uid, int'(b.search), int'(b.bx), int'(b.by), int'(b.vector.x),
+    recent.push_back('{cycle, job.uid, search, int'(b.bx), int'(b.by), int'(b.vector.x),
                        int'(b.vector.y), lanes});
   endfunction
 
@@ -668,7 +673,7 @@ module tb_wme_agg;
         job = jobs[current.job];
         sad_valid = 1'b1;
         sad_beat = make_beat(job, job.passes[current.pass], beat);
-        note_repeat(job, sad_beat);
+        note_repeat(job, job.passes[current.pass].search, sad_beat);
         quiet = 1'b0;
         beat++;
         beats_sent++;
@@ -938,7 +943,7 @@ module tb_wme_agg;
     endcase
   endfunction
 
-  // One search, two references or a pair
+  // One search, two references or a pair, and in some jobs further references
   function automatic void pick_searches(agg_job job);
     case ($urandom_range(4))
       0, 1: job.set_searches(1, 0);
@@ -947,6 +952,7 @@ module tb_wme_agg;
       default: job.set_searches(2, 2);
     endcase
     job.pairing = $urandom_range(1);
+    if ($urandom_range(2) == 0) job.set_more_refs(urand(0, 3), urand(0, 3), urand(0, 3), urand(0, 3));
   endfunction
 
   task automatic run_jobs(agg_job jobs[$], bit check_steady);
@@ -1086,6 +1092,90 @@ module tb_wme_agg;
     run_jobs(jobs, spaced);
     check(starts_seen > starts, "no search start was checked against ready_o");
     $display("%s: ready_o low for %0d cycles", phase, ready_low);
+  endtask
+
+  // Jobs with further references, walked in two or more passes of up to four members.
+  // Each pass starts its members' state afresh, and every record goes to the field of
+  // its own search.
+  task automatic phase_passes();
+    agg_job jobs[$];
+    int walks[$];
+    int later_before;
+    phase = "passes of four members";
+    ready_mode = ReadyRandom;
+    ready_percent = 80;
+    set_cost_table(0);
+    for (int n = 0; n < 6; n++) begin
+      agg_job job;
+      job = new_job("passes");
+      job.set_size(96 - urand(0, 15), 80 - urand(0, 15));
+      case (n)
+        // List 0 and list 1 of four references each: index groups 0 and 1, then 2 and 3
+        0: begin
+          job.set_searches(2, 0);
+          job.set_more_refs(3, 3, 0, 0);
+          walks.push_back(2);
+        end
+        // A pair with pairing and two references per list: one index group a pass
+        1: begin
+          job.set_searches(2, 2);
+          job.pairing = 1'b1;
+          job.set_more_refs(1, 1, 1, 1);
+          walks.push_back(2);
+        end
+        // Without pairing: two passes of picture A, then one of picture B
+        2: begin
+          job.set_searches(2, 2);
+          job.set_more_refs(3, 3, 1, 1);
+          walks.push_back(3);
+        end
+        // One list of four references in one pass
+        3: begin
+          job.set_searches(1, 0);
+          job.set_more_refs(3, 0, 0, 0);
+          walks.push_back(1);
+        end
+        // Index groups of four, two and one searches: the first fills a pass of its own,
+        // the other two share one
+        4: begin
+          job.set_searches(2, 2);
+          job.pairing = 1'b1;
+          job.set_more_refs(2, 0, 1, 0);
+          walks.push_back(2);
+        end
+        default: begin
+          job.set_searches(2, 2);
+          job.pairing = $urandom_range(1);
+          job.set_more_refs(3, 3, 3, 3);
+          walks.push_back(4);
+        end
+      endcase
+      job.rx = urand(1, 4);
+      job.ry = urand(0, 2);
+      job.place = PlaceMixed;
+      job.latency_max = urand(0, 3);
+      job.gap_between = urand(0, 20);
+      job.settle = (n == 3);
+      jobs.push_back(job);
+    end
+    later_before = cover_later_walk;
+    foreach (jobs[n]) jobs[n].build();
+    foreach (jobs[n]) begin
+      int full;
+      full = 0;
+      for (int w = 0; w < jobs[n].walks(); w++) begin
+        int size;
+        size = jobs[n].walk_members[w].size();
+        check(size <= 4, $sformatf("job %0d plans a pass of %0d searches", n, size));
+        if (size == 4) full++;
+      end
+      check(jobs[n].walks() == walks[n], $sformatf("job %0d plans %0d passes, expected %0d", n,
+                                                   jobs[n].walks(), walks[n]));
+      if (n <= 1) check(full == 2, $sformatf("job %0d has %0d passes of four", n, full));
+    end
+    stream(jobs, 1'b0, -1);
+    drain(200000);
+    check(cover_later_walk > later_before, "no area record of a later pass was checked");
   endtask
 
   // Aggregating and plain jobs back to back. The plain ones may use Level C and a region
@@ -1441,6 +1531,7 @@ module tb_wme_agg;
     cover_four = 0;
     cover_high_cost = 0;
     cover_ten_bit = 0;
+    cover_later_walk = 0;
     ready_mode = ReadyAlways;
     ready_percent = 100;
     stall_left = 0;
@@ -1479,6 +1570,7 @@ module tb_wme_agg;
     phase_bypass();
     phase_four_searches(1'b0);
     phase_four_searches(1'b1);
+    phase_passes();
     phase_on_off();
     phase_random(16, ReadyRandom);
     phase_wide_costs();
@@ -1509,6 +1601,7 @@ module tb_wme_agg;
     $display("cover: 10-bit records %0d, records with cost bits 22:21 set %0d", cover_ten_bit,
              cover_high_cost);
     check(cover_ten_bit > 0, "no 10-bit area record was checked");
+    $display("cover: area records of a later pass %0d", cover_later_walk);
     check(cover_idle_beat > 0, "idle_o was never checked after a beat");
     check(cover_idle_due > 0, "idle_o was never checked with a record due");
     check(cover_idle_quiet > 0, "idle_o was never checked in a quiet period");

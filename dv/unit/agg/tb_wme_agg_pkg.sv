@@ -36,13 +36,22 @@ package tb_wme_agg_pkg;
     PredictMixed
   } predict_e;
 
+  // One block of one search, as ime streams its region. search is the job search
+  // k = 4 * index + s, and walk the pass of the job that walks it.
   typedef struct {
     int search;
+    int member;
+    int walk;
     int bx;
     int by;
     bit job_last;
+    bit walk_last;
     bit stripe_first;
   } pass_t;
+
+  localparam int JobSearches = 16;
+
+  typedef int int_queue_t[$];
 
   // Partition p covers the block offsets x_lo..x_hi, y_lo..y_hi of its area
   localparam int PartXLo[9] = '{0, 0, 0, 0, 2, 0, 2, 0, 2};
@@ -121,7 +130,8 @@ package tb_wme_agg_pkg;
     int base_x;
     int base_y;
     int centre_jitter;
-    int unsigned record_addr[4];
+    int more_refs[4];
+    int unsigned record_addr[JobSearches];
     int unsigned seed;
     bit depth10;
     pattern_e pattern;
@@ -145,6 +155,11 @@ package tb_wme_agg_pkg;
     int pred_x[];
     int pred_y[];
     pass_t passes[$];
+
+    // Walks of the job: the searches of each in member order, and the walk of each
+    // search
+    int walk_members[$][$];
+    int search_walk[JobSearches];
 
     // Run state
     longint install_cycle;
@@ -184,10 +199,12 @@ package tb_wme_agg_pkg;
       stripe_pause = 1'b0;
       streamed = 1'b0;
       end_checked = 1'b0;
-      for (int s = 0; s < 4; s++) begin
-        record_addr[s] = ($urandom() & 32'hFFFC_0000) + 32'(s) * 32'h1_0000 +
+      // Each search's fields lie in a 64K-line range of their own
+      for (int k = 0; k < JobSearches; k++) begin
+        record_addr[k] = ($urandom() & 32'hFFF0_0000) + 32'(k) * 32'h1_0000 +
             32'($urandom_range(255));
       end
+      foreach (more_refs[s]) more_refs[s] = 0;
       set_size(64, 64);
     endfunction
 
@@ -206,7 +223,19 @@ package tb_wme_agg_pkg;
       pair = (refs_b != 0);
     endfunction
 
-    function bit present(int s);
+    // Further references of each list, as far as the job has the list
+    function void set_more_refs(int more0, int more1, int more2, int more3);
+      more_refs[0] = more0;
+      more_refs[1] = (refs_a == 2) ? more1 : 0;
+      more_refs[2] = pair ? more2 : 0;
+      more_refs[3] = (pair && refs_b == 2) ? more3 : 0;
+    endfunction
+
+    // Search k of the job, k = 4 * index + s
+    function bit present(int k);
+      int s;
+      s = k % 4;
+      if (k / 4 > more_refs[s]) return 1'b0;
       if (s < 2) return (s % 2) < refs_a;
       return pair && ((s % 2) < refs_b);
     endfunction
@@ -214,12 +243,12 @@ package tb_wme_agg_pkg;
     function int searches();
       int n;
       n = 0;
-      for (int s = 0; s < 4; s++) if (present(s)) n++;
+      for (int k = 0; k < JobSearches; k++) if (present(k)) n++;
       return n;
     endfunction
 
-    function int index(int s, int bx, int by);
-      return (s * bh + by) * bw + bx;
+    function int index(int k, int bx, int by);
+      return (k * bh + by) * bw + bx;
     endfunction
 
     function int groups();
@@ -305,12 +334,12 @@ package tb_wme_agg_pkg;
     // Region origins, cost predictors and the walk
     function void build();
       int n;
-      n = 4 * bw * bh;
+      n = JobSearches * bw * bh;
       origin_x = new[n];
       origin_y = new[n];
       pred_x = new[n];
       pred_y = new[n];
-      for (int s = 0; s < 4; s++) begin
+      for (int s = 0; s < JobSearches; s++) begin
         int centre_x[];
         int centre_y[];
         int stripes;
@@ -441,26 +470,78 @@ package tb_wme_agg_pkg;
       endcase
     endfunction
 
-    // Stripes top to bottom, columns left to right, top block then bottom block, each with
-    // its present searches. A pair without pairing walks each stripe once per picture.
+    // Walks of the job. Index groups go to walks in index order, each walk taking the
+    // lowest group left and every later one that keeps it within its searches (four with
+    // aggregation, eight without); a group is never split. A pair without pairing plans
+    // picture A's walks and then picture B's. Members are numbered in walk order:
+    // picture A before B, index before index, list 0 before list 1.
+    function void plan_walks();
+      int units;
+      walk_members.delete();
+      units = (pair && !pairing) ? 2 : 1;
+      for (int unit = 0; unit < units; unit++) begin
+        int groups[$][$];
+        int left[$];
+        for (int i = 0; i < 4; i++) begin
+          int group[$];
+          for (int s = 0; s < 4; s++) begin
+            if (units == 2 && s / 2 != unit) continue;
+            if (present(4 * i + s)) group.push_back(4 * i + s);
+          end
+          groups.push_back(group);
+          if (group.size() > 0) left.push_back(i);
+        end
+        while (left.size() > 0) begin
+          int members[$];
+          int taken[$];
+          int held;
+          int rest[$];
+          held = 0;
+          foreach (left[n]) begin
+            if (n == 0 || held + groups[left[n]].size() <= (aggregate ? 4 : 8)) begin
+              taken.push_back(left[n]);
+              held += groups[left[n]].size();
+            end else begin
+              rest.push_back(left[n]);
+            end
+          end
+          members = order_members(groups, taken);
+          foreach (members[m]) search_walk[members[m]] = walk_members.size();
+          walk_members.push_back(members);
+          left = rest;
+        end
+      end
+    endfunction
+
+    function int_queue_t order_members(int groups[$][$], int taken[$]);
+      int members[$];
+      foreach (taken[n]) members = {members, groups[taken[n]]};
+      members.sort() with ((item % 4 / 2) * 64 + (item / 4) * 4 + item % 2);
+      return members;
+    endfunction
+
+    // Each walk covers the stripes top to bottom, columns left to right, top block then
+    // bottom block, each with the walk's searches in member order
     function void walk();
       int rows;
-      int pictures;
       passes.delete();
+      plan_walks();
       rows = level_cplus ? 2 : 1;
-      pictures = (pair && !pairing) ? 2 : 1;
-      for (int row0 = 0; row0 < bh; row0 += rows) begin
-        for (int picture = 0; picture < pictures; picture++) begin
+      foreach (walk_members[w]) begin
+        int members[$];
+        members = walk_members[w];
+        for (int row0 = 0; row0 < bh; row0 += rows) begin
           for (int bx = 0; bx < bw; bx++) begin
             for (int by = row0; by < imin(row0 + rows, bh); by++) begin
-              for (int s = 0; s < 4; s++) begin
+              foreach (members[m]) begin
                 pass_t p;
-                if (!present(s)) continue;
-                if (pictures == 2 && s / 2 != picture) continue;
-                p.search = s;
+                p.search = members[m];
+                p.member = m;
+                p.walk = w;
                 p.bx = bx;
                 p.by = by;
                 p.job_last = 1'b0;
+                p.walk_last = 1'b0;
                 p.stripe_first = (bx == 0 && by == row0 && passes.size() > 0 &&
                                   passes[passes.size()-1].by != by);
                 passes.push_back(p);
@@ -468,12 +549,17 @@ package tb_wme_agg_pkg;
             end
           end
         end
+        passes[passes.size()-1].walk_last = 1'b1;
       end
       passes[passes.size()-1].job_last = 1'b1;
     endfunction
 
     function int last_search();
       return passes[passes.size()-1].search;
+    endfunction
+
+    function int walks();
+      return walk_members.size();
     endfunction
 
     // Table entry with every field the unit does not need left random
@@ -504,12 +590,14 @@ package tb_wme_agg_pkg;
       e.job.range_x = 7'(rx + spread_x);
       e.job.range_y = 5'(imin(ry + spread_y, 24));
       e.job.merged = (rx + spread_x > 48);
-      for (int s = 0; s < 4; s++) e.job.record_addr[s] = record_addr[s];
+      for (int s = 0; s < 4; s++) e.job.more_refs[s] = 2'(more_refs[s]);
+      // The record field addresses of the table stay random: records go to the
+      // address each beat carries
       return e;
     endfunction
 
-    function addr_t area_addr(int s, int a, int r);
-      return (addr_t'(record_addr[s]) << 6) + addr_t'(bw * bh + r * aw + a) * 64;
+    function addr_t area_addr(int k, int a, int r);
+      return (addr_t'(record_addr[k]) << 6) + addr_t'(bw * bh + r * aw + a) * 64;
     endfunction
   endclass
 
