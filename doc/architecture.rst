@@ -699,7 +699,15 @@ wme_bip
 ~~~~~~~
 
 bip holds the list-0 prediction of a block until its list-1 search arrives, averages
-the two, adds the two vector costs, and packs every search's record.
+the two, adds the two vector costs, and packs every search's record. sched marks a
+list-0 search with ``bi_hold`` when the list-1 search of the same picture and
+reference index is present, and that list-1 search with ``bi_pair``. Both lie in one
+pass and follow each other in the walk, so one held prediction is enough, also with
+two index pairs in one block such as (0, 0), (1, 0), (0, 1) and (1, 1). A list-1
+search without its list-0 partner has ``bi_pair`` clear and gets a zero bi cost. Each
+record goes to the record field address that its search carries, with the search's
+reference index and pass, so bip reads only lambda and the fractional flag from the
+job table.
 
 The vector costs are computed per result, with no table to load. Stage 1 looks up the
 two vector-cost entries of each vector and adds them, and stage 2 multiplies the sum
@@ -724,6 +732,16 @@ cycle, and it never pushes back on that stream. Only one block streams at a
 time, so one set of close logic serves every search. Per search the unit keeps a few
 registers, and everything else lives in RAM.
 
+The state of a search is kept by its member, its place in the pass, which is below
+four in a pass of an aggregating job. A job with further references walks its
+searches in passes of up to four, and every pass walks the stripes from the top, so
+each member's maps, carried entries and sums are written before they are read and a
+second pass finds them free without any clearing. For example, a B picture with four
+references per list has two passes, (0, 0), (1, 0), (0, 1), (1, 1) and then (0, 2),
+(1, 2), (0, 3), (1, 3), and (0, 2) uses the state that (0, 0) used. Every beat carries
+its search's record field address, which the record close takes at stage 18, and the
+job's last search sets ``last`` on the job's last area record.
+
 .. list-table::
    :header-rows: 1
 
@@ -741,8 +759,8 @@ registers, and everything else lives in RAM.
      - Area records to wdma, ``area_o`` and the valid straight from registers
    * - ``job_table_i``, ``job_aggregate_i``
      - in
-     - Picture size, lambda and record field addresses by slot. Beats of a slot whose
-       aggregate bit is clear are dropped at the input
+     - Picture size and lambda by slot. Beats of a slot whose aggregate bit is clear
+       are dropped at the input
    * - ``engine_cfg_i``
      - in
      - The vector-cost table
@@ -769,7 +787,7 @@ edge are written the same way, with the partitions whose blocks are missing inva
 Quadrant maps
 ~~~~~~~~~~~~~
 
-Each search has two maps, one for left and one for right quadrants. A map covers the
+Each member has two maps, one for left and one for right quadrants. A map covers the
 region of the quadrant's block 0, ``w = 2 rx + 1`` columns by ``2 ry + 1`` rows, and is
 split into four banks by column: vector column c of row y is in bank ``c mod 4`` at
 word ``y * ceil(w / 4) + c / 4``. The largest region within the 1,225-candidate limit
@@ -781,7 +799,7 @@ quadrant's first block.
 Block 0 writes its SADs. Blocks 1, 2 and 3 add theirs to the map where the vector lies
 in the intersection of the regions of the quadrant's blocks so far, so block 3 ends
 with the 32x32 SAD in the map and in its lane. We keep the intersection rectangle,
-the map origin and the cost predictor of block 0 per search and map. The first beat
+the map origin and the cost predictor of block 0 per member and map. The first beat
 of a block narrows the rectangle and later beats read it, so no entry outside the
 intersection is ever read. Block 3 writes its sum back because the right quadrant
 needs the left quadrant's final SADs. While the right quadrant's block 3 streams, the
@@ -794,12 +812,12 @@ reads always see the finished left quadrant.
 RAM packing and forwarding
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The four searches of a map bank share one RAM word, 4 x 20 bits, so there are eight
+The four members of a map bank share one RAM word, 4 x 20 bits, so there are eight
 RAMs of 343 x 80 bits. ``wme_ram_1r1w`` maps each to six 128 x 64 register files, 48 in
-all, against 96 with one RAM per search, map and bank. We do not use a write mask.
-Every access reads the whole word, changes its own search's entry and writes the
+all, against 96 with one RAM per member, map and bank. We do not use a write mask.
+Every access reads the whole word, changes its own member's entry and writes the
 whole word back three cycles after the read. A masked write would leave the other
-three entries to the RAM, but a read of another search in the cycle of that write
+three entries to the RAM, but a read of another member in the cycle of that write
 returns an undefined word, and its entry cannot be recovered. With whole-word writes
 the word in flight is always the latest one, so forwarding it covers that case too.
 
@@ -829,7 +847,7 @@ writes in flight:
 Each address compare is made a cycle before its select and registered, so the data
 stages only select. The read stage also picks the access's own entry out of the word
 (zero for block 0, which writes without adding), so the add starts from a register
-and the search select of the word runs beside it. Where the access one ahead summed
+and the member select of the word runs beside it. Where the access one ahead summed
 the same entry of the same word, its sum is taken from the value register that feeds
 the closes. The case this serves is a single-reference job whose refinements follow
 each other directly: block (x, y + 1) streams vector v one to three cycles after
@@ -859,7 +877,7 @@ four in key order. In the top stripe that is the carried list L, and its head is
 64x32 top result. In the bottom stripe the head is the 64x32 bottom result.
 
 The top stripe of area (a, r) leaves a carried entry for its bottom stripe in a RAM
-of 4 searches x 64 area columns (``Cfg.MaxWidth`` / 64) of 499 bits, 16 register
+of 4 members x 64 area columns (``Cfg.MaxWidth`` / 64) of 499 bits, 16 register
 files. A carried cost keeps only the bits it can reach, 22 for a 64x32 cost and 21
 for a 32x32 one, so the entry still fits eight macro columns, where the full 23-bit
 costs would take nine:
@@ -885,7 +903,7 @@ costs would take nine:
 The bottom stripe reads the entry with the first beat of each bottom quadrant's
 block 3 and of its close. As those quadrants close, each lane is compared with the
 carried vectors. The bottom-left close adds BL(k) to the 64x32 top cost and to the
-left base and keeps the two sums per search until the bottom-right close. That close
+left base and keeps the two sums per member until the bottom-right close. That close
 adds BR(k) to the first sum and to the right base, which gives the 64x64 cost of the
 vectors in both bottom intersections, the 32x64 left cost of those in the left one
 and the 32x64 right cost of those in the right one. Two compare stages pick each
@@ -908,7 +926,7 @@ block's last beat is queued at stage 22, 23 cycles after the beat arrived.
    * - 1
      - Region corners, lane vectors, map words per row
    * - 2
-     - Quadrant state of the search: intersection, origin, predictor
+     - Quadrant state of the member: intersection, origin, predictor
    * - 3
      - Lanes inside the intersections, offsets into both maps
    * - 4 and 5
@@ -923,14 +941,14 @@ block's last beat is queued at stage 22, 23 cycles after the beat arrived.
    * - 11 to 17
      - Merge of the lane lists
    * - 17
-     - Left results per search, carried entry written by a top close or read by a
+     - Left results per member, carried entry written by a top close or read by a
        bottom block
    * - 18 to 20
-     - Carried vectors compared with the lanes, bottom sums, per-search bottom-left sums
+     - Carried vectors compared with the lanes, bottom sums, per-member bottom-left sums
    * - 21 and 22
      - Least 64x64 and 32x64 keys, address and record
 
-The left results per search and the carried RAM are written and read at stage 17, in
+The left results per member and the carried RAM are written and read at stage 17, in
 stream order, and a bottom stripe's first read of its entry comes at least one beat
 after the top close that wrote it. The bottom-left sums are written at stage 20 and
 read from stage 19 on, which is safe because the bottom-right close follows the

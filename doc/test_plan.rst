@@ -543,6 +543,25 @@ At the smallest regions, with one pass every two cycles, it must stay high and n
 may wait, in two jobs back to back of every residue of bw and bh modulo four (bw 8 to
 11, bh 4 to 7).
 
+Jobs with further references are walked in passes of up to four searches, each
+search with its own record field, member and pass end on its beats, and a third of
+the random jobs draw them. The testbench plans the passes by the search limit alone,
+because the window limit only decides which index groups share a pass, and the unit
+sees nothing of windows. A directed phase runs six such jobs, among them two with
+two passes of four members each, and checks its own pass plan before it streams. The
+records of searches in a later pass must match the model like those of the first,
+which shows that each pass finds the state of its members free, and the counter of
+such records must not be zero.
+
+Bi-prediction unit testbench
+----------------------------
+
+``tb_wme_bip`` pairs list 0 and list 1 by picture, reference index and block in its
+own model, not by the order of the stream. Besides random jobs with up to four
+references per list, it sends blocks with two index pairs in a row, list-1 searches
+without their list-0 partner, list-0 searches without theirs and four pairs, and it
+counts the bi-predicted records against the number these blocks must give.
+
 Reading of the specification
 ----------------------------
 
