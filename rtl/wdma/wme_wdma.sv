@@ -1,9 +1,11 @@
 // Write engine of the AXI4 master. Block records from bip and area records from agg
 // take turns into one RAM queue, and completion entries are taken straight from
 // ctl; each burst passes an address stage and then a data stage, so the next
-// address goes out while the current data is sent. Write responses return in order
-// on the single ID and are matched against a FIFO of bursts, which moves the
-// watermarks and reports a job done once its last block and area records are written.
+// address goes out while the current data is sent. The sums of table searches are
+// collected per pass and written into the search table once the pass's last block
+// record has left the queue. Write responses return in order on the single ID and
+// are matched against a FIFO of bursts, which moves the watermarks and reports a job
+// done once its last block record, area record and sum write are answered.
 module wme_wdma #(
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg,
     parameter type axi_req_t = wme_pkg::axi_req_t,
@@ -15,7 +17,9 @@ module wme_wdma #(
     /* verilator lint_on SYNCASYNCNET */
 
     // Table addresses and further references of the jobs
+    /* verilator lint_off UNUSEDSIGNAL */  // only the plan and the table fields are used
     input wme_pkg::job_entry_t [wme_pkg::JobSlots-1:0] job_table_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Block records from bip
     input  logic             record_valid_i,
@@ -63,6 +67,10 @@ module wme_wdma #(
   localparam int unsigned SumWidth = 32;
   localparam logic [1:0] RecordLastBeat = 2'd3;
   localparam logic [1:0] CompletionLastBeat = 2'd1;
+  localparam logic [1:0] SumLastBeat = 2'd0;
+  localparam logic [StrobeWidth-1:0] SumStrobe = 16'h0FF0;
+  localparam int unsigned TableSearches = NumJobSearches - NumSearches;
+  localparam int unsigned TableBiSearches = TableSearches / 2;
   localparam logic [2:0] BurstSize = 3'd4;
   localparam logic [1:0] BurstIncr = 2'b01;
 
@@ -70,12 +78,20 @@ module wme_wdma #(
   typedef logic [QueueCountWidth-1:0] queue_count_t;
   typedef logic [WriteCountWidth-1:0] write_count_t;
   typedef logic [SumWidth-1:0] sum_t;
+  typedef logic [TableSearches-1:0] table_mask_t;
 
+  // Table search t is search k = t + 4, so index t / 4 + 1 of descriptor search t % 4.
+  // Only list 1 has a bi sum, and that of table search t is number t / 2.
+  typedef logic [$clog2(TableSearches)-1:0] table_search_t;
+
+  // A block record with pass_end set is the last of a pass that has table sums. Its
+  // last bit is then clear, and the final sum write of the job carries it instead.
   typedef struct packed {
     logic         area;
     slot_t        slot;
     logic         row_end;
     block_coord_t rows_done;
+    logic         pass_end;
     logic         last;
   } record_info_t;
 
@@ -87,6 +103,7 @@ module wme_wdma #(
 
   typedef struct packed {
     logic         completion;
+    logic         sum;
     logic         dropped;
     record_info_t record;
   } write_info_t;
@@ -101,6 +118,9 @@ module wme_wdma #(
   logic area_turn_q;
   logic record_push;
   logic area_push;
+  logic [JobSlots-1:0][MaxPasses-1:0] table_pass_q;
+  logic record_pass_end;
+  logic table_hold;
 
   // Record queue
   queue_ptr_t queue_write_ptr_q;
@@ -123,6 +143,7 @@ module wme_wdma #(
   logic stage_open;
   logic stage_move;
   logic completion_take;
+  logic sum_take;
   logic write_room;
   logic [WriteCountWidth+1:0] writes_committed;
   logic aw_handshake;
@@ -132,6 +153,7 @@ module wme_wdma #(
   logic [1:0] w_beat_q;
   logic [1:0] w_last_beat_q;
   logic w_completion_q;
+  logic w_sum_q;
   logic w_dropped_q;
   logic [StrobeWidth-1:0] w_strb_q;
   logic [RecordBits-1:0] w_data_q;
@@ -152,7 +174,7 @@ module wme_wdma #(
   write_count_t b_owed_q;
   logic record_response;
   logic block_response;
-  logic last_block_response;
+  logic walk_end_response;
   logic last_area_response;
   logic job_finished;
 
@@ -173,9 +195,53 @@ module wme_wdma #(
   logic sum_valid_q;
   slot_t sum_slot_q;
   search_id_t sum_search_q;
+  ref_index_t sum_index_q;
+  pass_id_t sum_pass_q;
+  logic sum_pass_end_q;
+  logic sum_last_q;
   cost_t sum_cost_q;
   logic sum_bi_valid_q;
   cost_t sum_bi_cost_q;
+  table_search_t sum_table_search;
+
+  // Table sums of the pass being walked
+  sum_t [TableSearches-1:0] pass_cost_q;
+  sum_t [TableBiSearches-1:0] pass_bi_q;
+  logic pass_closed_q;
+  slot_t pass_slot_q;
+  pass_id_t pass_number_q;
+  logic pass_job_last_q;
+  logic pass_move;
+
+  // Table sums of the finished pass, held until written
+  logic table_valid_q;
+  slot_t table_slot_q;
+  logic table_job_last_q;
+  table_mask_t table_left_q;
+  sum_t [TableSearches-1:0] table_cost_q;
+  sum_t [TableBiSearches-1:0] table_bi_q;
+  line_addr_t table_addr_q;
+  logic [NumSearches-1:0][1:0] table_more_refs_q;
+  logic sums_due_q;
+
+  // Sum write pipeline: pick a search, find its entry, form the address
+  logic pick_valid_q;
+  table_search_t pick_search_q;
+  logic pick_end_q;
+  logic pick_open;
+  logic pick_move;
+  table_search_t pick_next;
+  logic entry_valid_q;
+  table_search_t entry_search_q;
+  table_entry_t entry_number_q;
+  logic entry_end_q;
+  logic entry_open;
+  logic entry_move;
+  logic sum_write_valid_q;
+  addr_t sum_write_addr_q;
+  logic [2*SumWidth-1:0] sum_write_data_q;
+  logic sum_write_end_q;
+  logic sum_write_open;
 
   // Source arbitration. One record enters the queue a cycle, so the two readies take
   // turns, and both come from registers because bip's and agg's readies follow them.
@@ -183,7 +249,7 @@ module wme_wdma #(
   // pushed or has nothing, and comes back after one area record. Under load the
   // sources alternate, so neither holds the other off: agg's queue is short and ime
   // stalls when it fills, and a stalled bip stalls the whole search pipeline.
-  assign record_ready_o = queue_room && !abort_i && !area_turn_q;
+  assign record_ready_o = queue_room && !abort_i && !area_turn_q && !table_hold;
   assign area_ready_o = queue_room && !abort_i && area_turn_q;
   assign record_push = record_valid_i && record_ready_o;
   assign area_push = area_valid_i && area_ready_o;
@@ -200,6 +266,18 @@ module wme_wdma #(
     end
   end
 
+  // Passes with table sums, from the plan of each slot
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < JobSlots; slot++) begin
+      for (int pass = 0; pass < MaxPasses; pass++) begin
+        table_pass_q[slot][pass] <=
+            |job_table_i[slot].plan.mask[pass][NumJobSearches-1:NumSearches];
+      end
+    end
+  end
+
+  assign record_pass_end = record_i.pass_last && table_pass_q[record_i.slot][record_i.pass];
+
   // Record queue. Nothing is accepted during an abort and the queued records are
   // dropped, because they have no write address on the bus yet.
   assign queue_room = (queue_count_q != queue_count_t'(QueueDepth));
@@ -207,7 +285,14 @@ module wme_wdma #(
   assign queue_write_entry = area_turn_q ? '{
           addr: area_i.addr,
           data: area_i.data,
-          info: '{area: 1'b1, slot: area_i.slot, row_end: 1'b0, rows_done: '0, last: area_i.last}
+          info: '{
+              area: 1'b1,
+              slot: area_i.slot,
+              row_end: 1'b0,
+              rows_done: '0,
+              pass_end: 1'b0,
+              last: area_i.last
+          }
       } : '{
           addr: record_i.addr,
           data: record_i.data,
@@ -216,7 +301,8 @@ module wme_wdma #(
               slot: record_i.slot,
               row_end: record_i.row_end,
               rows_done: record_i.rows_done,
-              last: record_i.last
+              pass_end: record_pass_end,
+              last: record_i.last && !record_pass_end
           }
       };
 
@@ -266,7 +352,10 @@ module wme_wdma #(
       .write_data_i(queue_write_entry)
   );
 
-  // Commit of the next burst. A completion goes ahead of queued records. A burst is
+  // Commit of the next burst. A completion goes ahead of sum writes and queued
+  // records. Once the last block record of a pass with table sums has left the
+  // queue, the queue waits until every sum write of that pass has left, so sum
+  // writes follow their pass and go out pass by pass. A burst is
   // committed only while fewer than MaxWrites are between commit and response, so
   // the response FIFO always has room at the address handshake. The next burst is
   // committed only once the address stage is empty, not in the cycle it empties,
@@ -281,8 +370,10 @@ module wme_wdma #(
   assign stage_open = !aw_stage_valid_q && !queue_read_pending_q;
   assign completion_take = stage_open && completion_valid_i && write_room && !abort_i;
   assign completion_ready_o = completion_take;
+  assign sum_take = stage_open && !completion_valid_i && write_room && !abort_i && sums_due_q &&
+      sum_write_valid_q;
   assign queue_read = stage_open && !completion_valid_i && write_room && !abort_i &&
-      (queue_count_q != '0);
+      !sums_due_q && (queue_count_q != '0);
 
   // Address stage. A completion entry whose address is accepted during an abort
   // was not accepted when the abort began, because no address enters the stage
@@ -294,7 +385,7 @@ module wme_wdma #(
     if (!rst_ni) begin
       aw_stage_valid_q <= 1'b0;
       aw_sent_q <= 1'b0;
-    end else if (completion_take || (queue_read_pending_q && !abort_i)) begin
+    end else if (completion_take || sum_take || (queue_read_pending_q && !abort_i)) begin
       aw_stage_valid_q <= 1'b1;
       aw_sent_q <= 1'b0;
     end else if (stage_move) begin
@@ -309,11 +400,32 @@ module wme_wdma #(
     if (completion_take) begin
       aw_addr_q <= completion_i.addr;
       aw_data_q <= RecordBits'(completion_i.data);
-      aw_info_q <= '{completion: 1'b1, dropped: 1'b0, record: '0};
+      aw_info_q <= '{completion: 1'b1, sum: 1'b0, dropped: 1'b0, record: '0};
+    end else if (sum_take) begin
+      aw_addr_q <= sum_write_addr_q;
+      aw_data_q <= RecordBits'({sum_write_data_q, 32'd0});
+      aw_info_q <= '{
+          completion: 1'b0,
+          sum: 1'b1,
+          dropped: 1'b0,
+          record: '{
+              area: 1'b0,
+              slot: table_slot_q,
+              row_end: 1'b0,
+              rows_done: '0,
+              pass_end: 1'b0,
+              last: sum_write_end_q && table_job_last_q
+          }
+      };
     end else if (queue_read_pending_q) begin
       aw_addr_q <= queue_read_entry.addr;
       aw_data_q <= queue_read_entry.data;
-      aw_info_q <= '{completion: 1'b0, dropped: 1'b0, record: queue_read_entry.info};
+      aw_info_q <= '{
+          completion: 1'b0,
+          sum: 1'b0,
+          dropped: 1'b0,
+          record: queue_read_entry.info
+      };
     end else if (aw_handshake) begin
       aw_info_q.dropped <= aw_sent_info.dropped;
     end
@@ -324,7 +436,7 @@ module wme_wdma #(
     aw_sent_info.dropped = aw_info_q.completion && abort_i;
   end
 
-  // Data stage. A record beat first presented during an abort carries a zero
+  // Data stage. A record or sum beat first presented during an abort carries a zero
   // strobe, and a beat already on the bus keeps its strobe until it is accepted.
   // A completion entry keeps its strobes unless it was dropped at its address.
   assign w_handshake = w_stage_valid_q && mem_rsp_i.w_ready;
@@ -345,10 +457,13 @@ module wme_wdma #(
 
   always_ff @(posedge clk_i) begin
     if (stage_move) begin
-      w_last_beat_q <= aw_info_q.completion ? CompletionLastBeat : RecordLastBeat;
+      w_last_beat_q <= aw_info_q.completion ? CompletionLastBeat :
+          aw_info_q.sum ? SumLastBeat : RecordLastBeat;
       w_completion_q <= aw_info_q.completion;
+      w_sum_q <= aw_info_q.sum;
       w_dropped_q <= aw_info_q.dropped;
-      w_strb_q <= ((abort_i && !aw_info_q.completion) || aw_info_q.dropped) ? '0 : '1;
+      w_strb_q <= ((abort_i && !aw_info_q.completion) || aw_info_q.dropped) ? '0 :
+          aw_info_q.sum ? SumStrobe : '1;
       w_data_q <= aw_data_q;
     end else if (w_handshake && abort_i && !w_completion_q) begin
       w_strb_q <= '0;
@@ -368,7 +483,8 @@ module wme_wdma #(
     mem_req_o = '0;
     mem_req_o.aw_valid = aw_stage_valid_q && !aw_sent_q;
     mem_req_o.aw.addr = aw_addr_q;
-    mem_req_o.aw.len = aw_info_q.completion ? 8'(CompletionLastBeat) : 8'(RecordLastBeat);
+    mem_req_o.aw.len = aw_info_q.completion ? 8'(CompletionLastBeat) :
+        aw_info_q.sum ? 8'(SumLastBeat) : 8'(RecordLastBeat);
     mem_req_o.aw.size = BurstSize;
     mem_req_o.aw.burst = BurstIncr;
     mem_req_o.w_valid = w_stage_valid_q;
@@ -412,15 +528,19 @@ module wme_wdma #(
     end
   end
 
-  // Responses of a job's records. Only block records move the watermark, and a job
-  // is done when the responses of its last block record and, if it aggregates, of
-  // its last area record have both arrived, in either order.
+  // Responses of a job's records and sum writes. Only block records move the
+  // watermark. The walk of a job ends with the response of its last block record,
+  // or of the last sum write when its last pass has table sums; the job is done when
+  // that response and, if it aggregates, the one of its last area record have both
+  // arrived, in either order. Sum writes of earlier passes leave before the records
+  // of later passes, so their responses are in by then.
   assign record_response = b_handshake && !response_info.completion && !abort_i;
-  assign block_response = record_response && !response_info.record.area;
-  assign last_block_response = block_response && response_info.record.last;
+  assign block_response = record_response && !response_info.record.area && !response_info.sum;
+  assign walk_end_response = record_response && !response_info.record.area &&
+      response_info.record.last;
   assign last_area_response = record_response && response_info.record.area &&
       response_info.record.last;
-  assign job_finished = (last_block_response && (!aggregate_q[response_info.record.slot] ||
+  assign job_finished = (walk_end_response && (!aggregate_q[response_info.record.slot] ||
       area_last_q[response_info.record.slot])) || (last_area_response &&
       aggregate_q[response_info.record.slot] && block_last_q[response_info.record.slot]);
 
@@ -438,9 +558,149 @@ module wme_wdma #(
     if (record_push) begin
       sum_slot_q <= record_i.slot;
       sum_search_q <= record_i.search;
+      sum_index_q <= record_i.index;
+      sum_pass_q <= record_i.pass;
+      sum_pass_end_q <= record_pass_end;
+      sum_last_q <= record_i.last;
       sum_cost_q <= record_i.cost16;
       sum_bi_valid_q <= record_i.bi_valid;
       sum_bi_cost_q <= record_i.bi_cost;
+    end
+  end
+
+  assign sum_table_search = table_search_t'({sum_index_q - 2'd1, sum_search_q});
+
+  // Table sums of the pass. Records arrive in walk order, one pass after the other,
+  // so one set serves every job. A pass that ends is closed and moves to the held
+  // set once that is free. Block records wait from the end of such a pass until it
+  // has moved, so a closed pass never takes records of the next one; this costs
+  // two cycles per pass with table sums.
+  assign table_hold = (sum_valid_q && sum_pass_end_q) || pass_closed_q;
+  assign pass_move = pass_closed_q && !table_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_cost_q <= '0;
+      pass_bi_q <= '0;
+      pass_closed_q <= 1'b0;
+    end else if (abort_i) begin
+      pass_cost_q <= '0;
+      pass_bi_q <= '0;
+      pass_closed_q <= 1'b0;
+    end else if (pass_move) begin
+      pass_cost_q <= '0;
+      pass_bi_q <= '0;
+      pass_closed_q <= 1'b0;
+    end else if (sum_valid_q) begin
+      if (sum_index_q != '0) begin
+        pass_cost_q[sum_table_search] <= saturating_add(
+            pass_cost_q[sum_table_search], sum_cost_q
+        );
+        if (sum_bi_valid_q && sum_search_q[0]) begin
+          pass_bi_q[sum_table_search[3:1]] <= saturating_add(
+              pass_bi_q[sum_table_search[3:1]], sum_bi_cost_q
+          );
+        end
+      end
+      if (sum_pass_end_q) pass_closed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_valid_q && sum_pass_end_q) begin
+      pass_slot_q <= sum_slot_q;
+      pass_number_q <= sum_pass_q;
+      pass_job_last_q <= sum_last_q;
+    end
+  end
+
+  // Held table sums. The searches still to write are taken from the plan of the
+  // pass, so every table search of the pass gets its write whether or not its
+  // records all arrived, and the set is free once the last of them has left.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_valid_q <= 1'b0;
+      table_left_q <= '0;
+      sums_due_q <= 1'b0;
+    end else if (abort_i) begin
+      table_valid_q <= 1'b0;
+      table_left_q <= '0;
+      sums_due_q <= 1'b0;
+    end else begin
+      if (pass_move) begin
+        table_valid_q <= 1'b1;
+        table_left_q <=
+            job_table_i[pass_slot_q].plan.mask[pass_number_q][NumJobSearches-1:NumSearches];
+      end else begin
+        if (pick_move) table_left_q[pick_next] <= 1'b0;
+        if (sum_take && sum_write_end_q) table_valid_q <= 1'b0;
+      end
+      if (queue_read_pending_q && queue_read_entry.info.pass_end) sums_due_q <= 1'b1;
+      else if (sum_take && sum_write_end_q) sums_due_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pass_move) begin
+      table_slot_q <= pass_slot_q;
+      table_job_last_q <= pass_job_last_q;
+      table_cost_q <= pass_cost_q;
+      table_bi_q <= pass_bi_q;
+      table_addr_q <= job_table_i[pass_slot_q].job.table_addr;
+      table_more_refs_q <= job_table_i[pass_slot_q].job.more_refs;
+    end
+  end
+
+  // Sum write pipeline. The entry number and the address each take a register
+  // stage of their own, away from the commit of the next burst.
+  always_comb begin
+    pick_next = '0;
+    for (int t = TableSearches - 1; t >= 0; t--) begin
+      if (table_left_q[t]) pick_next = table_search_t'(t);
+    end
+  end
+
+  assign sum_write_open = !sum_write_valid_q || sum_take;
+  assign entry_move = entry_valid_q && sum_write_open;
+  assign entry_open = !entry_valid_q || entry_move;
+  assign pick_move = table_valid_q && (table_left_q != '0) && pick_open;
+  assign pick_open = !pick_valid_q || entry_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      entry_valid_q <= 1'b0;
+      sum_write_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      pick_valid_q <= 1'b0;
+      entry_valid_q <= 1'b0;
+      sum_write_valid_q <= 1'b0;
+    end else begin
+      if (pick_open) pick_valid_q <= pick_move;
+      if (entry_open) entry_valid_q <= pick_valid_q;
+      if (sum_write_open) sum_write_valid_q <= entry_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_move) begin
+      pick_search_q <= pick_next;
+      pick_end_q <= (table_left_q & (table_left_q - 1'b1)) == '0;
+    end
+    if (pick_valid_q && entry_open) begin
+      entry_search_q <= pick_search_q;
+      entry_number_q <= table_entry(
+          table_more_refs_q, pick_search_q[1:0], ref_index_t'(pick_search_q[3:2] + 2'd1)
+      );
+      entry_end_q <= pick_end_q;
+    end
+    if (entry_move) begin
+      sum_write_addr_q <= addr_t'({table_addr_q, 6'd0}) + addr_t'({entry_number_q, 5'd16});
+      sum_write_data_q <= {
+        entry_search_q[0] ? table_bi_q[entry_search_q[3:1]] : sum_t'(0),
+        table_cost_q[entry_search_q]
+      };
+      sum_write_end_q <= entry_end_q;
     end
   end
 
@@ -455,7 +715,7 @@ module wme_wdma #(
       cost_sum_q <= '0;
       bi_sum_q <= '0;
     end else begin
-      if (sum_valid_q) begin
+      if (sum_valid_q && sum_index_q == '0) begin
         cost_sum_q[sum_slot_q][sum_search_q] <= saturating_add(
             cost_sum_q[sum_slot_q][sum_search_q], sum_cost_q
         );
@@ -468,7 +728,7 @@ module wme_wdma #(
       if (block_response && response_info.record.row_end) begin
         watermark_q[response_info.record.slot] <= response_info.record.rows_done;
       end
-      if (last_block_response) block_last_q[response_info.record.slot] <= 1'b1;
+      if (walk_end_response) block_last_q[response_info.record.slot] <= 1'b1;
       if (last_area_response) area_last_q[response_info.record.slot] <= 1'b1;
       if (job_start_valid_i) begin
         watermark_q[job_start_slot_i] <= '0;
@@ -512,7 +772,8 @@ module wme_wdma #(
   assign watermark_o = watermark_q;
   assign write_beat_o = write_beat_q;
   assign idle_o = (queue_count_q == '0) && !queue_read_pending_q && !aw_stage_valid_q &&
-      !w_stage_valid_q && (w_owed_q == '0) && (b_owed_q == '0);
+      !w_stage_valid_q && (w_owed_q == '0) && (b_owed_q == '0) && !pass_closed_q &&
+      !table_valid_q;
 
   // The read half and the response ID belong elsewhere
   logic unused_rsp;
@@ -563,7 +824,7 @@ module wme_wdma #(
   assert property (queue_count_q <= queue_count_t'(QueueDepth));
   ready_unless_full :
   assert property (!record_ready_o |->
-      abort_i || area_turn_q || queue_count_q == queue_count_t'(QueueDepth));
+      abort_i || area_turn_q || table_hold || queue_count_q == queue_count_t'(QueueDepth));
   area_ready_unless_full :
   assert property (!area_ready_o |->
       abort_i || !area_turn_q || queue_count_q == queue_count_t'(QueueDepth));
@@ -589,7 +850,21 @@ module wme_wdma #(
   dropped_not_done :
   assert property (b_handshake && response_info.dropped |=> !completion_done_valid_o);
   strobes_whole :
-  assert property (mem_req_o.w_valid |-> mem_req_o.w.strb == '1 || mem_req_o.w.strb == '0);
+  assert property (mem_req_o.w_valid && !w_sum_q |->
+      mem_req_o.w.strb == '1 || mem_req_o.w.strb == '0);
+  sum_strobes :
+  assert property (mem_req_o.w_valid && w_sum_q |->
+      mem_req_o.w.strb == SumStrobe || mem_req_o.w.strb == '0);
+  sum_write_after_pass :
+  assert property (sum_take |-> sums_due_q && table_valid_q);
+  no_record_while_closed :
+  assert property (table_hold |-> !record_push);
+  pass_has_sums :
+  assert property (pass_move |=> table_left_q != '0);
+  one_closed_pass :
+  assert property (sum_valid_q && sum_pass_end_q |-> !pass_closed_q);
+  no_record_past_due_sums :
+  assert property (sums_due_q |-> !queue_read);
   watermark_by_block_only :
   assert property (!job_start_valid_i && !(block_response && response_info.record.row_end) |=>
       $stable(watermark_o));
