@@ -5,11 +5,13 @@ module tb_wme_wdma;
 
   localparam wme_cfg_t Cfg = WmeDefaultCfg;
   localparam int unsigned QueueDepth = Cfg.WriteQueueDepth;
-  localparam int unsigned MaxCycles = 300000;
+  localparam int unsigned MaxCycles = 1000000;
   localparam longint unsigned SumMax = 64'hFFFF_FFFF;
   localparam addr_t RecordBase = 40'h01_0000_0000;
   localparam addr_t AreaBase = 40'h02_0000_0000;
   localparam addr_t CompletionBase = 40'h80_0000_0000;
+  localparam addr_t TableBase = 40'h04_0000_0000;
+  localparam logic [StrobeWidth-1:0] SumStrobe = 16'h0FF0;
 
   typedef enum logic [1:0] {
     SlotFree,
@@ -25,16 +27,46 @@ module tb_wme_wdma;
     LastBlockFirst
   } last_order_e;
 
+  // A block record with pass_end set is the last of a pass with table sums
   typedef struct {
     bit completion;
     bit area;
+    bit sum;
     addr_t addr;
     logic [RecordBits-1:0] data;
     slot_t slot;
     bit row_end;
     block_coord_t rows_done;
+    int unsigned pass;
+    bit pass_end;
     bit last;
   } burst_t;
+
+  // Sum write that a table search owes at the end of its pass. Passes with table
+  // sums are numbered over all jobs in the order they end.
+  typedef struct {
+    slot_t slot;
+    int unsigned pass_number;
+    int unsigned job_pass;
+    addr_t addr;
+    longint unsigned cost;
+    longint unsigned bi;
+  } sum_write_t;
+
+  // Address handshakes, for the order checks of the directed cases
+  typedef enum logic [1:0] {
+    AwRecord,
+    AwArea,
+    AwCompletion,
+    AwSum
+  } aw_kind_e;
+
+  typedef struct {
+    aw_kind_e kind;
+    int unsigned job_pass;
+    bit pass_end;
+    addr_t addr;
+  } aw_event_t;
 
   // A completion entry whose address is accepted during an abort is dropped: its
   // beats carry no strobe and it gets no done pulse
@@ -91,6 +123,7 @@ module tb_wme_wdma;
   axi_rsp_t mem_rsp;
   logic abort;
   logic idle;
+  job_entry_t [JobSlots-1:0] job_table;
 
   // ctl withdraws a waiting entry in the first cycle of an abort
   assign completion_offer = completion_valid && !abort;
@@ -102,6 +135,7 @@ module tb_wme_wdma;
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
+      .job_table_i(job_table),
       .record_valid_i(record_valid),
       .record_ready_o(record_ready),
       .record_i(record),
@@ -168,6 +202,12 @@ module tb_wme_wdma;
   int unsigned area_rate;
   int unsigned aggregate_rate;
   int unsigned area_error_rate;
+  int unsigned table_rate;
+  int unsigned sum_error_rate;
+  bit forced_plan;
+  pass_plan_t forced_pass_plan;
+  logic [NumSearches-1:0][1:0] forced_more_refs;
+  int unsigned forced_pass_records;
 
   // Job model
   slot_state_e slot_state[JobSlots];
@@ -178,6 +218,34 @@ module tb_wme_wdma;
   bit write_error[JobSlots];
   block_coord_t watermark_model[JobSlots];
   int unsigned jobs_done;
+  job_done_t last_job_done;
+
+  // Passes and table sums. Jobs with table searches send their records one job
+  // after the other, as the search pipeline does; other jobs interleave freely.
+  bit table_job[JobSlots];
+  pass_plan_t plan[JobSlots];
+  logic [NumSearches-1:0][1:0] more_refs[JobSlots];
+  line_addr_t table_line[JobSlots];
+  line_addr_t last_table_line;
+  int unsigned pass_records[JobSlots][MaxPasses];
+  int unsigned pass_now[JobSlots];
+  int unsigned pass_left[JobSlots];
+  int unsigned table_seq[JobSlots];
+  longint unsigned table_cost[JobSlots][NumJobSearches];
+  longint unsigned table_bi[JobSlots][NumJobSearches];
+  int unsigned sums_left[JobSlots];
+  int unsigned job_count;
+  sum_write_t pending_sums[$];
+  int unsigned table_passes_ended;
+  int unsigned table_passes_released;
+  longint unsigned table_end_cycle;
+  int unsigned table_hold_cycles;
+  int unsigned sum_aw_count;
+  int unsigned sum_beats;
+  int unsigned sum_error_responses;
+  int unsigned table_jobs_done;
+  int unsigned responses_full_cycles;
+  aw_event_t aw_log[$];
 
   // Area records of aggregating jobs
   bit aggregate[JobSlots];
@@ -239,18 +307,183 @@ module tb_wme_wdma;
   bit expect_write_beat;
   logic abort_q;
 
+  // Table entry of search (s, index): entries go by index and then by s over the
+  // searches that the job has
+  function automatic int unsigned entry_of(logic [NumSearches-1:0][1:0] refs, int unsigned s,
+                                           int unsigned index);
+    int unsigned entry;
+    entry = 0;
+    for (int unsigned i = 1; i < NumRefIndexes; i++) begin
+      for (int unsigned t = 0; t < NumSearches; t++) begin
+        if (refs[t] >= i) begin
+          if (i == index && t == s) return entry;
+          entry++;
+        end
+      end
+    end
+    return TableEntries;
+  endfunction
+
+  function automatic logic [DataWidth-1:0] strobe_bits(logic [StrobeWidth-1:0] strobe);
+    logic [DataWidth-1:0] bits;
+    for (int byte_index = 0; byte_index < StrobeWidth; byte_index++)
+      bits[byte_index*8+:8] = {8{strobe[byte_index]}};
+    return bits;
+  endfunction
+
+  function automatic logic [StrobeWidth-1:0] full_strobe(burst_t burst);
+    return burst.sum ? SumStrobe : '1;
+  endfunction
+
+  function automatic bit has_table_sums(pass_plan_t pass_plan, int unsigned pass);
+    return pass_plan.mask[pass][NumJobSearches-1:NumSearches] != '0;
+  endfunction
+
+  // Passes whose sums are not all addressed, a closed one included
+  function automatic int unsigned passes_owing();
+    if (pending_sums.size() == 0) return 0;
+    return pending_sums[$].pass_number - pending_sums[0].pass_number + 1;
+  endfunction
+
+  // A job with table searches sends records only when no earlier one still has some
+  function automatic bit table_turn(int unsigned slot);
+    if (!table_job[slot]) return 1'b1;
+    for (int unsigned other = 0; other < JobSlots; other++) begin
+      if (other != slot && slot_state[other] == SlotWriting && table_job[other] &&
+          records_left[other] > 0 && table_seq[other] < table_seq[slot])
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Pass plan of a new job. Index groups go into passes of at most eight searches,
+  // a later group possibly into an earlier pass, and a pair may be planned picture
+  // by picture. Jobs without table searches have one pass, or two for a pair.
+  function automatic void plan_job(int unsigned slot, int unsigned records);
+    job_entry_t entry;
+    int unsigned passes;
+    int unsigned pass_size[MaxPasses];
+    plan[slot] = '0;
+    more_refs[slot] = '0;
+    passes = 1;
+    if (forced_plan) begin
+      plan[slot] = forced_pass_plan;
+      more_refs[slot] = forced_more_refs;
+      passes = int'(forced_pass_plan.last_pass) + 1;
+    end else if (table_job[slot]) begin
+      logic [NumSearches-1:0] present;
+      bit split;
+      int unsigned first_pass;
+      present = ($urandom_range(0, 1) == 1) ? '1 : NumSearches'($urandom_range(1, 15));
+      for (int unsigned t = 0; t < NumSearches; t++)
+        more_refs[slot][t] = present[t] ? 2'($urandom_range(0, 3)) : 2'd0;
+      if (more_refs[slot] == '0) begin
+        for (int unsigned t = 0; t < NumSearches; t++) begin
+          if (present[t] && more_refs[slot] == '0) more_refs[slot][t] = 2'($urandom_range(1, 3));
+        end
+      end
+      split = $urandom_range(0, 3) == 0;
+      passes = 0;
+      for (int unsigned part = 0; part < (split ? 2 : 1); part++) begin
+        first_pass = passes;
+        for (int unsigned group = 0; group < NumRefIndexes; group++) begin
+          logic [NumSearches-1:0] members;
+          int unsigned size;
+          int unsigned choices[$];
+          int unsigned pass;
+          members = '0;
+          size = 0;
+          for (int unsigned t = 0; t < NumSearches; t++) begin
+            if (present[t] && (group == 0 || more_refs[slot][t] >= group) &&
+                (!split || t / 2 == part)) begin
+              members[t] = 1'b1;
+              size++;
+            end
+          end
+          if (size == 0) continue;
+          choices = {};
+          for (int unsigned candidate = first_pass; candidate < passes; candidate++)
+            if (pass_size[candidate] + size <= PassSearches) choices.push_back(candidate);
+          if (choices.size() == 0 || $urandom_range(0, 2) == 0) begin
+            pass = passes;
+            pass_size[pass] = 0;
+            passes++;
+          end else begin
+            pass = choices[$urandom_range(0, choices.size() - 1)];
+          end
+          pass_size[pass] += size;
+          for (int unsigned t = 0; t < NumSearches; t++)
+            if (members[t]) plan[slot].mask[pass][NumSearches*group+t] = 1'b1;
+        end
+      end
+      plan[slot].last_pass = pass_id_t'(passes - 1);
+    end else if ($urandom_range(0, 3) == 0 && !saturating && records > 1) begin
+      plan[slot].mask[0] = 16'h0003;
+      plan[slot].mask[1] = 16'h000C;
+      plan[slot].last_pass = 3'd1;
+      passes = 2;
+    end else begin
+      plan[slot].mask[0] = 16'h000F;
+    end
+
+    // Records of each pass
+    records_left[slot] = 0;
+    for (int unsigned pass = 0; pass < MaxPasses; pass++) begin
+      pass_records[slot][pass] = 0;
+      if (pass < passes) begin
+        if (forced_plan) pass_records[slot][pass] = forced_pass_records;
+        else if (passes == 1) pass_records[slot][pass] = records;
+        else if (table_job[slot]) pass_records[slot][pass] = $urandom_range(1, 16);
+        else pass_records[slot][pass] = (pass == 0) ? records / 2 : records - records / 2;
+      end
+      records_left[slot] += pass_records[slot][pass];
+    end
+    pass_now[slot] = 0;
+    pass_left[slot] = pass_records[slot][0];
+    sums_left[slot] = 0;
+    for (int k = 0; k < NumJobSearches; k++) begin
+      table_cost[slot][k] = 0;
+      table_bi[slot][k] = 0;
+    end
+    table_line[slot] = line_addr_t'(TableBase >> 6) + line_addr_t'(job_count) * 8;
+    last_table_line = table_line[slot];
+    table_seq[slot] = job_count;
+    job_count++;
+
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.plan = plan[slot];
+    entry.job.table_addr = table_line[slot];
+    entry.job.more_refs = more_refs[slot];
+    job_table[slot] <= entry;
+  endfunction
+
   function automatic record_t make_record(slot_t slot);
     record_t next;
+    int unsigned searches[$];
+    int unsigned k;
+    bit last_pass;
+    searches = {};
+    for (int unsigned bit_index = 0; bit_index < NumJobSearches; bit_index++)
+      if (plan[slot].mask[pass_now[slot]][bit_index]) searches.push_back(bit_index);
+    k = saturating ? searches[record_index % searches.size()] :
+        searches[$urandom_range(0, searches.size() - 1)];
+    last_pass = pass_now[slot] == int'(plan[slot].last_pass);
     next.slot = slot;
-    next.search = saturating ? {record_index[0], 1'b0} : search_id_t'($urandom());
+    next.search = search_id_t'(k % NumSearches);
+    next.index = ref_index_t'(k / NumSearches);
+    next.pass = pass_id_t'(pass_now[slot]);
+    next.pass_last = (pass_left[slot] == 1);
     next.addr = RecordBase + addr_t'(record_index) * 64;
     next.data = random_bits();
     next.cost16 = saturating ? cost_t'('1) : cost_t'($urandom());
+    // Only list 1 has a bi cost in the table searches
     next.bi_valid = saturating || ($urandom_range(0, 1) == 1);
+    if (k >= NumSearches && k % 2 == 0) next.bi_valid = 1'b0;
     next.bi_cost = saturating ? cost_t'('1) : cost_t'($urandom());
     if (!next.bi_valid) next.bi_cost = '0;
     next.last = (records_left[slot] == 1);
-    next.row_end = next.last || ($urandom_range(0, 7) == 0);
+    next.row_end = next.last || (last_pass && $urandom_range(0, 7) == 0);
     next.rows_done = rows[slot] + (next.row_end ? 1'b1 : 1'b0);
     return next;
   endfunction
@@ -284,6 +517,7 @@ module tb_wme_wdma;
       mem_rsp <= '0;
       abort_q <= 1'b0;
       job_start_aggregate <= 1'b0;
+      job_table <= '0;
       area_turn = 1'b0;
       block_pushes_past_area = 0;
       area_pushes_past_block = 0;
@@ -301,6 +535,7 @@ module tb_wme_wdma;
       check(job_done_valid == expect_job_done, "job done pulse");
       if (job_done_valid && expect_job_done) begin
         check(job_done == job_done_model, $sformatf("job done of slot %0d", job_done_model.slot));
+        last_job_done = job_done;
         slot_state[job_done.slot] = SlotFree;
         jobs_done++;
       end
@@ -318,7 +553,10 @@ module tb_wme_wdma;
       expect_write_beat = 1'b0;
       if (idle) begin
         check(aw_count == w_last_count && w_last_count == b_count, "idle with writes open");
-        if (!abort_q) check(records_accepted == records_addressed, "idle with queued records");
+        if (!abort_q) begin
+          check(records_accepted == records_addressed, "idle with queued records");
+          check(pending_sums.size() == 0, "idle with sum writes owed");
+        end
       end
 
       // The two record sources take turns into the queue, and neither is passed
@@ -338,14 +576,51 @@ module tb_wme_wdma;
       if (record_valid && record_ready) begin
         slot_t slot;
         bit picture;
+        int unsigned k;
+        bit pass_end;
         slot = record.slot;
         picture = record.search[1];
-        cost_sum[slot][record.search] = saturate(cost_sum[slot][record.search] + record.cost16);
-        if (record.bi_valid)
-          bi_sum[slot][picture] = saturate(bi_sum[slot][picture] + record.bi_cost);
-        record_order.push_back('{completion: 1'b0, area: 1'b0, addr: record.addr,
+        k = NumSearches * record.index + record.search;
+        if (record.index == '0) begin
+          cost_sum[slot][record.search] = saturate(cost_sum[slot][record.search] + record.cost16);
+          if (record.bi_valid)
+            bi_sum[slot][picture] = saturate(bi_sum[slot][picture] + record.bi_cost);
+        end else begin
+          table_cost[slot][k] = saturate(table_cost[slot][k] + record.cost16);
+          if (record.bi_valid && record.search[0])
+            table_bi[slot][k] = saturate(table_bi[slot][k] + record.bi_cost);
+        end
+        check(record.pass == pass_id_t'(pass_now[slot]), "record of the walked pass");
+        pass_end = 1'b0;
+        if (record.pass_last) begin
+          if (has_table_sums(plan[slot], record.pass)) begin
+            pass_end = 1'b1;
+            for (int unsigned search = NumSearches; search < NumJobSearches; search++) begin
+              if (plan[slot].mask[record.pass][search]) begin
+                pending_sums.push_back('{
+                    slot: slot,
+                    pass_number: table_passes_ended,
+                    job_pass: record.pass,
+                    addr: addr_t'(table_line[slot]) * 64 + addr_t'(32 * entry_of(
+                        more_refs[slot], search % NumSearches, search / NumSearches)) + 16,
+                    cost: table_cost[slot][search],
+                    bi: table_bi[slot][search]
+                });
+                sums_left[slot]++;
+              end
+            end
+            table_passes_ended++;
+            table_end_cycle = cycle;
+          end
+          pass_now[slot]++;
+          if (pass_now[slot] < MaxPasses) pass_left[slot] = pass_records[slot][pass_now[slot]];
+        end else begin
+          pass_left[slot]--;
+        end
+        record_order.push_back('{completion: 1'b0, area: 1'b0, sum: 1'b0, addr: record.addr,
                                data: record.data, slot: slot, row_end: record.row_end,
-                               rows_done: record.rows_done, last: record.last});
+                               rows_done: record.rows_done, pass: record.pass,
+                               pass_end: pass_end, last: record.last});
         records_left[slot]--;
         if (record.row_end) rows[slot] = record.rows_done;
         if (record.last) begin
@@ -356,8 +631,9 @@ module tb_wme_wdma;
         records_accepted++;
       end
       if (area_valid && area_ready) begin
-        record_order.push_back('{completion: 1'b0, area: 1'b1, addr: area.addr, data: area.data,
-                               slot: area.slot, row_end: 1'b0, rows_done: '0, last: area.last});
+        record_order.push_back('{completion: 1'b0, area: 1'b1, sum: 1'b0, addr: area.addr,
+                               data: area.data, slot: area.slot, row_end: 1'b0, rows_done: '0,
+                               pass: 0, pass_end: 1'b0, last: area.last});
         areas_left[area.slot]--;
         if (area.last) begin
           area_last_sent[area.slot] = 1'b1;
@@ -367,10 +643,16 @@ module tb_wme_wdma;
         areas_accepted++;
         records_accepted++;
       end
+      // Block records also wait for two cycles after the end of a pass with table
+      // sums, and while the sums of two passes are owed
       if (!record_ready && !abort && !area_turn) begin
-        check(records_accepted - records_addressed >= QueueDepth,
-              "record backpressure before the queue is full");
-        full_cycles++;
+        if (records_accepted - records_addressed >= QueueDepth) begin
+          full_cycles++;
+        end else begin
+          check(cycle <= table_end_cycle + 3 || passes_owing() >= 2,
+                "record backpressure before the queue is full");
+          table_hold_cycles++;
+        end
       end
       if (!area_ready && !abort && area_turn) begin
         check(records_accepted - records_addressed >= QueueDepth,
@@ -392,7 +674,7 @@ module tb_wme_wdma;
         busy_slots = {};
         for (int unsigned slot = 0; slot < JobSlots; slot++) begin
           if (slot_state[slot] == SlotFree) free_slots.push_back(slot);
-          if (slot_state[slot] == SlotWriting && records_left[slot] > 0 &&
+          if (slot_state[slot] == SlotWriting && records_left[slot] > 0 && table_turn(slot) &&
               !(records_left[slot] == 1 && aggregate[slot] &&
                 last_order[slot] == LastAreaFirst && !area_last_written[slot]))
             busy_slots.push_back(slot);
@@ -405,7 +687,8 @@ module tb_wme_wdma;
           int unsigned slot;
           slot = free_slots[$urandom_range(0, free_slots.size()-1)];
           slot_state[slot] = SlotWriting;
-          records_left[slot] = saturating ? 8400 : $urandom_range(1, 60);
+          table_job[slot] = forced_plan || $urandom_range(0, 99) < table_rate;
+          plan_job(slot, $urandom_range(1, 60));
           rows[slot] = '0;
           for (int search = 0; search < NumSearches; search++) cost_sum[slot][search] = 0;
           bi_sum[slot][0]   = 0;
@@ -453,9 +736,10 @@ module tb_wme_wdma;
 
       // Completion entries
       if (completion_offer && completion_ready) begin
-        completion_order.push_back('{completion: 1'b1, area: 1'b0, addr: completion.addr,
-                                   data: RecordBits'(completion.data), slot: '0, row_end: 0,
-                                   rows_done: '0, last: 0});
+        completion_order.push_back('{completion: 1'b1, area: 1'b0, sum: 1'b0,
+                                   addr: completion.addr, data: RecordBits'(completion.data),
+                                   slot: '0, row_end: 0, rows_done: '0, pass: 0, pass_end: 0,
+                                   last: 0});
         completion_index++;
       end
       if (abort) begin
@@ -485,13 +769,48 @@ module tb_wme_wdma;
             burst = record_order.pop_front();
             known = 1'b1;
             records_addressed++;
+            if (burst.pass_end) table_passes_released++;
+            aw_log.push_back('{kind: burst.area ? AwArea : AwRecord, job_pass: burst.pass,
+                               pass_end: burst.pass_end, addr: burst.addr});
           end
+        end else if (mem_req.aw.len == 8'd0) begin
+          // A sum write belongs to the oldest pass that owes one, and only after the
+          // address of that pass's last block record
+          int found;
+          found = -1;
+          check(pending_sums.size() > 0, "sum write without a finished pass");
+          if (pending_sums.size() > 0) begin
+            check(pending_sums[0].pass_number < table_passes_released,
+                  "sum write ahead of the last block record of its pass");
+            foreach (pending_sums[index]) begin
+              if (found < 0 && pending_sums[index].pass_number == pending_sums[0].pass_number &&
+                  pending_sums[index].addr == mem_req.aw.addr)
+                found = index;
+            end
+            check(found >= 0, $sformatf("sum write to %h not owed by the oldest pass",
+                                        mem_req.aw.addr));
+          end
+          if (found >= 0) begin
+            sum_write_t owed;
+            owed = pending_sums[found];
+            pending_sums.delete(found);
+            burst = '{completion: 1'b0, area: 1'b0, sum: 1'b1, addr: owed.addr,
+                      data: RecordBits'({32'(owed.bi), 32'(owed.cost), 32'd0}), slot: owed.slot,
+                      row_end: 1'b0, rows_done: '0, pass: owed.job_pass, pass_end: 1'b0,
+                      last: 1'b0};
+            known = 1'b1;
+            aw_log.push_back('{kind: AwSum, job_pass: owed.job_pass, pass_end: 1'b0,
+                               addr: owed.addr});
+          end
+          sum_aw_count++;
         end else begin
           check(mem_req.aw.len == 8'd1, "AW length");
           check(completion_order.size() > 0, "completion write without an entry");
           if (completion_order.size() > 0) begin
             burst = completion_order.pop_front();
             known = 1'b1;
+            aw_log.push_back('{kind: AwCompletion, job_pass: 0, pass_end: 1'b0,
+                               addr: burst.addr});
           end
         end
         if (known) begin
@@ -508,7 +827,8 @@ module tb_wme_wdma;
       if (mem_req.w_valid) check(data_queue.size() > 0, "write data before its address");
       if (mem_req.w_valid && !w_open_q && data_queue.size() > 0) begin
         if (!data_queue[0].burst.completion)
-          check(mem_req.w.strb == (abort_q ? '0 : '1), "record strobe against abort");
+          check(mem_req.w.strb == (abort_q ? '0 : full_strobe(data_queue[0].burst)),
+                "record strobe against abort");
       end
       // A beat on the bus stays unchanged until it is accepted, during an abort too
       if (w_open_q) begin
@@ -520,14 +840,18 @@ module tb_wme_wdma;
         data_burst_t current;
         int unsigned last_beat;
         current   = data_queue[0];
-        last_beat = current.burst.completion ? 1 : 3;
+        last_beat = current.burst.completion ? 1 : current.burst.sum ? 0 : 3;
         check(mem_req.w.last == (current.beats == last_beat), "WLAST position");
         if (current.burst.completion)
           check(mem_req.w.strb == (current.dropped ? '0 : '1), "completion strobe");
-        else check(mem_req.w.strb == '1 || mem_req.w.strb == '0, "record strobe");
+        else
+          check(mem_req.w.strb == full_strobe(current.burst) || mem_req.w.strb == '0,
+                "record strobe");
         if (mem_req.w.strb != '0) begin
-          check(mem_req.w.data == current.burst.data[current.beats*DataWidth+:DataWidth],
-                "write data");
+          check((mem_req.w.data & strobe_bits(mem_req.w.strb)) ==
+                (current.burst.data[current.beats*DataWidth+:DataWidth] &
+                 strobe_bits(mem_req.w.strb)), "write data");
+          if (current.burst.sum) sum_beats++;
           begin
             logic [DataWidth-1:0] word;
             addr_t location;
@@ -554,7 +878,8 @@ module tb_wme_wdma;
           if ($urandom_range(0, 99) < long_b_rate) response.due = cycle + $urandom_range(100, 300);
           else response.due = cycle + $urandom_range(0, b_delay_max);
           response.resp = RespOkay;
-          if ($urandom_range(0, 99) < (current.burst.area ? area_error_rate : error_rate))
+          if ($urandom_range(0, 99) < (current.burst.area ? area_error_rate :
+                                       current.burst.sum ? sum_error_rate : error_rate))
             response.resp = $urandom_range(0, 1) ? RespSlvErr : RespDecErr;
           response_queue.push_back(response);
           w_last_count++;
@@ -572,12 +897,13 @@ module tb_wme_wdma;
         response = response_queue.pop_front();
         error = response.resp[1];
         b_count++;
-        beats = response.burst.burst.completion ? 2 : 4;
+        beats = response.burst.burst.completion ? 2 : response.burst.burst.sum ? 1 : 4;
         for (int beat_index = 0; beat_index < beats; beat_index++) begin
           addr_t word;
           logic [DataWidth-1:0] sent;
           word = word_addr(response.burst.burst.addr, beat_index);
-          sent = response.burst.burst.data[beat_index*DataWidth+:DataWidth];
+          sent = response.burst.burst.data[beat_index*DataWidth+:DataWidth] &
+              strobe_bits(full_strobe(response.burst.burst));
           if (response.burst.strobed[beat_index]) begin
             check(memory.exists(word) && memory[word] == sent, "memory contents");
           end else begin
@@ -595,7 +921,13 @@ module tb_wme_wdma;
           slot = response.burst.burst.slot;
           finished = 1'b0;
           if (error) write_error[slot] = 1'b1;
-          if (response.burst.burst.area) begin
+          if (response.burst.burst.sum) begin
+            // Sum writes move no watermark; the job waits for the last of them
+            if (error) sum_error_responses++;
+            sums_left[slot]--;
+            finished = block_last_written[slot] && sums_left[slot] == 0 &&
+                (!aggregate[slot] || area_last_written[slot]);
+          end else if (response.burst.burst.area) begin
             // Area records move no watermark and add nothing to the sums
             if (error) begin
               area_error[slot] = 1'b1;
@@ -605,7 +937,7 @@ module tb_wme_wdma;
               area_last_written[slot] = 1'b1;
               if (block_last_written[slot]) block_last_first++;
               else area_last_first++;
-              finished = block_last_written[slot];
+              finished = block_last_written[slot] && sums_left[slot] == 0;
             end
           end else begin
             if (error) block_error[slot] = 1'b1;
@@ -613,12 +945,13 @@ module tb_wme_wdma;
               watermark_model[slot] = response.burst.burst.rows_done;
             if (response.burst.burst.last) begin
               block_last_written[slot] = 1'b1;
-              finished = !aggregate[slot] || area_last_written[slot];
+              finished = (!aggregate[slot] || area_last_written[slot]) && sums_left[slot] == 0;
             end
           end
           if (finished) begin
             if (aggregate[slot]) aggregate_jobs_done++;
             else plain_jobs_done++;
+            if (table_job[slot]) table_jobs_done++;
             if (area_error[slot] && !block_error[slot]) area_error_jobs++;
             expect_job_done = 1'b1;
             job_done_model.slot = slot;
@@ -651,6 +984,7 @@ module tb_wme_wdma;
 
       // Counts and idle
       check(b_count <= w_last_count && w_last_count <= aw_count, "response counts");
+      if (aw_count - b_count >= 16) responses_full_cycles++;
 
       // The read half stays quiet
       check(!mem_req.ar_valid && !mem_req.r_ready, "read channels driven");
@@ -669,6 +1003,29 @@ module tb_wme_wdma;
         quiet++;
       else quiet = 0;
     end
+  endtask
+
+  // One job of the given plan, alone, from start to done
+  task automatic run_planned_job(pass_plan_t pass_plan, logic [NumSearches-1:0][1:0] refs,
+                                 int unsigned records_per_pass);
+    int unsigned jobs_before;
+    jobs_before = jobs_done;
+    forced_plan = 1'b1;
+    forced_pass_plan = pass_plan;
+    forced_more_refs = refs;
+    forced_pass_records = records_per_pass;
+    max_jobs = 1;
+    jobs_on = 1'b1;
+    records_on = 1'b1;
+    while (slot_state[0] == SlotFree && slot_state[1] == SlotFree && slot_state[2] == SlotFree &&
+           slot_state[3] == SlotFree)
+    @(posedge clk);
+    jobs_on = 1'b0;
+    forced_plan = 1'b0;
+    finish_jobs();
+    wait_drained();
+    max_jobs = JobSlots;
+    check(jobs_done == jobs_before + 1, "planned job done");
   endtask
 
   task automatic finish_jobs();
@@ -705,6 +1062,20 @@ module tb_wme_wdma;
     wait_drained();
   endtask
 
+  // After an abort the owed sum writes that never got an address must have left
+  // their table bytes alone
+  task automatic forget_aborted();
+    foreach (pending_sums[index]) begin
+      check(!memory.exists(word_addr(pending_sums[index].addr, 0)),
+            $sformatf("dropped sum write to %h reached memory", pending_sums[index].addr));
+    end
+    pending_sums.delete();
+    table_passes_released = table_passes_ended;
+    record_order.delete();
+    records_addressed = records_accepted;
+    for (int slot = 0; slot < JobSlots; slot++) slot_state[slot] = SlotFree;
+  endtask
+
   function automatic int unsigned queued_areas();
     int unsigned count;
     count = 0;
@@ -738,6 +1109,23 @@ module tb_wme_wdma;
     area_rate = 50;
     aggregate_rate = 50;
     area_error_rate = 15;
+    table_rate = 40;
+    sum_error_rate = 4;
+    forced_plan = 1'b0;
+    forced_pass_plan = '0;
+    forced_more_refs = '0;
+    forced_pass_records = 1;
+    job_count = 0;
+    last_table_line = '0;
+    table_passes_ended = 0;
+    table_passes_released = 0;
+    table_end_cycle = 0;
+    table_hold_cycles = 0;
+    sum_aw_count = 0;
+    sum_beats = 0;
+    sum_error_responses = 0;
+    table_jobs_done = 0;
+    responses_full_cycles = 0;
     area = '0;
     area_index = 0;
     areas_accepted = 0;
@@ -789,8 +1177,23 @@ module tb_wme_wdma;
           "write errors on area records alone");
     check(area_full_cycles > 0, "area records held back by a full queue");
 
-    // One long aggregating job whose sums saturate, with area records at full rate
+    $display("%0d jobs with table searches, %0d sum writes, %0d cycles of records held",
+             table_jobs_done, sum_aw_count, table_hold_cycles);
+    check(table_jobs_done > 10 && sum_aw_count > 40, "jobs with table searches seen");
+    check(sum_error_responses > 0, "errors on sum writes");
+
+    // One long aggregating job whose sums saturate, with area records at full rate.
+    // Its second pass holds the table searches (1, 1) and (3, 1), entries 0 and 1.
     saturating = 1'b1;
+    forced_plan = 1'b1;
+    forced_pass_plan = '0;
+    forced_pass_plan.last_pass = 3'd1;
+    forced_pass_plan.mask[0] = 16'h0005;
+    forced_pass_plan.mask[1] = 16'h00A0;
+    forced_more_refs = '0;
+    forced_more_refs[1] = 2'd1;
+    forced_more_refs[3] = 2'd1;
+    forced_pass_records = 8400;
     aggregate_rate = 100;
     area_rate = 100;
     error_rate = 0;
@@ -806,6 +1209,7 @@ module tb_wme_wdma;
     while (slot_state[0] == SlotFree && slot_state[1] == SlotFree && slot_state[2] == SlotFree &&
            slot_state[3] == SlotFree)
     @(posedge clk);
+    forced_plan = 1'b0;
     repeat (200) @(posedge clk);
     busy_cycles = 0;
     beat_cycles = 0;
@@ -825,8 +1229,135 @@ module tb_wme_wdma;
           "cost sums saturated");
     check(job_done_model.bi_cost_sum[0] == '1 && job_done_model.bi_cost_sum[1] == '1,
           "bi-prediction sums saturated");
+    for (int entry = 0; entry < 2; entry++) begin
+      addr_t word;
+      word = word_addr(addr_t'(last_table_line) * 64 + addr_t'(32 * entry + 16), 0);
+      check(memory.exists(word) && memory[word][95:32] == '1,
+            $sformatf("table sums of entry %0d saturated", entry));
+    end
 
-    // Abort with write data stalled
+    // Directed jobs with table searches, one at a time
+    error_rate = 0;
+    area_error_rate = 0;
+    sum_error_rate = 0;
+    aggregate_rate = 0;
+    record_rate = 90;
+    aw_ready_rate = 90;
+    w_ready_rate = 90;
+    b_delay_max = 20;
+
+    // One pass with more_refs 3, 1, 0, 0: (0, 1), (1, 1), (0, 2) and (0, 3) take
+    // entries 0 to 3, at bytes 16, 48, 80 and 112 of the table
+    begin
+      pass_plan_t one_pass;
+      logic [NumSearches-1:0][1:0] refs;
+      addr_t expected[$];
+      int unsigned last_record;
+      int unsigned sums_seen;
+      one_pass = '0;
+      one_pass.mask[0] = 16'h1133;
+      refs = '0;
+      refs[0] = 2'd3;
+      refs[1] = 2'd1;
+      aw_log.delete();
+      run_planned_job(one_pass, refs, 24);
+      for (int entry = 0; entry < 4; entry++)
+        expected.push_back(addr_t'(last_table_line) * 64 + addr_t'(32 * entry + 16));
+      last_record = aw_log.size();
+      sums_seen = 0;
+      foreach (aw_log[index]) begin
+        if (aw_log[index].kind == AwRecord && aw_log[index].pass_end) last_record = index;
+        if (aw_log[index].kind == AwSum) begin
+          int found[$];
+          sums_seen++;
+          check(index > last_record, "one pass: sum write after the last block record");
+          found = expected.find_first_index(x) with (x == aw_log[index].addr);
+          check(found.size() == 1, $sformatf("one pass: sum write address %h",
+                                             aw_log[index].addr));
+          if (found.size() == 1) expected.delete(found[0]);
+        end
+      end
+      check(sums_seen == 4 && expected.size() == 0, "one pass: four sum writes");
+    end
+
+    // Two passes with more_refs 3, 3, 0, 0: pass 0 holds index groups 0 and 1, pass 1
+    // groups 2 and 3. The sums of pass 0 go after its last block record and before
+    // the last block record of pass 1 and the sums of pass 1.
+    begin
+      pass_plan_t two_passes;
+      logic [NumSearches-1:0][1:0] refs;
+      int unsigned pass_end_at[2];
+      int unsigned first_sum_at[2];
+      int unsigned last_sum_at[2];
+      int unsigned sums_seen[2];
+      two_passes = '0;
+      two_passes.last_pass = 3'd1;
+      two_passes.mask[0] = 16'h0033;
+      two_passes.mask[1] = 16'h3300;
+      refs = '0;
+      refs[0] = 2'd3;
+      refs[1] = 2'd3;
+      aw_log.delete();
+      run_planned_job(two_passes, refs, 20);
+      for (int pass = 0; pass < 2; pass++) begin
+        pass_end_at[pass] = aw_log.size();
+        first_sum_at[pass] = aw_log.size();
+        last_sum_at[pass] = 0;
+        sums_seen[pass] = 0;
+      end
+      foreach (aw_log[index]) begin
+        int pass;
+        pass = aw_log[index].job_pass;
+        if (aw_log[index].kind == AwRecord && aw_log[index].pass_end) pass_end_at[pass] = index;
+        if (aw_log[index].kind == AwSum) begin
+          int unsigned entry;
+          sums_seen[pass]++;
+          if (index < first_sum_at[pass]) first_sum_at[pass] = index;
+          last_sum_at[pass] = index;
+          entry = (aw_log[index].addr - addr_t'(last_table_line) * 64 - 16) / 32;
+          check(pass == 0 ? entry < 2 : entry >= 2 && entry < 6,
+                $sformatf("two passes: entry %0d in pass %0d", entry, pass));
+        end
+      end
+      check(sums_seen[0] == 2 && sums_seen[1] == 4, "two passes: two and four sum writes");
+      check(first_sum_at[0] > pass_end_at[0] && last_sum_at[0] < pass_end_at[1],
+            "two passes: sums of pass 0 between the last records of the passes");
+      check(last_sum_at[0] < first_sum_at[1] && first_sum_at[1] > pass_end_at[1],
+            "two passes: sums of pass 1 after those of pass 0 and its own records");
+    end
+
+    // A SLVERR or DECERR on sum writes alone gives the job its write error
+    begin
+      pass_plan_t one_pass;
+      logic [NumSearches-1:0][1:0] refs;
+      int unsigned errors_before;
+      one_pass = '0;
+      one_pass.mask[0] = 16'h00FF;
+      refs = 8'h55;
+      errors_before = sum_error_responses;
+      sum_error_rate = 100;
+      run_planned_job(one_pass, refs, 16);
+      check(sum_error_responses == errors_before + 4, "error responses on the four sum writes");
+      check(last_job_done.write_error, "write error from sum writes");
+      sum_error_rate = 0;
+      run_planned_job(one_pass, refs, 16);
+      check(!last_job_done.write_error, "no write error without error responses");
+    end
+
+    // Slow write responses fill the response FIFO while sums are written
+    jobs_before = table_jobs_done;
+    long_b_rate = 100;
+    table_rate = 100;
+    aggregate_rate = 50;
+    random_traffic(300);
+    check(table_jobs_done > jobs_before + 5, "jobs with table searches under slow responses");
+    check(responses_full_cycles > 0, "responses held back while sums are written");
+    long_b_rate = 5;
+    table_rate = 40;
+
+    // Abort with write data stalled. Only jobs without table searches here, because
+    // one that waits for its last area record holds back the later ones.
+    table_rate = 0;
     long_b_rate = 5;
     error_rate = 4;
     record_rate = 90;
@@ -865,9 +1396,7 @@ module tb_wme_wdma;
     check(completions_done == completion_index, "completions done through the abort");
     abort <= 1'b0;
     @(posedge clk);
-    record_order.delete();
-    records_addressed = records_accepted;
-    for (int slot = 0; slot < JobSlots; slot++) slot_state[slot] = SlotFree;
+    forget_aborted();
 
     // Abort while a record beat waits on the bus and a completion entry waits
     // behind it. The beat keeps its strobe until accepted, every later record beat
@@ -877,7 +1406,7 @@ module tb_wme_wdma;
     repeat (100) @(posedge clk);
     w_stall = 1'b1;
     while (!(mem_req.w_valid && !mem_rsp.w_ready && data_queue.size() > 0 &&
-             !data_queue[0].burst.completion))
+             !data_queue[0].burst.completion && !data_queue[0].burst.sum))
     @(posedge clk);
     completion_rate = 1000;
     completions_on = 1'b1;
@@ -908,9 +1437,7 @@ module tb_wme_wdma;
           "waiting completion entry withdrawn");
     abort <= 1'b0;
     @(posedge clk);
-    record_order.delete();
-    records_addressed = records_accepted;
-    for (int slot = 0; slot < JobSlots; slot++) slot_state[slot] = SlotFree;
+    forget_aborted();
 
     // Abort while a completion address waits for AWREADY, with records queued
     // behind it. The address is accepted during the abort, so the entry is not
@@ -946,9 +1473,7 @@ module tb_wme_wdma;
           "%0d zero-strobe beats, expected the two of the dropped entry", zero_strobe_beats));
     abort <= 1'b0;
     @(posedge clk);
-    record_order.delete();
-    records_addressed = records_accepted;
-    for (int slot = 0; slot < JobSlots; slot++) slot_state[slot] = SlotFree;
+    forget_aborted();
 
     // Abort with an area record on the data channel and area records queued behind
     // it. The area burst gets its remaining beats with zero strobes, the queued area
@@ -959,7 +1484,7 @@ module tb_wme_wdma;
     records_on = 1'b1;
     jobs_on = 1'b1;
     while (!(mem_req.w_valid && data_queue.size() > 0 && data_queue[0].burst.area &&
-             data_queue[0].beats == 0))
+             data_queue[0].beats == 0 && queued_areas() > 0))
     @(posedge clk);
     w_stall = 1'b1;
     repeat (60) @(posedge clk);
@@ -985,11 +1510,105 @@ module tb_wme_wdma;
     check(queued_areas() == dropped_areas, "queued area records dropped without an address");
     abort <= 1'b0;
     @(posedge clk);
-    record_order.delete();
-    records_addressed = records_accepted;
-    for (int slot = 0; slot < JobSlots; slot++) slot_state[slot] = SlotFree;
+    forget_aborted();
     aggregate_rate = 50;
     area_rate = 50;
+
+    // Abort before the sum writes: the addresses are stalled while the records of a
+    // one-pass job fill the queue, so its two sums are still owed at the abort and
+    // are dropped
+    while (!idle || record_valid || area_valid) @(posedge clk);
+    aggregate_rate = 0;
+    error_rate = 0;
+    begin
+      int unsigned sums_before;
+      int unsigned owed;
+      sums_before = sum_aw_count;
+      aw_stall = 1'b1;
+      forced_plan = 1'b1;
+      forced_pass_plan = '0;
+      forced_pass_plan.mask[0] = 16'h0033;
+      forced_more_refs = '0;
+      forced_more_refs[0] = 2'd1;
+      forced_more_refs[1] = 2'd1;
+      forced_pass_records = 6;
+      max_jobs = 1;
+      jobs_on = 1'b1;
+      records_on = 1'b1;
+      while (pending_sums.size() == 0) @(posedge clk);
+      jobs_on = 1'b0;
+      forced_plan = 1'b0;
+      repeat (20) @(posedge clk);
+      owed = pending_sums.size();
+      check(owed == 2, "abort before sums: two sum writes owed");
+      abort <= 1'b1;
+      records_on = 1'b0;
+      repeat (20) @(posedge clk);
+      aw_stall = 1'b0;
+      while (!idle || response_queue.size() > 0 || mem_rsp.b_valid) @(posedge clk);
+      repeat (4) @(posedge clk);
+      check(sum_aw_count == sums_before, "abort before sums: no sum write address");
+      check(pending_sums.size() == owed, "abort before sums: owed sums dropped");
+      check(idle && aw_count == w_last_count && w_last_count == b_count,
+            "counts agree after the abort before sums");
+      abort <= 1'b0;
+      @(posedge clk);
+      forget_aborted();
+      max_jobs = JobSlots;
+    end
+
+    // Abort during the sum writes: once the first of four sum writes has its address,
+    // the addresses are stalled and the abort comes. A sum write already presented
+    // completes with zero strobes and the others are dropped.
+    begin
+      int unsigned sums_before;
+      int unsigned written;
+      addr_t entries[$];
+      sums_before = sum_aw_count;
+      aw_ready_rate = 100;
+      forced_plan = 1'b1;
+      forced_pass_plan = '0;
+      forced_pass_plan.mask[0] = 16'h00FF;
+      forced_more_refs = 8'h55;
+      forced_pass_records = 8;
+      max_jobs = 1;
+      jobs_on = 1'b1;
+      records_on = 1'b1;
+      while (pending_sums.size() == 0) @(posedge clk);
+      jobs_on = 1'b0;
+      forced_plan = 1'b0;
+      foreach (pending_sums[index]) entries.push_back(pending_sums[index].addr);
+      while (sum_aw_count == sums_before) @(posedge clk);
+      aw_stall = 1'b1;
+      repeat (10) @(posedge clk);
+      check(sum_aw_count - sums_before < 4, "abort during sums: sum writes left");
+      zero_strobe_beats = 0;
+      abort <= 1'b1;
+      records_on = 1'b0;
+      repeat (20) @(posedge clk);
+      aw_stall = 1'b0;
+      while (!idle || response_queue.size() > 0 || mem_rsp.b_valid) @(posedge clk);
+      repeat (4) @(posedge clk);
+      check(idle && aw_count == w_last_count && w_last_count == b_count,
+            "counts agree after the abort during sums");
+      check(sum_aw_count - sums_before < 4 && pending_sums.size() > 0,
+            "abort during sums: later sum writes dropped");
+      // Each entry holds its sums, checked at the response, or nothing
+      written = 0;
+      foreach (entries[index]) if (memory.exists(word_addr(entries[index], 0))) written++;
+      check(written > 0 && written < 4, $sformatf("abort during sums: %0d of 4 written",
+                                                  written));
+      abort <= 1'b0;
+      @(posedge clk);
+      forget_aborted();
+      max_jobs = JobSlots;
+      aw_ready_rate = 90;
+      error_rate = 4;
+      sum_error_rate = 4;
+      area_error_rate = 15;
+    end
+    aggregate_rate = 50;
+    table_rate = 40;
 
     // Normal traffic after the abort
     jobs_before = jobs_done;
@@ -1001,6 +1620,21 @@ module tb_wme_wdma;
     aggregate_rate = 0;
     random_traffic(300);
     check(plain_jobs_done > jobs_before + 5, "jobs without aggregation after the aggregating ones");
+
+    // Jobs without table searches only: no sum write and no held record
+    begin
+      int unsigned sums_before;
+      int unsigned holds_before;
+      sums_before = sum_aw_count;
+      holds_before = table_hold_cycles;
+      table_rate = 0;
+      aggregate_rate = 50;
+      jobs_before = jobs_done;
+      random_traffic(500);
+      check(jobs_done > jobs_before + 10, "jobs without table searches");
+      check(sum_aw_count == sums_before && table_hold_cycles == holds_before,
+            "no sum write and no held record without table searches");
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
