@@ -78,11 +78,11 @@ module wme_wdma #(
   typedef logic [QueueCountWidth-1:0] queue_count_t;
   typedef logic [WriteCountWidth-1:0] write_count_t;
   typedef logic [SumWidth-1:0] sum_t;
-  typedef logic [TableSearches-1:0] table_mask_t;
-
   // Table search t is search k = t + 4, so index t / 4 + 1 of descriptor search t % 4.
-  // Only list 1 has a bi sum, and that of table search t is number t / 2.
-  typedef logic [$clog2(TableSearches)-1:0] table_search_t;
+  // Only list 1 has a bi sum, and that of table search t is number t / 2. Table
+  // searches are selected by one-hot masks, which never index past the 12 sums.
+  typedef logic [TableSearches-1:0] table_mask_t;
+  typedef logic [3:0] table_search_t;
 
   // A block record with pass_end set is the last of a pass that has table sums. Its
   // last bit is then clear, and the final sum write of the job carries it instead.
@@ -116,11 +116,14 @@ module wme_wdma #(
 
   // Source arbitration
   logic area_turn_q;
+  logic area_turn_next;
+  logic record_open_q;
   logic record_push;
   logic area_push;
   logic [JobSlots-1:0][MaxPasses-1:0] table_pass_q;
   logic record_pass_end;
   logic table_hold;
+  logic table_hold_next;
 
   // Record queue
   queue_ptr_t queue_write_ptr_q;
@@ -194,15 +197,19 @@ module wme_wdma #(
   // Sum stage
   logic sum_valid_q;
   slot_t sum_slot_q;
-  search_id_t sum_search_q;
-  ref_index_t sum_index_q;
+  logic [JobSlots-1:0][NumSearches-1:0] sum_base_q;
+  logic [JobSlots-1:0][1:0] sum_base_bi_q;
+  sum_t base_cost_old;
+  sum_t base_bi_old;
   pass_id_t sum_pass_q;
   logic sum_pass_end_q;
   logic sum_last_q;
   cost_t sum_cost_q;
   logic sum_bi_valid_q;
   cost_t sum_bi_cost_q;
-  table_search_t sum_table_search;
+  table_mask_t sum_table_q;
+  sum_t pass_cost_old;
+  sum_t pass_bi_old;
 
   // Table sums of the pass being walked
   sum_t [TableSearches-1:0] pass_cost_q;
@@ -226,14 +233,18 @@ module wme_wdma #(
 
   // Sum write pipeline: pick a search, find its entry, form the address
   logic pick_valid_q;
-  table_search_t pick_search_q;
+  table_mask_t pick_search_q;
   logic pick_end_q;
   logic pick_open;
   logic pick_move;
-  table_search_t pick_next;
+  table_mask_t pick_next;
+  search_id_t pick_descriptor_search;
+  ref_index_t pick_index;
   logic entry_valid_q;
-  table_search_t entry_search_q;
+  table_mask_t entry_search_q;
   table_entry_t entry_number_q;
+  sum_t entry_cost;
+  sum_t entry_bi;
   logic entry_end_q;
   logic entry_open;
   logic entry_move;
@@ -249,20 +260,25 @@ module wme_wdma #(
   // pushed or has nothing, and comes back after one area record. Under load the
   // sources alternate, so neither holds the other off: agg's queue is short and ime
   // stalls when it fills, and a stalled bip stalls the whole search pipeline.
-  assign record_ready_o = queue_room && !abort_i && !area_turn_q && !table_hold;
+  // Block records also wait while table sums are held (see below); record_open_q
+  // folds that wait and the turn into one register to keep the ready path short.
+  assign record_ready_o = queue_room && !abort_i && record_open_q;
   assign area_ready_o = queue_room && !abort_i && area_turn_q;
   assign record_push = record_valid_i && record_ready_o;
   assign area_push = area_valid_i && area_ready_o;
+  assign area_turn_next = area_turn_q ? area_valid_i && !area_push :
+      area_valid_i && (record_push || !record_valid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       area_turn_q <= 1'b0;
+      record_open_q <= 1'b1;
     end else if (abort_i) begin
       area_turn_q <= 1'b0;
-    end else if (area_turn_q) begin
-      area_turn_q <= area_valid_i && !area_push;
+      record_open_q <= 1'b1;
     end else begin
-      area_turn_q <= area_valid_i && (record_push || !record_valid_i);
+      area_turn_q <= area_turn_next;
+      record_open_q <= !area_turn_next && !table_hold_next;
     end
   end
 
@@ -557,10 +573,16 @@ module wme_wdma #(
   always_ff @(posedge clk_i) begin
     if (record_push) begin
       sum_slot_q <= record_i.slot;
-      sum_search_q <= record_i.search;
-      sum_index_q <= record_i.index;
+      sum_base_q <= '0;
+      sum_base_bi_q <= '0;
+      if (record_i.index == '0) begin
+        sum_base_q[record_i.slot][record_i.search] <= 1'b1;
+        sum_base_bi_q[record_i.slot][record_i.search[1]] <= record_i.bi_valid;
+      end
       sum_pass_q <= record_i.pass;
       sum_pass_end_q <= record_pass_end;
+      sum_table_q <= (record_i.index == '0) ? '0 :
+          table_mask_t'(1) << table_search_t'({record_i.index - 2'd1, record_i.search});
       sum_last_q <= record_i.last;
       sum_cost_q <= record_i.cost16;
       sum_bi_valid_q <= record_i.bi_valid;
@@ -568,7 +590,29 @@ module wme_wdma #(
     end
   end
 
-  assign sum_table_search = table_search_t'({sum_index_q - 2'd1, sum_search_q});
+  // Index-0 and table sums are selected by one-hot masks made at the push, which
+  // keeps the slot and search decode out of the add
+  always_comb begin
+    base_cost_old = '0;
+    base_bi_old = '0;
+    for (int slot = 0; slot < JobSlots; slot++) begin
+      for (int search = 0; search < NumSearches; search++) begin
+        if (sum_base_q[slot][search]) base_cost_old |= cost_sum_q[slot][search];
+      end
+      for (int picture = 0; picture < 2; picture++) begin
+        if (sum_base_bi_q[slot][picture]) base_bi_old |= bi_sum_q[slot][picture];
+      end
+    end
+  end
+
+  always_comb begin
+    pass_cost_old = '0;
+    pass_bi_old = '0;
+    for (int t = 0; t < TableSearches; t++) begin
+      if (sum_table_q[t]) pass_cost_old |= pass_cost_q[t];
+      if (sum_table_q[t] && t % 2 == 1) pass_bi_old |= pass_bi_q[t/2];
+    end
+  end
 
   // Table sums of the pass. Records arrive in walk order, one pass after the other,
   // so one set serves every job. A pass that ends is closed and moves to the held
@@ -576,6 +620,8 @@ module wme_wdma #(
   // has moved, so a closed pass never takes records of the next one; this costs
   // two cycles per pass with table sums.
   assign table_hold = (sum_valid_q && sum_pass_end_q) || pass_closed_q;
+  assign table_hold_next = (record_push && record_pass_end) || (sum_valid_q && sum_pass_end_q) ||
+      (pass_closed_q && !pass_move);
   assign pass_move = pass_closed_q && !table_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -592,14 +638,10 @@ module wme_wdma #(
       pass_bi_q <= '0;
       pass_closed_q <= 1'b0;
     end else if (sum_valid_q) begin
-      if (sum_index_q != '0) begin
-        pass_cost_q[sum_table_search] <= saturating_add(
-            pass_cost_q[sum_table_search], sum_cost_q
-        );
-        if (sum_bi_valid_q && sum_search_q[0]) begin
-          pass_bi_q[sum_table_search[3:1]] <= saturating_add(
-              pass_bi_q[sum_table_search[3:1]], sum_bi_cost_q
-          );
+      for (int t = 0; t < TableSearches; t++) begin
+        if (sum_table_q[t]) pass_cost_q[t] <= saturating_add(pass_cost_old, sum_cost_q);
+        if (sum_table_q[t] && t % 2 == 1 && sum_bi_valid_q) begin
+          pass_bi_q[t/2] <= saturating_add(pass_bi_old, sum_bi_cost_q);
         end
       end
       if (sum_pass_end_q) pass_closed_q <= 1'b1;
@@ -632,7 +674,7 @@ module wme_wdma #(
         table_left_q <=
             job_table_i[pass_slot_q].plan.mask[pass_number_q][NumJobSearches-1:NumSearches];
       end else begin
-        if (pick_move) table_left_q[pick_next] <= 1'b0;
+        if (pick_move) table_left_q <= table_left_q & ~pick_next;
         if (sum_take && sum_write_end_q) table_valid_q <= 1'b0;
       end
       if (queue_read_pending_q && queue_read_entry.info.pass_end) sums_due_q <= 1'b1;
@@ -653,10 +695,20 @@ module wme_wdma #(
 
   // Sum write pipeline. The entry number and the address each take a register
   // stage of their own, away from the commit of the next burst.
+  assign pick_next = table_left_q & ~(table_left_q - 1'b1);
+
   always_comb begin
-    pick_next = '0;
-    for (int t = TableSearches - 1; t >= 0; t--) begin
-      if (table_left_q[t]) pick_next = table_search_t'(t);
+    pick_descriptor_search = '0;
+    pick_index = '0;
+    entry_cost = '0;
+    entry_bi = '0;
+    for (int t = 0; t < TableSearches; t++) begin
+      if (pick_search_q[t]) begin
+        pick_descriptor_search = search_id_t'(t % NumSearches);
+        pick_index = ref_index_t'(t / NumSearches + 1);
+      end
+      if (entry_search_q[t]) entry_cost |= table_cost_q[t];
+      if (entry_search_q[t] && t % 2 == 1) entry_bi |= table_bi_q[t/2];
     end
   end
 
@@ -689,17 +741,12 @@ module wme_wdma #(
     end
     if (pick_valid_q && entry_open) begin
       entry_search_q <= pick_search_q;
-      entry_number_q <= table_entry(
-          table_more_refs_q, pick_search_q[1:0], ref_index_t'(pick_search_q[3:2] + 2'd1)
-      );
+      entry_number_q <= table_entry(table_more_refs_q, pick_descriptor_search, pick_index);
       entry_end_q <= pick_end_q;
     end
     if (entry_move) begin
       sum_write_addr_q <= addr_t'({table_addr_q, 6'd0}) + addr_t'({entry_number_q, 5'd16});
-      sum_write_data_q <= {
-        entry_search_q[0] ? table_bi_q[entry_search_q[3:1]] : sum_t'(0),
-        table_cost_q[entry_search_q]
-      };
+      sum_write_data_q <= {entry_bi, entry_cost};
       sum_write_end_q <= entry_end_q;
     end
   end
@@ -715,13 +762,18 @@ module wme_wdma #(
       cost_sum_q <= '0;
       bi_sum_q <= '0;
     end else begin
-      if (sum_valid_q && sum_index_q == '0) begin
-        cost_sum_q[sum_slot_q][sum_search_q] <= saturating_add(
-            cost_sum_q[sum_slot_q][sum_search_q], sum_cost_q
-        );
-        if (sum_bi_valid_q) begin
-          bi_sum_q[sum_slot_q][sum_search_q[1]] <=
-              saturating_add(bi_sum_q[sum_slot_q][sum_search_q[1]], sum_bi_cost_q);
+      if (sum_valid_q) begin
+        for (int slot = 0; slot < JobSlots; slot++) begin
+          for (int search = 0; search < NumSearches; search++) begin
+            if (sum_base_q[slot][search]) begin
+              cost_sum_q[slot][search] <= saturating_add(base_cost_old, sum_cost_q);
+            end
+          end
+          for (int picture = 0; picture < 2; picture++) begin
+            if (sum_base_bi_q[slot][picture]) begin
+              bi_sum_q[slot][picture] <= saturating_add(base_bi_old, sum_bi_cost_q);
+            end
+          end
         end
       end
       if (record_response && b_error) write_error_q[response_info.record.slot] <= 1'b1;
@@ -859,6 +911,8 @@ module wme_wdma #(
   assert property (sum_take |-> sums_due_q && table_valid_q);
   no_record_while_closed :
   assert property (table_hold |-> !record_push);
+  record_turn :
+  assert property (!abort_i |-> record_open_q == (!area_turn_q && !table_hold));
   pass_has_sums :
   assert property (pass_move |=> table_left_q != '0);
   one_closed_pass :
