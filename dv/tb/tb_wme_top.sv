@@ -106,13 +106,15 @@ wme_pkg::axi_ax_t
                    && mem_req.ar.qos == 4'd0 && mem_req.ar.lock == 1'b0);
   a_aw_shape :
   assert property (@(posedge clk) disable iff (!rst_n) mem_req.aw_valid |->
-                   (mem_req.aw.len == 8'd3 || mem_req.aw.len == 8'd1) && mem_req.aw.size == 3'd4
+                   (mem_req.aw.len == 8'd3 || mem_req.aw.len == 8'd1 || mem_req.aw.len == 8'd0)
+                   && mem_req.aw.size == 3'd4
                    && mem_req.aw.burst == 2'b01 && mem_req.aw.id == '0
                    && mem_req.aw.cache == 4'd0 && mem_req.aw.prot == 3'd0
                    && mem_req.aw.qos == 4'd0 && mem_req.aw.lock == 1'b0);
+  // Sum writes into a search table carry bytes 4 to 11 only
   a_w_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) mem_req.w_valid |->
-                   mem_req.w.strb == '1 || mem_req.w.strb == '0);
+                   mem_req.w.strb == '1 || mem_req.w.strb == '0 || mem_req.w.strb == 16'h0FF0);
   a_r_ready :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> mem_req.r_ready);
   a_r_last :

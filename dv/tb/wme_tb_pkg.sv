@@ -48,6 +48,11 @@ package wme_tb_pkg;
   localparam bit [31:0] IrqAbortDone = 32'h4;
   localparam bit [31:0] IrqFault = 32'h8;
 
+  // ID register: release 1.2 today, 1.3 once further references are built
+  localparam bit [31:0] IdRelease12 = 32'h574D0102;
+  localparam bit [31:0] IdRelease13 = 32'h574D0103;
+  localparam bit [31:0] IdValue = IdRelease12;
+
   localparam bit [1:0] RespOkay = 2'b00;
   localparam bit [1:0] RespSlvErr = 2'b10;
   localparam bit [1:0] RespDecErr = 2'b11;
@@ -87,7 +92,24 @@ package wme_tb_pkg;
     longint unsigned due;
     int beat;
     bit [1:0] resp;
+    int log_index;
   endclass
+
+  // Read burst as the port saw it, kept when a test asks for the log
+  typedef struct {
+    maddr_t addr;
+    longint unsigned ar_cycle;
+    longint unsigned done_cycle;
+  } wme_read_log_t;
+
+  // Write burst as the port saw it
+  typedef struct {
+    maddr_t addr;
+    int len;
+    bit strobe_seen;
+    longint unsigned aw_cycle;
+    longint unsigned b_cycle;
+  } wme_write_log_t;
 
   class wme_write_burst;
     maddr_t addr;
@@ -95,6 +117,8 @@ package wme_tb_pkg;
     int beat;
     bit [511:0] data;
     bit strobe_seen;
+    bit [15:0] strobe;
+    int size;
     bit [1:0] resp;
     longint unsigned aw_cycle;
     longint unsigned due;
@@ -131,6 +155,10 @@ package wme_tb_pkg;
     longint unsigned aw_count;
     longint unsigned zero_strobe_bursts;
     int max_outstanding;
+    // Every burst with its cycles, for tests that check order and counts
+    bit log_on;
+    wme_read_log_t read_log[$];
+    wme_write_log_t write_log[$];
 
     function new(virtual wme_tb_if vif, wme_mem mem, wme_tally tally);
       this.vif = vif;
@@ -200,6 +228,11 @@ package wme_tb_pkg;
         rb.addr = maddr_t'(req.ar.addr);
         rb.due = now + read_latency + $urandom_range(0, read_spread);
         rb.resp = error_of(read_errors, rb.addr, 64);
+        rb.log_index = -1;
+        if (log_on) begin
+          rb.log_index = read_log.size();
+          read_log.push_back('{rb.addr, now, 0});
+        end
         id_busy[rb.id] = 1;
         reads.push_back(rb);
         ar_count++;
@@ -211,6 +244,7 @@ package wme_tb_pkg;
         rb = reads[r_sel];
         rb.beat++;
         if (rb.beat == 4) begin
+          if (rb.log_index >= 0) read_log[rb.log_index].done_cycle = now;
           id_busy[rb.id] = 0;
           reads.delete(r_sel);
         end
@@ -219,7 +253,7 @@ package wme_tb_pkg;
       // Write address
       if (req.aw_valid && cur.aw_ready) begin
         tally.check(
-            (req.aw.len == 3 || req.aw.len == 1) && req.aw.size == 4 &&
+            (req.aw.len == 3 || req.aw.len == 1 || req.aw.len == 0) && req.aw.size == 4 &&
                     req.aw.burst == 2'b01 && req.aw.id == 0,
             $sformatf(
             "AW burst shape len %0d size %0d burst %0d id %0d",
@@ -228,11 +262,13 @@ package wme_tb_pkg;
             req.aw.burst,
             req.aw.id
             ));
-        tally.check((req.aw.len == 3) ? req.aw.addr[5:0] == 0 : req.aw.addr[4:0] == 0, $sformatf(
-                    "AW address %h not aligned", req.aw.addr));
+        tally.check((req.aw.len == 3) ? req.aw.addr[5:0] == 0 :
+                    (req.aw.len == 1) ? req.aw.addr[4:0] == 0 : req.aw.addr[3:0] == 0,
+                    $sformatf("AW address %h not aligned", req.aw.addr));
         wb = new();
         wb.addr = maddr_t'(req.aw.addr);
         wb.len = int'(req.aw.len);
+        wb.size = int'(req.aw.size);
         wb.aw_cycle = now;
         wb.resp = error_of(write_errors, wb.addr, 16 * (wb.len + 1));
         aws.push_back(wb);
@@ -245,10 +281,18 @@ package wme_tb_pkg;
         wb = aws[0];
         tally.check(req.w.last == (wb.beat == wb.len), $sformatf("WLAST wrong on beat %0d", wb.beat
                     ));
-        tally.check(req.w.strb == '1 || req.w.strb == '0, $sformatf("partial WSTRB %h", req.w.strb
-                    ));
+        // A single beat is a table sum write, the only write with a partial strobe
+        if (wb.len == 0)
+          tally.check(req.w.strb == 16'h0FF0 || req.w.strb == '0, $sformatf(
+                      "sum write WSTRB %h", req.w.strb));
+        else
+          tally.check(req.w.strb == '1 || req.w.strb == '0, $sformatf(
+                      "partial WSTRB %h", req.w.strb));
         wb.data[128*wb.beat+:128] = req.w.data;
-        if (req.w.strb != 0) wb.strobe_seen = 1;
+        if (req.w.strb != 0) begin
+          wb.strobe_seen = 1;
+          wb.strobe = req.w.strb;
+        end
         if (wb.resp == RespOkay)
           for (int i = 0; i < 16; i++)
           if (req.w.strb[i]) mem.write8(wb.addr + maddr_t'(16 * wb.beat + i), req.w.data[8*i+:8]);
@@ -265,6 +309,7 @@ package wme_tb_pkg;
       if (cur.b_valid && req.b_ready) begin
         wb = bq.pop_front();
         wb.b_cycle = now;
+        if (log_on) write_log.push_back('{wb.addr, wb.len, wb.strobe_seen, wb.aw_cycle, now});
         sb.on_write(wb);
       end
 
@@ -488,9 +533,68 @@ package wme_tb_pkg;
     bit ignore_unknown;
     wme_cover coverage;
 
+    // Search tables: the byte ranges that only sum writes may touch, kept across
+    // flushes, and the sum writes each job is expected to make
+    wme_mem mem;
+    maddr_t table_lo[$];
+    maddr_t table_hi[$];
+    int table_entries[$];
+    wme_job_result sum_job[maddr_t];
+    wme_write_burst sum_writes[maddr_t][$];
+    bit [255:0] entry_image[maddr_t];
+    int sum_writes_seen;
+    // Last block record write address of each pass of the job being checked
+    longint unsigned last_record_aw[8];
+
     function new(wme_model model, wme_tally tally);
       this.model = model;
       this.tally = tally;
+    endfunction
+
+    function string search_name(int k);
+      if (k < 4) return $sformatf("%0d", k);
+      return $sformatf("(%0d, %0d)", k % 4, k / 4);
+    endfunction
+
+    function bit [255:0] read_entry(maddr_t addr);
+      bit [255:0] value;
+      for (int i = 0; i < 32; i++) value[8*i+:8] = mem.read8(addr + maddr_t'(i));
+      return value;
+    endfunction
+
+    // Table entries of a job that read its table: guarded from then on
+    function void expect_table(wme_job_result r);
+      maddr_t lo;
+      int entries;
+      entries = r.desc.table_entries();
+      lo = maddr_t'(r.desc.search_table) << 6;
+      table_lo.push_back(lo);
+      table_hi.push_back(lo + maddr_t'(64 * ((entries + 1) / 2)) - 1);
+      table_entries.push_back(entries);
+      for (int e = 0; e < entries; e++) begin
+        entry_image[lo + maddr_t'(32 * e)] = read_entry(lo + maddr_t'(32 * e));
+      end
+      if (r.reason != 0) return;
+      foreach (r.sum_writes[i]) sum_job[r.sum_writes[i].addr] = r;
+    endfunction
+
+    function int table_of(maddr_t addr, int bytes);
+      foreach (table_lo[i])
+      if (addr + maddr_t'(bytes) > table_lo[i] && addr <= table_hi[i]) return i;
+      return -1;
+    endfunction
+
+    // Form of a write into a search table: one beat on bytes 20 to 27 of an entry
+    function void check_table_write(wme_write_burst wb, int t);
+      maddr_t offset;
+      offset = wb.addr - table_lo[t];
+      tally.check(wb.len == 0 && wb.size == 4 && wb.addr >= table_lo[t] && offset % 32 == 16 &&
+                      offset / 32 < table_entries[t], $sformatf(
+                  "write into search table at %h: length %0d, size %0d, entry %0d offset %0d",
+                  wb.addr, wb.len + 1, wb.size, offset / 32, offset % 32));
+      if (wb.strobe_seen)
+        tally.check(wb.strobe == 16'h0FF0, $sformatf(
+                    "sum write at %h with strobe %h", wb.addr, wb.strobe));
     endfunction
 
     function void expect_jobs(int first, int count);
@@ -499,9 +603,10 @@ package wme_tb_pkg;
         r = model.results[model.ring(first+k)];
         expected.push_back(r);
         if (coverage != null) coverage.on_expect(r);
+        if (r.table_read) expect_table(r);
         if (r.reason != 0) continue;
-        for (int s = 0; s < 4; s++) begin
-          if (!r.search[s].present) continue;
+        for (int s = 0; s < Searches; s++) begin
+          if (!r.present(s)) continue;
           // Area records count on from the last block of the field
           for (int b = 0; b < r.bw * r.bh + r.aw * r.ah; b++) begin
             rec_job[r.record_addr(s, b)] = r;
@@ -520,6 +625,8 @@ package wme_tb_pkg;
       rec_writes.delete();
       rec_owners.delete();
       owner_writes.delete();
+      sum_job.delete();
+      sum_writes.delete();
     endfunction
 
     function bit in_cmpl_ring(maddr_t addr);
@@ -527,6 +634,19 @@ package wme_tb_pkg;
     endfunction
 
     function void on_write(wme_write_burst wb);
+      int t;
+      t = table_lo.size() == 0 ? -1 : table_of(wb.addr, 16 * (wb.len + 1));
+      if (t < 0 && wb.len == 0) begin
+        tally.check(0, $sformatf("single-beat write at %h outside every search table", wb.addr));
+      end else if (t >= 0) begin
+        check_table_write(wb, t);
+        if (!wb.strobe_seen) return;
+        sum_writes_seen++;
+        if (sum_job.exists(wb.addr)) sum_writes[wb.addr].push_back(wb);
+        else if (!ignore_unknown)
+          tally.check(0, $sformatf("sum write at %h for no valid job", wb.addr));
+        return;
+      end
       if (in_cmpl_ring(wb.addr)) begin
         tally.check(wb.len == 1, $sformatf("completion burst length %0d", wb.len + 1));
         // An abort can leave a completion burst whose address was already presented;
@@ -618,14 +738,15 @@ package wme_tb_pkg;
       end
       if (r.reason == 0 && r.records_defined) check_records(r, wb.aw_cycle);
       else if (r.reason == 0) drop_records(r);
+      if (r.reason == 0 && r.table_read) check_sums(r, wb.aw_cycle);
       if (coverage != null) coverage.on_completion(r, seen[23:16]);
     endfunction
 
     // Records of a job with an error are undefined, only their writes are consumed
     function void drop_records(wme_job_result r);
       maddr_t addr;
-      for (int s = 0; s < 4; s++) begin
-        if (!r.search[s].present) continue;
+      for (int s = 0; s < Searches; s++) begin
+        if (!r.present(s)) continue;
         for (int b = 0; b < r.bw * r.bh + r.aw * r.ah; b++) begin
           addr = r.record_addr(s, b);
           if (rec_writes.exists(addr) && rec_writes[addr].size() > 0)
@@ -638,28 +759,42 @@ package wme_tb_pkg;
       wme_write_burst wb;
       maddr_t addr;
       string where;
+      string first_missing;
       int bad;
+      int missing;
       bad = 0;
-      for (int s = 0; s < 4; s++) begin
-        if (!r.search[s].present) continue;
+      foreach (last_record_aw[p]) last_record_aw[p] = 0;
+      for (int s = 0; s < Searches; s++) begin
+        if (!r.present(s)) continue;
+        missing = 0;
         for (int b = 0; b < r.bw * r.bh; b++) begin
           addr  = r.record_addr(s, b);
-          where = $sformatf("job %0d block (%0d,%0d) search %0d", r.index, b % r.bw, b / r.bw, s);
+          where = $sformatf("job %0d block (%0d,%0d) search %s", r.index, b % r.bw, b / r.bw,
+                            search_name(s));
+          // One report for the missing records of a search
           if (!rec_writes.exists(addr) || rec_writes[addr].size() == 0) begin
-            tally.check(0, {where, ": record not written"});
+            if (missing == 0) first_missing = where;
+            missing++;
             bad++;
             continue;
           end
           wb = rec_writes[addr].pop_front();
+          if (r.search[s].pass >= 0 && r.search[s].pass < 8 &&
+              wb.aw_cycle > last_record_aw[r.search[s].pass])
+            last_record_aw[r.search[s].pass] = wb.aw_cycle;
           if (wb.b_cycle >= cmpl_aw_cycle)
             tally.check(0, {where, ": completion address issued before the record response"});
           if (bad < 4 && !compare_record(where, r.search[s].rec[b], wb.data)) bad++;
         end
+        if (missing > 0)
+          tally.check(0, $sformatf("%s: record not written, nor %0d more of the search",
+                                   first_missing, missing - 1));
 
         // Area records of an aggregating job
         for (int a = 0; a < r.aw * r.ah; a++) begin
           addr  = r.area_addr(s, a);
-          where = $sformatf("job %0d area (%0d,%0d) search %0d", r.index, a % r.aw, a / r.aw, s);
+          where = $sformatf("job %0d area (%0d,%0d) search %s", r.index, a % r.aw, a / r.aw,
+                            search_name(s));
           if (!rec_writes.exists(addr) || rec_writes[addr].size() == 0) begin
             tally.check(0, {where, ": area record not written"});
             bad++;
@@ -670,6 +805,74 @@ package wme_tb_pkg;
             tally.check(0, {where, ": completion address issued before the area record response"});
           if (bad < 4 && !compare_area(where, r.search[s].area[a], wb.data)) bad++;
         end
+      end
+    endfunction
+
+    // Sum writes of a completed job: one per table search, in pass order, each after
+    // the block records of its pass and answered before the completion address
+    function void check_sums(wme_job_result r, longint unsigned cmpl_aw_cycle);
+      wme_write_burst wb;
+      maddr_t addr;
+      maddr_t entry;
+      bit [255:0] seen;
+      longint unsigned records_before;
+      longint unsigned sums_before;
+      longint unsigned sums_max;
+      int pass;
+      string where;
+      tally.check(r.sum_writes.size() == r.desc.table_entries(), $sformatf(
+                  "job %0d: model plans %0d sum writes for %0d table entries", r.index,
+                  r.sum_writes.size(), r.desc.table_entries()));
+      records_before = 0;
+      sums_before = 0;
+      sums_max = 0;
+      pass = -1;
+      foreach (r.sum_writes[i]) begin
+        addr  = r.sum_writes[i].addr;
+        entry = addr - 16;
+        where = $sformatf("job %0d table entry %0d, search %s, pass %0d", r.index,
+                          r.sum_writes[i].entry, search_name(r.sum_writes[i].search),
+                          r.sum_writes[i].pass);
+        if (r.sum_writes[i].pass != pass) begin
+          pass = r.sum_writes[i].pass;
+          sums_before = sums_max;
+          for (int p = 0; p <= pass && p < 8; p++)
+          if (last_record_aw[p] > records_before) records_before = last_record_aw[p];
+        end
+
+        // Words 0 to 4 and 7 as software left them
+        seen = read_entry(entry);
+        if (entry_image.exists(entry))
+          tally.check(seen[159:0] == entry_image[entry][159:0] &&
+                      seen[255:224] == entry_image[entry][255:224], $sformatf(
+                      "%s: words 0 to 4 or 7 changed, %h", where, seen));
+        if (!sum_writes.exists(addr) || sum_writes[addr].size() == 0) begin
+          tally.check(0, {where, ": sum write missing"});
+          continue;
+        end
+        wb = sum_writes[addr].pop_front();
+        if (sum_writes[addr].size() > 0)
+          tally.check(0, $sformatf("%s: %0d sum writes", where, sum_writes[addr].size() + 1));
+        tally.check(wb.b_cycle < cmpl_aw_cycle, {
+                    where, ": completion address issued before the sum write response"});
+        tally.check(wb.aw_cycle > sums_before, {
+                    where, ": sum write issued ahead of a sum write of an earlier pass"});
+        if (r.records_defined)
+          tally.check(wb.aw_cycle > records_before, {
+                      where, ": sum write issued ahead of a block record of its pass or before"});
+        if (wb.aw_cycle > sums_max) sums_max = wb.aw_cycle;
+
+        // Sums of a job with a read or write error are as computed, so only their form counts
+        if (!r.records_defined || wb.resp != RespOkay) continue;
+        tally.check(wb.data[32+:32] == r.sum_writes[i].data[32+:32], $sformatf(
+                    "%s: cost sum expected %0d, seen %0d", where, r.sum_writes[i].data[32+:32],
+                    wb.data[32+:32]));
+        tally.check(wb.data[64+:32] == r.sum_writes[i].data[64+:32], $sformatf(
+                    "%s: bi sum expected %0d, seen %0d", where, r.sum_writes[i].data[64+:32],
+                    wb.data[64+:32]));
+        tally.check(seen[191:160] == r.sum_writes[i].data[32+:32] &&
+                    seen[223:192] == r.sum_writes[i].data[64+:32], $sformatf(
+                    "%s: words 5 and 6 in memory %h %h", where, seen[191:160], seen[223:192]));
       end
     endfunction
 
@@ -765,6 +968,7 @@ package wme_tb_pkg;
       slave = new(vif, mem, tally);
       lite = new(vif);
       sb = new(model, tally);
+      sb.mem = mem;
       slave.sb = sb;
       coverage = new(vif, model, tally);
       sb.coverage = coverage;
@@ -979,7 +1183,7 @@ package wme_tb_pkg;
         expect_bytes[1] += r.cur_bytes;
         expect_bytes[2] += r.pred_bytes_min;
         expect_bytes[3] += r.pred_bytes;
-        expect_bytes[4] += 128;
+        expect_bytes[4] += 128 + r.table_bytes;
         expect_bytes[5] += r.write_bytes;
       end
       desc_prod = model.ring(desc_prod + jobs.size());
@@ -1072,6 +1276,76 @@ package wme_tb_pkg;
       check(value == expect_bytes[5], $sformatf("WR: expected %0d, seen %0d", expect_bytes[5], value
             ));
     endtask
+
+    // Read bursts of the log whose address lies in [lo, hi]
+    function int reads_in(maddr_t lo, maddr_t hi, longint unsigned after = 0);
+      int n;
+      n = 0;
+      foreach (slave.read_log[i])
+      if (slave.read_log[i].addr >= lo && slave.read_log[i].addr <= hi &&
+          slave.read_log[i].ar_cycle >= after)
+        n++;
+      return n;
+    endfunction
+
+    // Table reads of the job at a ring index: ceil(E / 2) bursts at the table address,
+    // each once, after both descriptor bursts of the job returned and before the next
+    // descriptor's first burst; none when the job reads no table
+    function void check_table_reads(int index, bit [31:0] table_unit, int entries, bit expected);
+      maddr_t desc;
+      maddr_t next_desc;
+      maddr_t table_addr;
+      longint unsigned desc_ar;
+      longint unsigned desc_done;
+      longint unsigned next_ar;
+      int bursts;
+      int seen[int];
+      int found;
+      string where;
+      where = $sformatf("job %0d table", index);
+      desc = desc_base + maddr_t'(index) * 128;
+      next_desc = desc_base + maddr_t'(model.ring(index + 1)) * 128;
+      table_addr = maddr_t'(table_unit) << 6;
+      bursts = expected ? (entries + 1) / 2 : 0;
+      desc_ar = 0;
+      desc_done = 0;
+      found = 0;
+      foreach (slave.read_log[i]) begin
+        if (slave.read_log[i].addr != desc && slave.read_log[i].addr != desc + 64) continue;
+        if (found == 2) break;
+        if (found == 0) desc_ar = slave.read_log[i].ar_cycle;
+        if (slave.read_log[i].done_cycle > desc_done) desc_done = slave.read_log[i].done_cycle;
+        found++;
+      end
+      check(found == 2, $sformatf("%s: %0d descriptor bursts in the read log", where, found));
+      next_ar = 0;
+      foreach (slave.read_log[i])
+      if (slave.read_log[i].addr == next_desc && slave.read_log[i].ar_cycle > desc_ar) begin
+        next_ar = slave.read_log[i].ar_cycle;
+        break;
+      end
+      foreach (slave.read_log[i]) begin
+        maddr_t addr;
+        addr = slave.read_log[i].addr;
+        // Twelve entries at most, six bursts
+        if (addr < table_addr || addr >= table_addr + 64 * 6) continue;
+        seen[int'((addr - table_addr) / 64)]++;
+        check(slave.read_log[i].ar_cycle > desc_done, $sformatf(
+              "%s burst at %h issued at cycle %0d, before the descriptor returned at %0d", where,
+              addr, slave.read_log[i].ar_cycle, desc_done));
+        if (next_ar != 0)
+          check(slave.read_log[i].ar_cycle < next_ar, $sformatf(
+                "%s burst at %h issued after the next descriptor's read", where, addr));
+      end
+      check(seen.num() == bursts, $sformatf(
+            "%s: %0d bursts read, expected %0d for %0d entries", where, seen.num(), bursts,
+            expected ? entries : 0));
+      foreach (seen[k]) begin
+        check(k < bursts, $sformatf("%s: burst %0d read, past the %0d the table needs", where, k,
+                                    bursts));
+        check(seen[k] == 1, $sformatf("%s: burst %0d read %0d times", where, k, seen[k]));
+      end
+    endfunction
 
     function void report();
       coverage.report();

@@ -131,7 +131,7 @@ package wme_test_pkg;
       bit [31:0] value;
       int same_cycle;
       env.reset();
-      read_expect(RegId, 32'h574D0102, "ID");
+      read_expect(RegId, IdValue, "ID");
       read_expect(RegCtrl, 0, "CTRL");
       read_expect(RegStatus, 0, "STATUS");
       read_expect(RegIrqStatus, 0, "IRQ_STATUS");
@@ -192,7 +192,7 @@ package wme_test_pkg;
 
       // Read-only registers ignore writes, W1 bits read as zero, CTRL reserved bits
       env.write_reg(RegId, 0);
-      read_expect(RegId, 32'h574D0102, "ID read only");
+      read_expect(RegId, IdValue, "ID read only");
       env.write_reg(RegStatus, 32'hF);
       read_expect(RegStatus, 0, "STATUS read only");
       env.write_reg(RegDescCons, 7);
@@ -824,7 +824,7 @@ package wme_test_pkg;
         env.lite.read(RegId, value);
         env.lite.write(RegDescProd, 1);
       join
-      env.check(value == 32'h574D0102, $sformatf("ID read in the first cycle: %h", value));
+      env.check(value == IdValue, $sformatf("ID read in the first cycle: %h", value));
       read_expect(RegDescProd, 1, "DESC_PROD written in the first cycle");
       read_expect(RegCmplProd, 0, "CMPL_PROD after reset");
       env.write_reg(RegDescBaseLo, env.desc_base[31:0]);
