@@ -199,6 +199,21 @@ class wme_cover;
         "aggregate_four_searches",
         "aggregate_then_plain",
         "plain_then_aggregate",
+        // Further references
+        "passes_1",
+        "passes_2",
+        "passes_3",
+        "passes_4",
+        "passes_5",
+        "passes_6",
+        "passes_7",
+        "passes_8",
+        "window_shared_in_picture",
+        "sum_write",
+        "bipred_index_1",
+        "bipred_index_2",
+        "bipred_index_3",
+        "reason_further_references",
         // Sample depth
         "depth_8",
         "depth_10",
@@ -412,7 +427,7 @@ class wme_cover;
   endfunction
 
   function void analyse(wme_job_result r);
-    string reasons[15] = '{
+    string reasons[16] = '{
         "",
         "reason_size",
         "reason_stride",
@@ -427,10 +442,11 @@ class wme_cover;
         "reason_distance",
         "reason_producer",
         "reason_aggregate_level",
-        "reason_aggregate_region"
+        "reason_aggregate_region",
+        "reason_further_references"
     };
     marks.delete();
-    if (r.reason > 0 && r.reason <= 14) mark(reasons[r.reason]);
+    if (r.reason > 0 && r.reason <= 15) mark(reasons[r.reason]);
     producers(r);
     if (r.reason == 0 && r.records_defined) begin
       job_modes(r);
@@ -492,6 +508,20 @@ class wme_cover;
       if (partner[2] == 1 || partner[3] == 0) mark("pairing_crossed");
     end
     if (d.pair && !d.pairing) mark("pair_independent");
+
+    // Passes, windows shared by searches of one picture, bi-prediction of each index
+    if (r.passes.size() >= 1 && r.passes.size() <= 8) mark($sformatf("passes_%0d", r.passes.size()));
+    foreach (r.passes[p])
+    foreach (r.passes[p].windows[w]) begin
+      int per_picture[2];
+      per_picture = '{0, 0};
+      foreach (r.passes[p].windows[w].searches[m]) per_picture[r.passes[p].windows[w].searches[m] % 4 / 2]++;
+      if (per_picture[0] > 1 || per_picture[1] > 1) mark("window_shared_in_picture");
+    end
+    for (int i = 1; i <= 3; i++)
+    if ((r.present(4 * i) && r.present(4 * i + 1)) || (r.present(4 * i + 2) && r.present(4 * i + 3)))
+      mark($sformatf("bipred_index_%0d", i));
+    if (r.sum_writes.size() > 0) mark("sum_write");
     if (d.merged) mark(d.pair ? "merged_pair" : "merged_p");
     if (d.merged && d.range_x > 48) mark("merged_range_wide");
 
