@@ -1429,6 +1429,7 @@ package wme_test_pkg;
     `include "wme_tests_depth.svh"
     `include "wme_tests_review.svh"
     `include "wme_tests_signoff.svh"
+    `include "wme_tests_refs.svh"
 
     task run(string name);
       int count;
@@ -1488,6 +1489,7 @@ package wme_test_pkg;
           if (!found) run_depth(name, found);
           if (!found) run_review(name, found);
           if (!found) run_signoff(name, found);
+          if (!found) run_refs_tests(name, found);
           env.check(found, {"unknown test ", name});
         end
       endcase
