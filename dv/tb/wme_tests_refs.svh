@@ -676,7 +676,11 @@ task t_refs_abort(bit at_sums);
   end
   wait_aw_in(lo, hi, 400000, seen);
   env.check(seen, {what, ": the write it waits for never came"});
+  // W is held during the sum writes, so the job cannot complete before the abort lands
+  if (at_sums) env.slave.w_stall = 1;
   env.write_reg(RegCtrl, CtrlAbort);
+  env.wait_cycles(50);
+  env.slave.w_stall = 0;
   env.wait_status_clear(StAborting);
   read_irq(value);
   env.check(value[2] == 1'b1, "ABORT_DONE not set");
