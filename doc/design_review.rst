@@ -12,7 +12,10 @@ of row 25 that read the plan only. Each was then worked through the RTL, and the
 column says where the RTL already behaved as proposed. Rows A1 to A5 come from the
 review of partition aggregation, which also read the requirements and the plan only.
 Rows B1 to B4 come from the review of 10-bit input, which read the requirements, the
-plan and the specification and design description of release 1.1.
+plan and the specification and design description of release 1.1. Rows C1 to C5 come
+from the review of four references per list, which read the requirements and the whole
+plan. Their tests are written, and their result on the RTL is pending, because the RTL
+of this release does not implement further references yet.
 
 .. list-table::
    :header-rows: 1
@@ -386,3 +389,60 @@ plan and the specification and design description of release 1.1.
        no DRC fault and meets 2080 ps at both corners (48.1 ps to spare at the slow
        corner) since ime's window read request is timed as a register output;
        ``make equiv UNIT=wme_swm`` proves it against the RTL
+   * - C1
+     - Passes packed by reference index read a reference again in every pass. A B
+       picture with list 0 {P0, P-8, P8, P16} and list 1 {P8, P16, P0, P-8} took two
+       passes over the same four pictures, 8 window reads per stripe instead of 4, and
+       the pair (B1, B3) with two references per list read P0 and B4 twice, 7 window
+       reads for 5 references, against the read-once rule.
+     - high
+     - One window per distinct reference within a pass, also within one picture for
+       jobs with further references. A pass holds up to four windows and eight
+       searches (four with aggregation) and is planned first fit over the index
+       groups. The read-once rule holds whenever the job fits one pass; the other
+       cases are a stated departure with worked figures in the specification.
+     - ``top_refs_b_four_503`` (one pass, every reference tile once per stripe, each
+       current block once), ``top_refs_pair_five_507`` and
+       ``top_refs_pair_five_unpaired_508`` (the specification's plans and tile counts
+       for the five-reference pair), ``top_refs_b_eight_504``; tile bursts counted per
+       picture at the AXI port against the test's own figures
+   * - C2
+     - At most four passes was false. A merged pair with pairing clear and four
+       references per list over eight pictures needs four passes per picture, eight
+       in all, so a pass index sized for four wraps, and the last-pass watermark or
+       the passes after the fourth go wrong.
+     - high
+     - At most eight passes, with every pass index sized for it.
+     - ``top_refs_merged_pair_eight_510`` (the eight-pass job and a consumer of the
+       field of its first search, whose first source read must follow the write
+       responses of the top rows of pass 7), ``top_refs_pass_counts_521`` (three to
+       seven passes)
+   * - C3
+     - agg freed its state per job, so a second pass with four more searches found no
+       free state: back-pressure on ime that cannot clear, or dropped SADs.
+     - high
+     - agg frees its state at the last stripe of each pass as at a job's, and a pass
+       holds at most four searches with aggregation.
+     - ``top_refs_agg_passes_511`` (the four-over-four B picture with aggregation in
+       two passes, every area record of every search scored against the model, under
+       the cycle watchdog), ``top_refs_random_531`` and ``top_refs_random_532``
+   * - C4
+     - Storage did not close. Sixteen parameter sets of four queued jobs are about
+       11.8 kbit of flops, wdma needs three sets of sums at once, and the pass plan of
+       a merged job depends on the table's addresses rather than on the descriptor.
+     - medium
+     - A job summary with the pass plan in flops, parameter sets behind the RAM
+       wrapper, wdma sized for three sets of sums, and the plan made at fetch.
+     - ``top_refs_merged_b_509`` (merged B pictures whose lists pack into one pass and
+       into two, with their tile counts); the storage itself is for synthesis of ctl
+       and wdma, which no test here covers
+   * - C5
+     - A P job with a list-1 count in word 30 and table address 0 read the table
+       first, got DECERR and became a block fault, although the descriptor itself
+       fails validation.
+     - medium
+     - Word 30 is checked against the descriptor before any table read, and a failing
+       count completes as invalid with no table read.
+     - ``top_refs_validation_519`` (that job with DECERR at address 0 gives reason 15
+       and no read at the table address, and the next job runs; the other two forms
+       of reason 15 likewise)

@@ -34,9 +34,8 @@ fields are all zero keeps the release 1.2 rules. It also creates exactly as many
 objects in the model as before, because every new object draws on the calling
 thread's random numbers, so the stimulus of the existing tests does not move.
 
-No top-level test runs a job with further references yet, because the RTL of this
-release does not implement them, and the scoreboard still checks the searches of
-index 0 only.
+The top-level tests of further references are listed in Four references per list
+below. They fail on the RTL of this release, which does not implement them.
 
 The Python script ``crosscheck.py`` next to the model is a second, independent
 implementation. It computes small jobs straight from the specification and writes
@@ -105,14 +104,16 @@ AXI slave memory    Sparse bytes; read latency 300 cycles plus a random spread b
                     default; random return order across IDs with beats interleaved,
                     or whole bursts oldest first on request;
                     random AWREADY, WREADY and B delays; SLVERR or DECERR on chosen
-                    address ranges for reads and writes; stalls W on request
+                    address ranges for reads and writes; stalls W on request; on
+                    request a log of every read and write burst with its cycles
 Lite driver         One read and one write at a time, both may start together
 Picture writers     Tile layout, smooth scenes with grain, flat pictures, clips
 Ring builders       Descriptors packed from the model's descriptor class
 Scoreboard          Completions in ring order, every record of a completed job, the
                     record responses ahead of the completion address; a completion
                     burst with no strobe, left by an abort, is checked for its shape
-                    and is not an entry
+                    and is not an entry; search tables (see Four references per
+                    list)
 Environment         Reset, register setup, submission, waits, counter checks; a
                     write of CTRL.INIT also clears the model's job history
 ==================  ===============================================================
@@ -496,6 +497,35 @@ ones expected to hit the row's points; other tests may hit them as well.
      - ``aggregate_four_searches``, ``area_right_edge``, ``area_bottom_edge``,
        ``level_cplus_short_stripe``, ``refine_zero``
      - signoff_agg_rate
+   * - Further references per list: a P picture with four, B pictures with two and
+       four per list over four and eight pictures, lists naming one picture twice,
+       list 1 longer than list 0, 10-bit pictures, fractional search off and on, and
+       random jobs; every record of every index, the table sums and the table reads
+     - ``passes_1``, ``passes_2``, ``window_shared_in_picture``, ``sum_write``,
+       ``bipred_index_1``, ``bipred_index_2``, ``bipred_index_3``
+     - refs_p_four, refs_b_two, refs_b_four, refs_b_eight, refs_same_picture,
+       refs_list1_longer, refs_depth10, refs_frac, refs_random
+   * - Pass plans of three to eight passes: merged pairs with pairing clear, the
+       eight-pass pair with a consumer of its first field, aggregation in two passes
+     - ``passes_3``, ``passes_4``, ``passes_5``, ``passes_6``, ``passes_7``,
+       ``passes_8``
+     - refs_pass_counts, refs_merged_pair_eight
+   * - Tile reads of each reference and current picture per stripe and pass, against
+       the worked examples of the specification, and merged B pictures in one and in
+       two passes
+     - none
+     - refs_pair_five, refs_pair_five_unpaired, refs_merged_b, refs_agg_passes
+   * - Validation of further references: reason 15 in its three forms without a table
+       read, reason 6 for a merged index group on three pictures, and reasons 10, 11
+       and 12 from a table search, each followed by a valid job
+     - ``reason_further_references``
+     - refs_validation
+   * - Abort in a later pass and during the sum writes, a read error in a later pass,
+       SLVERR on a sum write, a table read error, and jobs with and without further
+       references behind one doorbell
+     - none
+     - refs_abort_pass, refs_abort_sums, refs_read_error, refs_sum_write_error,
+       refs_table_error, refs_mixed
 
 The measurement tests check their records against the model like every other test
 and print their figures; ``dv/perf/project.py`` projects them to the full ladder and
@@ -520,6 +550,97 @@ top_review_agg_rate_253    cycles per search, aggregation off and on,    64.0, 6
                            at 1x1 regions (shared windows)
 top_review_agg_rate_253    the same at 17x17 regions                     86.0, 86.0  86.0, 86.0
 =========================  ============================================  ==========  ==========
+
+Four references per list
+------------------------
+
+A job with further references is built from pictures of a small GOP, each the scene
+moved by half its time in x and a quarter in y. The test gives the lists of each
+search as GOP times, index 0 first. The builder writes the search table in the order
+of the specification (index, then list), gives every table search its own record
+field and, with predictor 7, its own temporal field, and fills words 5 and 6 of every
+entry with 0xA5A5A5A5 and 0x5A5A5A5A and word 7 with 0xC3C30000 plus the entry
+number. The sums of these pictures stay far below the patterns, and the test checks
+that no expected sum equals its pattern.
+
+The scoreboard extends its checks to every search of every index:
+
+* Block records and area records of every table search are compared with the model
+  like those of index 0.
+* A search table becomes guarded when its job is handed to the scoreboard. Every
+  write into it must be one beat of 16 bytes at ``64 * table + 32 e + 16`` for an
+  entry e below E, with WSTRB ``0x0FF0`` (or zero after an abort). A single-beat
+  write outside every table fails.
+* At the completion of a valid job each table search has exactly one sum write. Its
+  data and words 5 and 6 in memory hold the model's sums (when the job has no read or
+  write error), words 0 to 4 and 7 are as software wrote them, its response came
+  before the completion address, its address came after the last block record of
+  its pass and of every earlier pass, and after every sum write of an earlier pass.
+* With the read log on, a job reads its table as ``ceil(E / 2)`` bursts, each once,
+  after both descriptor bursts returned and before the next descriptor's first burst,
+  and reads nothing at the table address when word 30 is zero or rules 1, 2, 3 or 15
+  fail.
+* The byte counters take the table bytes in RD_DESC and 16 bytes per sum write in WR.
+
+Where a test checks the read-once rule or its departure, it counts the tile bursts at
+each picture's address. The jobs use predictors 0 and 1 only, so every window is
+centred at (0, 0), and the test computes the tiles of one window read from the
+Traffic rules: every tile column, and the rows of each stripe's window that lie in
+the picture. A reference named by n windows in every stripe is then read as n times
+that count, and a current picture as four bursts a block in each pass that has one of
+its searches. The counts per stripe come from the specification's examples.
+
+=========================  ===========================================================
+Test                       Jobs and what it checks
+=========================  ===========================================================
+refs_p_four                P picture with four references, fractional search and
+                           temporal predictors; ID reads 0x574D0103
+refs_b_two                 B picture with two per list over four pictures, one pass
+refs_b_four                four per list over four pictures (first example of Traffic
+                           with passes): one pass, each reference read once per
+                           stripe and each current block once
+refs_b_eight               four per list over eight pictures: two passes, each
+                           reference once per stripe, current blocks twice
+refs_same_picture          one picture in both lists and twice in one list, sharing
+                           one window; eight searches on two pictures
+refs_list1_longer          ``more_refs`` 0 and 2: bi costs at index 0 only, alone and
+                           on picture B of a pair
+refs_pair_five             the pair (B1, B3) on five references with pairing: P0 and B4
+                           read twice per stripe, B2, P-8 and P8 once, every current
+                           block twice
+refs_pair_five_unpaired    the same with pairing clear: eight window reads per stripe,
+                           current blocks once
+refs_merged_b              merged B pictures packing into one pass and into two
+refs_merged_pair_eight     merged pair with pairing clear on eight pictures each
+                           (eight passes), then a job whose temporal source is the
+                           field of search (0, 0); its first read of that field must
+                           follow the responses of the top two rows of pass 7
+refs_pass_counts           merged pairs with pairing clear in three to seven passes
+refs_agg_passes            the first example with aggregation: two passes on the same
+                           four references, every reference twice per stripe, area
+                           records of every search
+refs_depth10               10-bit B picture and pair with further references
+refs_frac                  the same lists with fractional search off and on
+refs_abort_pass            abort at the first record write of pass 1; every entry
+                           holds its pattern or its sums, in pass order, words 0 to 4
+                           and 7 unchanged; the job then runs again from DESC_CONS and
+                           reads its table again
+refs_abort_sums            the same with the abort at the first sum write of a
+                           one-pass job
+refs_read_error            SLVERR on a reference that only pass 1 names: read error,
+                           one sum write per table search, the next job clean
+refs_sum_write_error       SLVERR on one sum write: write error, the entry keeps its
+                           pattern, the consumer of the job reports source failed
+refs_table_error           SLVERR on the second table burst: FAULT_STATUS 0x9 and
+                           FAULT_ADDR at that burst, no write by the job, which runs
+                           after INIT
+refs_validation            reason 15 three ways (the first with table address 0,
+                           where a read would get DECERR), reason 6, reasons 11, 12
+                           and 10 from entry 1; each followed by a valid job
+refs_mixed                 six jobs behind one doorbell, half without further
+                           references but with a table address that must not be read
+refs_random                random jobs over a GOP of eight pictures, seeds 531 and 532
+=========================  ===========================================================
 
 Aggregation unit testbench
 --------------------------
