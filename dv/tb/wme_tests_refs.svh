@@ -13,6 +13,10 @@ int gop_height;
 bit gop_depth10;
 int refs_vec_x;
 int refs_vec_y;
+// Added to the temporal vector once per reference index, so that searches sharing a
+// window can have centres of their own
+int refs_step_x;
+int refs_step_y;
 
 function void new_gop(int w, int h, bit depth10 = 0);
   gop_pics.delete();
@@ -103,7 +107,8 @@ function void put_table(wme_desc d, int lists[4][$]);
     env.sw_write32(base + 4, refs_field(d));
     env.sw_write32(base + 8, 0);
     env.sw_write32(base + 12, d.pred_enable[7] ?
-                   env.vector_field(blocks, refs_vec_x + 4 * i, refs_vec_y - 2 * i) : 0);
+                   env.vector_field(blocks, refs_vec_x + refs_step_x * i,
+                                    refs_vec_y + refs_step_y * i) : 0);
     env.sw_write32(base + 16, links);
     env.sw_write32(base + 20, SumPattern);
     env.sw_write32(base + 24, BiPattern);
@@ -129,6 +134,8 @@ task refs_bring_up();
   env.slave.log_on = 1;
   refs_vec_x = 0;
   refs_vec_y = 0;
+  refs_step_x = 4;
+  refs_step_y = -2;
 endtask
 
 // Submits behind one doorbell, then checks that the patterns cannot pass for sums and
@@ -322,10 +329,18 @@ task t_refs_same_picture();
   env.slave.read_log.delete();
   run_refs_one(d);
   check_reads(d, "one picture twice", '{0, -8, 8}, '{1, 1, 1}, '{4}, '{1});
+  // Temporal vectors 48 quarter pels apart put the searches of one window on
+  // different centres
   lists[0] = '{0, 8, 8, 8};
   lists[1] = '{8, 0, 0, 0};
   d = refs_job(4, -1, lists);
   d.frac_enable = 1;
+  d.pred_enable = 8'h83;
+  d.range_x = 24;
+  refs_vec_x = -40;
+  refs_vec_y = 12;
+  refs_step_x = 48;
+  refs_step_y = -20;
   put_table(d, lists);
   run_refs_one(d);
   env.check_counters();
@@ -556,6 +571,10 @@ task t_refs_depth10();
   d = refs_job(2, 6, lists);
   d.pairing = 1;
   d.level_cplus = 1;
+  d.pred_enable = 8'h83;
+  refs_vec_x = 30;
+  refs_step_x = -52;
+  refs_step_y = 18;
   put_table(d, lists);
   run_refs_one(d);
   env.check_counters();
@@ -1019,6 +1038,8 @@ task t_refs_random(int count);
     d.pred_enable = 8'($urandom_range(0, 3)) | ($urandom_range(0, 1) ? 8'h80 : 8'h00);
     refs_vec_x = $urandom_range(0, 40) - 20;
     refs_vec_y = $urandom_range(0, 20) - 10;
+    refs_step_x = $urandom_range(0, 128) - 64;
+    refs_step_y = $urandom_range(0, 64) - 32;
     put_table(d, lists);
     env.slave.ar_ready_pct = $urandom_range(40, 100);
     env.slave.aw_ready_pct = $urandom_range(40, 100);
