@@ -582,13 +582,15 @@ The scoreboard extends its checks to every search of every index:
   fail.
 * The byte counters take the table bytes in RD_DESC and 16 bytes per sum write in WR.
 
-Where a test checks the read-once rule or its departure, it counts the tile bursts at
-each picture's address. The jobs use predictors 0 and 1 only, so every window is
-centred at (0, 0), and the test computes the tiles of one window read from the
-Traffic rules: every tile column, and the rows of each stripe's window that lie in
-the picture. A reference named by n windows in every stripe is then read as n times
-that count, and a current picture as four bursts a block in each pass that has one of
-its searches. The counts per stripe come from the specification's examples.
+Where a test checks the read-once rule or its departure, it counts the reads of every
+tile of each picture. The jobs use predictors 0 and 1 only, so every window is centred
+at (0, 0), and the test finds the stripes whose window covers each tile row from the
+Traffic rules (every tile column, and the window's rows that lie in the picture). A
+reference named by n windows in every stripe must then have each tile read n times for
+each stripe that covers its row, so a window read in the wrong stripe shows as well
+as a missing or extra one. A tile of a current picture is read once in each pass that
+has a search of the picture, because the block rows of these pictures are whole tile
+rows. The windows per stripe come from the specification's examples.
 
 =========================  ===========================================================
 Test                       Jobs and what it checks

@@ -187,61 +187,78 @@ endfunction
 
 // Reads per stripe and pass
 
-// Tile bursts of one window over all stripes, with its centre at (0, 0): every tile
-// column of the picture and the window's rows that lie in it
-function int window_bursts(wme_desc d);
+// Reads of every tile of picture t against the expected count of each tile row
+function int tile_mismatches(int t, int expected[], string what);
+  int seen[int];
+  int bad;
+  maddr_t lo;
+  maddr_t addr;
+  int stride;
+  lo = maddr_t'(gop_pics[t].base) << 6;
+  stride = gop_pics[t].stride;
+  foreach (env.slave.read_log[i]) begin
+    addr = env.slave.read_log[i].addr;
+    if (addr >= lo && addr < lo + maddr_t'(gop_pics[t].bytes())) seen[int'((addr - lo) / 64)]++;
+  end
+  bad = 0;
+  foreach (expected[row])
+  for (int col = 0; col < (gop_width + 15) / 16; col++) begin
+    int count;
+    count = seen.exists(row * stride + col) ? seen[row * stride + col] : 0;
+    if (count != expected[row]) begin
+      if (bad == 0)
+        env.check(0, $sformatf("%s: picture at time %0d, tile (%0d, %0d) read %0d times, expected %0d",
+                               what, t, col, row, count, expected[row]));
+      bad++;
+    end
+  end
+  return bad;
+endfunction
+
+// times[i] is read by windows[i] windows in every stripe; each current picture by
+// passes[i] passes of four bursts a block. Counted tile by tile, so a window read in
+// the wrong stripe shows.
+function void check_reads(wme_desc d, string what, int times[$], int windows[$], int currents[$],
+                          int passes[$]);
   int rows_per_stripe;
   int tile_rows;
-  int total;
   int y0;
   int h;
   int row_lo;
   int row_hi;
+  int stripes[];
+  int expected[];
+  int total;
+  int bad;
   rows_per_stripe = d.level_cplus ? 2 : 1;
   tile_rows = (d.height + 3) / 4;
-  total = 0;
+  stripes = new[tile_rows];
+  foreach (stripes[row]) stripes[row] = 0;
   for (int r0 = 0; r0 < d.blocks_y(); r0 += rows_per_stripe) begin
     y0 = 16 * r0;
     h = 16 * (d.blocks_y() - r0 < rows_per_stripe ? d.blocks_y() - r0 : rows_per_stripe);
     row_lo = y0 - d.range_y < 0 ? 0 : (y0 - d.range_y) / 4;
     row_hi = (y0 + h + d.range_y - 1) / 4;
     if (row_hi > tile_rows - 1) row_hi = tile_rows - 1;
-    total += d.blocks_x() * (row_hi - row_lo + 1);
+    for (int row = row_lo; row <= row_hi; row++) stripes[row]++;
   end
-  return total;
-endfunction
-
-function int picture_reads(int t);
-  maddr_t lo;
-  lo = maddr_t'(gop_pics[t].base) << 6;
-  return env.reads_in(lo, lo + maddr_t'(gop_pics[t].bytes()) - 1);
-endfunction
-
-// times[i] is read by windows[i] windows in every stripe; each current picture by
-// passes[i] passes of four bursts a block
-function void check_reads(wme_desc d, string what, int times[$], int windows[$], int currents[$],
-                          int passes[$]);
-  int expected;
-  int seen;
-  int total;
   total = 0;
+  expected = new[tile_rows];
   foreach (times[i]) begin
-    expected = windows[i] * window_bursts(d);
-    seen = picture_reads(times[i]);
+    foreach (expected[row]) expected[row] = windows[i] * stripes[row];
+    bad = tile_mismatches(times[i], expected, what);
     total += windows[i];
-    env.check(seen == expected, $sformatf(
-              "%s: reference at time %0d read as %0d tile bursts, expected %0d (%0d window reads a stripe)",
-              what, times[i], seen, expected, windows[i]));
+    env.check(bad == 0, $sformatf("%s: reference at time %0d, %0d tiles read other than %0d times a stripe",
+                                  what, times[i], bad, windows[i]));
   end
+  // Every block row of these pictures is four whole tile rows
   foreach (currents[i]) begin
-    expected = 4 * passes[i] * d.blocks_x() * d.blocks_y();
-    seen = picture_reads(currents[i]);
-    env.check(seen == expected, $sformatf(
-              "%s: current picture at time %0d read as %0d tile bursts, expected %0d (%0d passes)",
-              what, currents[i], seen, expected, passes[i]));
+    foreach (expected[row]) expected[row] = passes[i];
+    bad = tile_mismatches(currents[i], expected, what);
+    env.check(bad == 0, $sformatf("%s: current picture at time %0d, %0d tiles read other than %0d times",
+                                  what, currents[i], bad, passes[i]));
   end
-  $display("%s: %0d window reads a stripe, %0d tile bursts each over the job", what, total,
-           window_bursts(d));
+  $display("%s: %0d window reads a stripe", what, total);
 endfunction
 
 // Jobs
