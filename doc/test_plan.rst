@@ -505,8 +505,8 @@ ones expected to hit the row's points; other tests may hit them as well.
        ``bipred_index_1``, ``bipred_index_2``, ``bipred_index_3``
      - refs_p_four, refs_b_two, refs_b_four, refs_b_eight, refs_same_picture,
        refs_list1_longer, refs_depth10, refs_frac, refs_random
-   * - Pass plans of three to eight passes: merged pairs with pairing clear, the
-       eight-pass pair with a consumer of its first field, aggregation in two passes
+   * - Pass plans of three to eight passes: merged pairs with pairing clear, and the
+       eight-pass pair with a consumer of its first field
      - ``passes_3``, ``passes_4``, ``passes_5``, ``passes_6``, ``passes_7``,
        ``passes_8``
      - refs_pass_counts, refs_merged_pair_eight
@@ -604,7 +604,8 @@ refs_b_four                four per list over four pictures (first example of Tr
 refs_b_eight               four per list over eight pictures: two passes, each
                            reference once per stripe, current blocks twice
 refs_same_picture          one picture in both lists and twice in one list, sharing
-                           one window; eight searches on two pictures
+                           one window; eight searches on two pictures, whose temporal
+                           vectors give each search of a window a centre of its own
 refs_list1_longer          ``more_refs`` 0 and 2: bi costs at index 0 only, alone and
                            on picture B of a pair
 refs_pair_five             the pair (B1, B3) on five references with pairing: P0 and B4
