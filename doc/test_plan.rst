@@ -636,7 +636,7 @@ refs_sum_write_error       SLVERR on one sum write: write error, the entry keeps
                            pattern, the consumer of the job reports source failed
 refs_table_error           SLVERR on the second table burst: FAULT_STATUS 0x9 and
                            FAULT_ADDR at that burst, no write by the job, which runs
-                           after INIT
+                           after ABORT and INIT
 refs_validation            reason 15 three ways (the first with table address 0,
                            where a read would get DECERR), reason 6, reasons 11, 12
                            and 10 from entry 1; each followed by a valid job

@@ -848,6 +848,12 @@ task t_refs_table_error();
   read_expect(RegFaultAddrHi, {24'd0, where[39:32]}, "FAULT_ADDR_HI");
   read_expect(RegCmplProd, 0, "CMPL_PROD after the fault");
   read_expect(RegDescCons, 0, "DESC_CONS after the fault");
+
+  // Recovery as the specification gives it: abort, then INIT
+  env.wait_cycles(2000);
+  env.write_reg(RegCtrl, CtrlAbort);
+  env.wait_status_clear(StAborting);
+  env.write_reg(RegIrqStatus, IrqAbortDone);
   env.wait_status_clear(StBusy);
   env.check(env.sb.completions_ok == 0, "completion written after a fault");
   records = 0;
