@@ -710,7 +710,7 @@ task t_refs_abort(bit at_sums);
     hi = r.record_addr(8, r.bw * r.bh) - 1;
     env.check(r.search[8].pass == 1, "model does not run search (0, 2) in pass 1");
   end
-  wait_aw_in(lo, hi, 400000, seen);
+  wait_aw_in(lo, hi, 100000, seen);
   env.check(seen, {what, ": the write it waits for never came"});
   // W is held during the sum writes, so the job cannot complete before the abort lands
   if (at_sums) env.slave.w_stall = 1;
@@ -840,7 +840,7 @@ task t_refs_table_error();
   range.hi = where + 63;
   env.slave.read_errors.push_back(range);
   env.submit_one(d);
-  env.wait_status_set(StHalted);
+  env.wait_status_set(StHalted, 50000);
   read_irq(value);
   env.check(value[3], "FAULT interrupt not set");
   read_expect(RegFaultStatus, 32'h00000009, "FAULT_STATUS");
