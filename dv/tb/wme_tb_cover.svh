@@ -510,16 +510,19 @@ class wme_cover;
     if (d.pair && !d.pairing) mark("pair_independent");
 
     // Passes, windows shared by searches of one picture, bi-prediction of each index
-    if (r.passes.size() >= 1 && r.passes.size() <= 8) mark($sformatf("passes_%0d", r.passes.size()));
+    if (r.passes.size() >= 1 && r.passes.size() <= 8)
+      mark($sformatf("passes_%0d", r.passes.size()));
     foreach (r.passes[p])
     foreach (r.passes[p].windows[w]) begin
       int per_picture[2];
       per_picture = '{0, 0};
-      foreach (r.passes[p].windows[w].searches[m]) per_picture[r.passes[p].windows[w].searches[m] % 4 / 2]++;
+      foreach (r.passes[p].windows[w].searches[m])
+        per_picture[r.passes[p].windows[w].searches[m] % 4 / 2]++;
       if (per_picture[0] > 1 || per_picture[1] > 1) mark("window_shared_in_picture");
     end
     for (int i = 1; i <= 3; i++)
-    if ((r.present(4 * i) && r.present(4 * i + 1)) || (r.present(4 * i + 2) && r.present(4 * i + 3)))
+    if ((r.present(4 * i) && r.present(4 * i + 1)) ||
+        (r.present(4 * i + 2) && r.present(4 * i + 3)))
       mark($sformatf("bipred_index_%0d", i));
     if (r.sum_writes.size() > 0) mark("sum_write");
     if (d.merged) mark(d.pair ? "merged_pair" : "merged_p");

@@ -207,8 +207,9 @@ function int tile_mismatches(int t, int expected[], string what);
     count = seen.exists(row * stride + col) ? seen[row * stride + col] : 0;
     if (count != expected[row]) begin
       if (bad == 0)
-        env.check(0, $sformatf("%s: picture at time %0d, tile (%0d, %0d) read %0d times, expected %0d",
-                               what, t, col, row, count, expected[row]));
+        env.check(0, $sformatf(
+                  "%s: picture at time %0d, tile (%0d, %0d) read %0d times, expected %0d", what,
+                  t, col, row, count, expected[row]));
       bad++;
     end
   end
@@ -248,15 +249,17 @@ function void check_reads(wme_desc d, string what, int times[$], int windows[$],
     foreach (expected[row]) expected[row] = windows[i] * stripes[row];
     bad = tile_mismatches(times[i], expected, what);
     total += windows[i];
-    env.check(bad == 0, $sformatf("%s: reference at time %0d, %0d tiles read other than %0d times a stripe",
-                                  what, times[i], bad, windows[i]));
+    env.check(bad == 0, $sformatf(
+              "%s: reference at time %0d, %0d tiles read other than %0d times a stripe", what,
+              times[i], bad, windows[i]));
   end
   // Every block row of these pictures is four whole tile rows
   foreach (currents[i]) begin
     foreach (expected[row]) expected[row] = passes[i];
     bad = tile_mismatches(currents[i], expected, what);
-    env.check(bad == 0, $sformatf("%s: current picture at time %0d, %0d tiles read other than %0d times",
-                                  what, currents[i], bad, passes[i]));
+    env.check(bad == 0, $sformatf(
+              "%s: current picture at time %0d, %0d tiles read other than %0d times", what,
+              currents[i], bad, passes[i]));
   end
   $display("%s: %0d window reads a stripe", what, total);
 endfunction
@@ -947,7 +950,8 @@ task t_refs_validation();
         d.pred_enable = 8'h81;
         put_table(d, lists);
         if (rule == 4) set_entry_word(d, 1, 4, entry_word(d, 1, 4) & 32'hFFC0_FFFF);
-        if (rule == 5) set_entry_word(d, 1, 4, (entry_word(d, 1, 4) & 32'hFFFF_00FF) | 32'h0000_0400);
+        if (rule == 5)
+          set_entry_word(d, 1, 4, (entry_word(d, 1, 4) & 32'hFFFF_00FF) | 32'h0000_0400);
         if (rule == 6) set_entry_word(d, 1, 3, d.record[0]);
       end
       default: ;
@@ -992,7 +996,8 @@ task t_refs_mixed();
         put_table(d, single);
         d.search_table = env.alloc(64 * 6);
         for (int word = 0; word < 48; word++)
-        env.sw_write32((maddr_t'(d.search_table) << 6) + maddr_t'(4 * word), 32'h1111_1111 * (word % 7 + 1));
+        env.sw_write32((maddr_t'(d.search_table) << 6) + maddr_t'(4 * word),
+                       32'h1111_1111 * (word % 7 + 1));
       end
       1: begin
         d = refs_job(4, -1, lists);
