@@ -312,8 +312,7 @@ All registers are 32 bits. Offsets are bytes from the slave base.
 ======  =====================  ======  ===========  ============================================
 Offset  Name                   Access  Reset        Fields
 ======  =====================  ======  ===========  ============================================
-0x000   ``ID``                 RO      0x574D0102   Block tag and version 1.2 (0x574D0103
-                                                    for 1.3, see More references per list)
+0x000   ``ID``                 RO      0x574D0103   Block tag and version 1.3
 0x004   ``CTRL``               RW      0            0 ENABLE, 1 ABORT (W1S), 2 INIT (W1),
                                                     3 CLEAR_COUNTERS (W1)
 0x008   ``STATUS``             RO      0            0 BUSY, 1 HALTED, 2 ABORTING,
@@ -750,9 +749,8 @@ keys, while partition 5 still has all 25 vectors of its blocks' common region.
 More references per list
 ------------------------
 
-The RTL of release 1.2 does not implement this section, nor the fields, rules and
-reason code elsewhere that refer to it, so software must keep word 30 zero until the
-ID register reads version 1.3 (``0x574D0103``).
+This section is new in release 1.3. A block of release 1.2 ignores word 30, so
+software must keep word 30 zero unless the ID register reads ``0x574D0103``.
 
 Each list of a current picture names up to four references. Reference index 0 of a
 list is its search in the descriptor, and the ``more_refs[s]`` further references of
@@ -991,8 +989,7 @@ Version and register header
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A block that implements this section reads ``0x574D0103`` in its ID register. The
-register header then changes ``WME_ID_VALUE`` to ``0x574D0103u`` and gains the names
-below.
+register header gives that value as ``WME_ID_VALUE`` and has the names below.
 
 =================================  ===============  ===============================
 Name                               Value            Meaning

@@ -332,7 +332,6 @@ package wme_pkg;
   typedef struct packed {
     slot_t slot;
     logic picture;
-    logic [NumSearches-1:0] search_mask;
     logic [PassSearches-1:0] member_valid;
     job_search_t [PassSearches-1:0] member_search;
     search_source_t [PassSearches-1:0] member_source;
@@ -345,8 +344,6 @@ package wme_pkg;
   // Window centres of one stripe, mvp to sched, integer pel
   typedef struct packed {
     slot_t slot;
-    logic [NumSearches-1:0] search_mask;
-    mv_t [NumSearches-1:0] center;
     logic [PassSearches-1:0] member_valid;
     mv_t [PassSearches-1:0] member_center;
   } stripe_center_t;

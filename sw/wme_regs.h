@@ -44,7 +44,7 @@
 #define WME_COST_TABLE_ENTRIES  64u
 
 /* Reset values */
-#define WME_ID_VALUE            0x574D0102u
+#define WME_ID_VALUE            0x574D0103u
 #define WME_FILTER_TAPS0_RESET  0x14FB0100u
 #define WME_FILTER_TAPS1_RESET  0x0001FB14u
 #define WME_FILTER_CTRL_RESET   0x65u
@@ -110,7 +110,29 @@
 #define WME_DESC_W_RECORD(s)    (17u + (uint32_t)(s))
 #define WME_DESC_W_SPATIAL(s)   (21u + (uint32_t)(s))
 #define WME_DESC_W_TEMPORAL(s)  (25u + (uint32_t)(s))
+#define WME_DESC_W_TABLE        29u
+#define WME_DESC_W_MORE_REFS    30u
 #define WME_DESC_W_COOKIE       31u
+
+/* Word 30: further references of the list of search s */
+#define WME_DESC_MORE_REFS_SHIFT(s) (2u * (uint32_t)(s))
+#define WME_DESC_MORE_REFS_MASK(s)  (0x3u << WME_DESC_MORE_REFS_SHIFT(s))
+#define WME_MORE_REFS_MAX           3u
+
+/* Search table: 32-byte entries of eight words */
+#define WME_TABLE_ENTRY_BYTES       32u
+#define WME_TABLE_ENTRIES_MAX       12u
+#define WME_TABLE_W_REF             0u
+#define WME_TABLE_W_RECORD          1u
+#define WME_TABLE_W_SPATIAL         2u
+#define WME_TABLE_W_TEMPORAL        3u
+#define WME_TABLE_W_LINKS           4u
+#define WME_TABLE_W_COST_SUM        5u
+#define WME_TABLE_W_BI_SUM          6u
+#define WME_TABLE_SPATIAL_PROD_SHIFT  0u
+#define WME_TABLE_TEMPORAL_PROD_SHIFT 8u
+#define WME_TABLE_DIST_CUR_SHIFT      16u
+#define WME_TABLE_DIST_SRC_SHIFT      24u
 
 /* Word 0 */
 #define WME_DESC_LAYER_SHIFT        0u
@@ -236,6 +258,7 @@
 #define WME_REASON_PRODUCER         12u
 #define WME_REASON_AGGREGATE_LEVEL  13u
 #define WME_REASON_AGGREGATE_REGION 14u
+#define WME_REASON_FURTHER_REFERENCES 15u
 
 /* Largest refinement region of an aggregating job, (2 rx + 1) * (2 ry + 1) */
 #define WME_AGGREGATE_MAX_CANDIDATES 1225u

@@ -51,7 +51,7 @@ package wme_tb_pkg;
   // ID register: release 1.2 today, 1.3 once further references are built
   localparam bit [31:0] IdRelease12 = 32'h574D0102;
   localparam bit [31:0] IdRelease13 = 32'h574D0103;
-  localparam bit [31:0] IdValue = IdRelease12;
+  localparam bit [31:0] IdValue = IdRelease13;
 
   localparam bit [1:0] RespOkay = 2'b00;
   localparam bit [1:0] RespSlvErr = 2'b10;

@@ -56,7 +56,7 @@ module wme_ctl_regs #(
   localparam int unsigned WordAddrWidth = LiteAddrWidth - 2;
   localparam int unsigned NumCounters = 7;
   localparam int unsigned AddrHighWidth = AddrWidth - 32;
-  localparam logic [31:0] IdValue = 32'h574D_0102;
+  localparam logic [31:0] IdValue = 32'h574D_0103;
   localparam logic [31:0] TapsResetLow = 32'h14FB_0100;
   localparam logic [31:0] TapsResetHigh = 32'h0001_FB14;
   localparam logic [7:0] FilterCtrlReset = 8'h65;

@@ -523,8 +523,6 @@ module wme_mvp #(
 
   assign stripe_center_valid_o = (state_q == StRespond) && !abort_i;
   assign stripe_center_o.slot = stripe_q.slot;
-  assign stripe_center_o.search_mask = '0;
-  assign stripe_center_o.center = '0;
   assign stripe_center_o.member_valid = stripe_q.member_valid;
   assign stripe_center_o.member_center = centers;
 

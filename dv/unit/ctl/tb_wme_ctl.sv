@@ -1456,7 +1456,7 @@ module tb_wme_ctl;
 
   // Reset values of every register
   task automatic test_reset_values();
-    expect_reg(RegId, 32'h574D_0102, "ID");
+    expect_reg(RegId, 32'h574D_0103, "ID");
     expect_reg(RegCtrl, 0, "CTRL");
     expect_reg(RegStatus, 0, "STATUS");
     expect_reg(RegIrqStatus, 0, "IRQ_STATUS");
@@ -1536,7 +1536,7 @@ module tb_wme_ctl;
     lite_write(RegFilterCtrl, 32'h65);
     // Read-only and unmapped offsets
     lite_write(RegId, 32'h0);
-    expect_reg(RegId, 32'h574D_0102, "ID is read-only");
+    expect_reg(RegId, 32'h574D_0103, "ID is read-only");
     lite_write(RegStatus, 32'hF);
     expect_reg(RegStatus, 0, "STATUS is read-only");
     lite_write(RegDescCons, 32'h5);
@@ -1625,7 +1625,7 @@ module tb_wme_ctl;
     reg_req.aw_valid = 1'b0;
     reg_req.w_valid  = 1'b0;
     reg_req.ar_valid = 1'b0;
-    check(reg_rsp.r_valid && reg_rsp.r_data == 32'h574D_0102, "second read after the first");
+    check(reg_rsp.r_valid && reg_rsp.r_data == 32'h574D_0103, "second read after the first");
     wait_cycles(2);
     expect_reg(RegCmplCons, 32'h7, "second write after the first");
     lite_write(RegCmplCons, 0);
@@ -2579,7 +2579,7 @@ module tb_wme_ctl;
         value = reg_rsp.r_data;
       end
     join
-    check(value == 32'h574D_0102, "read in the first cycle after reset");
+    check(value == 32'h574D_0103, "read in the first cycle after reset");
     expect_reg(RegDescProd, desc_prod_shadow, "doorbell in the first cycle after reset");
     test_counters_zero();
     configure_rings(desc_size, cmpl_size);
