@@ -40,38 +40,6 @@ second attempts at these shapes, and the figures below are the best of them.
   before the current stripe ends, because the current stripe's own reads already
   use the port.
 
-The tests of four references per list (test plan, Four references per list) fail
-because the RTL of this release does not implement further references. It reads no
-search table, searches index 0 of each list only, writes no table sums, reads ID
-0x574D0102, does not give reason 15 and counts the windows of a merged pair by the
-release 1.2 rule. In the runs on this RTL each test failed through these alone, and
-the records of index 0 matched the model wherever the window centres are those of
-release 1.2.
-
-- ``top_refs_p_four_501``
-- ``top_refs_b_two_502``
-- ``top_refs_b_four_503``
-- ``top_refs_b_eight_504``
-- ``top_refs_same_picture_505``
-- ``top_refs_list1_longer_506``
-- ``top_refs_pair_five_507``
-- ``top_refs_pair_five_unpaired_508``
-- ``top_refs_merged_b_509``
-- ``top_refs_merged_pair_eight_510``
-- ``top_refs_agg_passes_511``
-- ``top_refs_depth10_512``
-- ``top_refs_frac_513``
-- ``top_refs_abort_pass_514``
-- ``top_refs_abort_sums_515``
-- ``top_refs_read_error_516``
-- ``top_refs_sum_write_error_517``
-- ``top_refs_table_error_518``
-- ``top_refs_validation_519``
-- ``top_refs_mixed_520``
-- ``top_refs_pass_counts_521``
-- ``top_refs_random_531``
-- ``top_refs_random_532``
-
 Targets and checks not met
 --------------------------
 
@@ -83,12 +51,6 @@ Targets and checks not met
   target there. Where that second thread's time goes, and how much grouping the
   compiles of a testbench by test would save, has been measured only on samples of
   the suite, and no change to the runner has been made yet.
-- Up to four references per list (release 1.3) is specified in the interface
-  document (More references per list) but not built. The RTL of this release ignores
-  descriptor words 29 and 30, reads no search table and writes no table sums, so a
-  job with a ``more_refs`` field above zero searches its index-0 references only and
-  does not fail validation with reason 15. The tests that run such jobs are listed
-  under Failing tests.
 - No mutant row covers the read-address register that the window memory's flop arrays
   gained last (``RegisterAddress`` of the 1R1W wrapper); the swm unit tests and the
   top-level tests run through it. A draw over the lines that 4a344de changed in the
