@@ -520,6 +520,10 @@ ones expected to hit the row's points; other tests may hit them as well.
        and 12 from a table search, each followed by a valid job
      - ``reason_further_references``
      - refs_validation
+   * - Cycles per search, busy share and bytes of further references, each beside the
+       same searches in jobs without them
+     - none
+     - perf_refs_p, perf_refs_b, perf_refs_pair
    * - Abort in a later pass and during the sum writes, a read error in a later pass,
        SLVERR on a sum write, a table read error, and jobs with and without further
        references behind one doorbell
@@ -550,6 +554,32 @@ top_review_agg_rate_253    cycles per search, aggregation off and on,    64.0, 6
                            at 1x1 regions (shared windows)
 top_review_agg_rate_253    the same at 17x17 regions                     86.0, 86.0  86.0, 86.0
 =========================  ============================================  ==========  ==========
+
+The ladder measurements were run again by the test runner of ``make test`` on the
+integrated RTL of release 1.3 (3562e2c) and, for two of them, on the last commit of
+release 1.2 (87c0085). The figures that the targets use are unchanged: 64.00 cycles
+per search, 93.6% busy and 5,103,360 reference bytes. At 10 bits the cycles per search
+fell from 64.31 to 64.27, and the job and stripe overheads of both depths fell
+(``dv/perf/project.py`` scales them to the ladder). The occupancy and aggregation runs
+were not run on 87c0085, so their column gives the figures of the README of release
+1.2, which also states that every figure with aggregation equals the figure without
+it. On 3562e2c ``top_perf_agg_top_47`` gives the busy share and reference bytes of
+``top_perf_top_41``.
+
+=========================  ===================================  ==========  ==========
+Test                       Figure                               1.2         1.3
+=========================  ===================================  ==========  ==========
+top_perf_top_41            cycles per search                    64.00       64.00
+top_perf_top_41            busy share, reference bytes          0.935,      0.936,
+                                                                5,103,360   5,103,360
+top_perf_top_41            stripe and job overhead, cycles      11.5, 2.0   11.9, -11.1
+top_perf_occupancy_45      busy share                           93.6%       0.936
+top_perf_agg_top_47        cycles per search                    64.0        64.00
+top_perf_top10_313         cycles per search                    64.31       64.27
+top_perf_top10_313         busy share, reference bytes          0.923,      0.924,
+                                                                6,434,560   6,434,560
+top_perf_top10_313         stripe and job overhead, cycles      53.9, 68.5  44.0, 19.0
+=========================  ===================================  ==========  ==========
 
 Four references per list
 ------------------------
@@ -644,6 +674,128 @@ refs_mixed                 six jobs behind one doorbell, half without further
                            references but with a table address that must not be read
 refs_random                random jobs over a GOP of eight pictures, seeds 531 and 532
 =========================  ===========================================================
+
+Three measurement tests run each configuration below twice, first as one job with
+further references and then, from idle again, as the same searches in jobs without
+them. Every job takes the top-rung fields of ``perf_top`` (Level C+, 8 bits, ±16 by
+±16, refinement ±6, every predictor, fractional search) on pictures of 320 by 256 at
+300-cycle read latency, and every record of both runs is checked against the model.
+The spatial and temporal fields hold one vector each, so every search has a known
+primary predictor.
+
+A job without further references holds at most two searches of one picture, so the
+P picture with four references is set beside two P jobs of two references, the
+closest the descriptor allows (the same four windows, current blocks read twice
+rather than four times). Each B picture is set beside one B job per reference index
+with searches (0, i) and (1, i), and the pair (the example of Traffic with passes at
+twice its times, so that every distance is even) beside the pair jobs of index 0 and
+index 1 with the same pairing. With pairing set those two jobs have exactly the
+windows of the job's two passes.
+
+For each run the test finds the cycles per search inside each stripe of each pass
+from the record writes, and reports their median as ``perf_top`` does. It also
+reports the cycles per search from the first record write to the last, which
+includes every stripe, pass and job boundary, the busy share of the stripe cycles,
+and RD_REF and RD_CUR. It fails when:
+
+* the passes and window reads per stripe that it plans by the specification differ
+  from the specification's (and from the model's pass count)
+* RD_REF differs from the tiles of every window of every pass and stripe, which the
+  test computes from the window centres by the Traffic rules, or the read bursts of
+  one reference picture differ from its own share
+* RD_CUR differs from four bursts per block for each pass and picture
+* the job with further references needs more than 1% more cycles per search inside
+  a stripe than its comparison, more than 2% more with boundaries, or reads more
+  reference bytes, or its array is busy for a share more than 2 points lower
+
+Inside a stripe both runs use the same 64-cycle search, so the 1% margin only covers
+a median that lands on a stripe still filling. The 2% margin with boundaries is 1,600
+to 3,300 cycles at 256 rows, less than the about 5,000 cycles that a pass would lose
+if it waited for the first stripe of its four windows. A pass of four searches on one
+picture settles only after two or three stripes (65.11, 65.28 and 65.26 cycles per
+search at 128, 256 and 384 rows for the P picture, and 64.45 against 65.08 at 128 and
+256 rows for the B picture over eight pictures), so the tests run 256 rows. Each test
+prints every stripe's rate.
+
+Each cell gives the job with further references first and its comparison second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 9 10 10 9 14 12 10
+
+   * - Configuration
+     - Passes, window reads
+     - Cycles per search
+     - With boundaries
+     - Busy, %
+     - Reference bytes
+     - Current bytes
+     - Test
+   * - P picture, four references, beside two P jobs of two
+     - 1, 4 / 2, 4
+     - 65.28 / 64.00
+     - 65.43 / 64.27
+     - 91.1 / 92.7
+     - 614,400 / 614,400
+     - 81,920 / 163,840
+     - perf_refs_p
+   * - B picture, two per list, beside two B jobs
+     - 1, 4 / 2, 4
+     - 65.23 / 64.00
+     - 65.40 / 64.28
+     - 91.1 / 92.7
+     - 614,400 / 614,400
+     - 81,920 / 163,840
+     - perf_refs_p
+   * - B picture, four per list over four pictures, beside four B jobs
+     - 1, 4 / 4, 8
+     - 64.00 / 64.00
+     - 64.29 / 64.18
+     - 93.0 / 93.1
+     - 614,400 / 1,228,800
+     - 81,920 / 327,680
+     - perf_refs_b
+   * - B picture, four per list over eight pictures, beside four B jobs
+     - 2, 8 / 4, 8
+     - 65.08 / 64.00
+     - 65.08 / 64.18
+     - 91.9 / 93.2
+     - 1,228,800 / 1,228,800
+     - 163,840 / 327,680
+     - perf_refs_b
+   * - Pair, two per list, pairing set, beside two pair jobs
+     - 2, 7 / 2, 7
+     - 64.00 / 64.00
+     - 65.07 / 65.15
+     - 91.9 / 91.8
+     - 1,075,200 / 1,075,200
+     - 327,680 / 327,680
+     - perf_refs_pair
+   * - Pair, two per list, pairing clear, beside two pair jobs
+     - 2, 8 / 4, 8
+     - 65.14 / 64.00
+     - 65.28 / 64.15
+     - 91.6 / 93.2
+     - 1,228,800 / 1,228,800
+     - 163,840 / 327,680
+     - perf_refs_pair
+
+Every reference and current byte count matches the traffic rules and the model, so
+the one-pass jobs read each distinct reference once per stripe and the two-pass B
+picture reads its eight references once per stripe and its current blocks twice, as
+Traffic with passes states. The one-pass B picture reads half the reference bytes of
+its comparison. Every run with boundaries stays within 2% of its comparison. The
+one-pass B picture (eight searches on four windows) and the pair with pairing set
+(two passes over both pictures, each with the windows of one comparison job) match
+their comparison inside the stripes. The second pass of that pair and the comparison
+job with the same four windows both run at about 66.5 cycles per search, which the
+median of 64.00 does not show. The passes of four searches on one picture (the P
+picture, the B picture with two per list, both passes over eight pictures and both
+passes of the pair with pairing clear) run at 65.1 to 65.3 cycles per search against
+64.00, above the 1% margin, so all three tests fail (see the known issues). The
+10-bit and aggregating configurations were not measured. In the test runner of
+``make test`` the tests took 128, 188 and 165 CPU seconds on a quiet machine, and up
+to 298 on a busy one.
 
 Aggregation unit testbench
 --------------------------
