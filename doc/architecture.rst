@@ -526,6 +526,15 @@ ratio, temporal by picture distance through a reciprocal table), averages the
 primary predictors into the stripe centre with a per-job reciprocal of the block
 count, and later attaches the rounded and clamped predictors to each search.
 
+mvp works on the members of a pass, up to eight, in member order. The stripe
+request carries each member's job search number and its sources (spatial and
+temporal field, the two distances), so mvp reads nothing per search from the job
+table, and the answer gives one clamped centre per member. The buffers are sized for
+eight members (spatial 8192 x 32 and temporal 4096 x 32, two of each, in 256 x 32
+macros), and a search reads them by its member. A job without further references has
+its present searches as members in s order, so its reads keep their addresses and
+order.
+
 wme_ime
 ~~~~~~~
 
@@ -739,6 +748,17 @@ wme_wdma
 wdma queues records and completion entries, writes them on one AXI ID, counts write
 responses per job, keeps the written-row watermark of each job slot, and sums the
 costs reported in the completion entry.
+
+The sums of index 0 stay per slot for the completion. The sums of table searches go
+into a set for the pass being written (twelve cost sums and six bi sums). When a pass's
+last block record enters the address stage, its set moves to a held set and the queue
+stops until the pass's sum writes have left, one single-beat write per table search of
+the pass, so they follow that pass's records and come before the next pass's. With a
+third set free for the next pass, bip waits two cycles at the end of each pass that
+has table searches, and longer only when a pass ends while the previous pass's sums
+are still held. Jobs without further references never wait. A job is done at the
+response of its last write, a sum write included, and an error response on a sum
+write marks the job with write error.
 
 Partition aggregation (wme_agg)
 -------------------------------
