@@ -2500,6 +2500,29 @@ module tb_wme_ctl;
   endtask
 
   // Random descriptors with random delays and errors
+  // An offset that is a whole multiple of a small descriptor ring names the entry
+  // itself and fails the producer rule. Sizes 2 to 7 take every such offset down to
+  // -15, on either source.
+  task automatic test_producer_wrap();
+    for (int size = 2; size <= 7; size++) begin
+      lite_write(RegCtrl, 0);
+      wait_idle();
+      configure_rings(size, 3);
+      lite_write(RegCtrl, CtrlInit);
+      init_scoreboard();
+      lite_write(RegCtrl, CtrlEnable);
+      for (int multiple = 1; multiple * size <= 15; multiple++) begin
+        submit_expect(source_desc(60, 1, -multiple * size, 8'h80), 12,
+                      $sformatf("spatial offset -%0d on a ring of %0d", multiple * size, size));
+        submit_expect(source_desc(60, 1, 8'h80, -multiple * size), 12,
+                      $sformatf("temporal offset -%0d on a ring of %0d", multiple * size, size));
+        ring_doorbell();
+        drain();
+      end
+    end
+    clear_irq();
+  endtask
+
   task automatic test_random(input int count);
     for (int i = 0; i < count; i++) begin
       int index = desc_prod_shadow;
@@ -3636,6 +3659,7 @@ module tb_wme_ctl;
     init_scoreboard();
     lite_write(RegCtrl, CtrlEnable);
     test_random(40);
+    test_producer_wrap();
 
     lite_write(RegCtrl, 0);
     wait_idle();
