@@ -2499,7 +2499,6 @@ module tb_wme_ctl;
     clear_irq();
   endtask
 
-  // Random descriptors with random delays and errors
   // An offset that is a whole multiple of a small descriptor ring names the entry
   // itself and fails the producer rule. Sizes 2 to 7 take every such offset down to
   // -15, on either source.
@@ -2523,6 +2522,7 @@ module tb_wme_ctl;
     clear_irq();
   endtask
 
+  // Random descriptors with random delays and errors
   task automatic test_random(input int count);
     for (int i = 0; i < count; i++) begin
       int index = desc_prod_shadow;
