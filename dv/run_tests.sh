@@ -7,11 +7,13 @@
 # doc/known_issues.rst are reported but do not fail the run.
 #
 # Each testbench (file list, top and compile options such as -G) is compiled once into
-# OUTDIR/builds, and its tests run from that compile. A line with INIT_MODULE compiles
-# on its own, because random initial state is part of the compile. Tests start longest
-# first, by the seconds of the last run in OUTDIR or else dv/test_seconds.txt; a test
-# in neither starts ahead of both. Under make -j the tests take their slots from the
-# calling make, so other targets share the cores; alone, JOBS tests run at once.
+# OUTDIR/builds. Lines of the same testbench and +test form a group, which runs its
+# tests one after another from its own copy of that compile. A line with INIT_MODULE
+# compiles on its own, because random initial state is part of the compile. Groups
+# and such lines start longest first, by the seconds of the last run in OUTDIR or else
+# dv/test_seconds.txt; a test in neither starts ahead of both. Under make -j they take
+# their slots from the calling make, so other targets share the cores; alone, JOBS run
+# at once.
 # CPU seconds of each test and compile go to OUTDIR/seconds.txt and
 # OUTDIR/builds/seconds.txt, and their sums to the closing lines.
 set -uo pipefail
@@ -27,9 +29,9 @@ build_limit=${BUILD_TIMEOUT:-900}
 typical=$root/dv/test_seconds.txt
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
-rm -rf "$out/builds" "$out/verdicts"
+rm -rf "$out/builds" "$out/groups" "$out/verdicts"
 rm -f "$out/seconds.new"
-mkdir -p "$out/builds" "$out/verdicts"
+mkdir -p "$out/builds" "$out/groups" "$out/verdicts"
 
 known=$(sed -n '/^Failing tests$/{n;:a;n;/^-\{3,\}$/q;p;ba}' "$root/doc/known_issues.rst" |
   grep -oP '^- ``\K[^`]+' || true)
@@ -57,8 +59,8 @@ build_one() {
 }
 
 run_one() {
-  local name=$1 build=$2 files=$3 top=$4 seed=$5 init=$6
-  shift 6
+  local name=$1 build=$2 group=$3 files=$4 top=$5 seed=$6 init=$7
+  shift 7
   local log=$out/$name.log verdict=$out/verdicts/$name cache= waited=0
   if [ "$build" != - ]; then
     while [ ! -s "$out/builds/$build.rc" ] && [ $waited -lt $((build_limit * 5 + 300)) ]; do
@@ -69,7 +71,8 @@ run_one() {
       echo "FAIL $name (not built, see $out/builds/$build.log)" >"$verdict"
       return
     fi
-    cache=$out/builds/$build
+    cache=$out/groups/$group
+    [ -d "$cache" ] || { mkdir -p "$cache" && cp "$out/builds/$build"/*.image "$cache/"; }
   fi
   # CPU seconds order the next run, because wall-clock time on a shared machine varies
   local TIMEFORMAT='%U %S' rc
@@ -85,7 +88,10 @@ run_one() {
     echo "FAIL $name (exit $rc, see $log)" >"$verdict"
   fi
 }
-export -f build_one run_one
+drop_group() {
+  rm -rf "${out:?}/groups/$1"
+}
+export -f build_one run_one drop_group
 export out root sim sim_build limit build_limit
 
 # Test lines, longest first (in CPU seconds)
@@ -96,38 +102,74 @@ history=$out/seconds.txt
 [ -f "$history" ] || history=/dev/null
 awk 'FILENAME == ARGV[1] {seconds[$1] = $2; next}
      {print ($1 in seconds ? seconds[$1] : 1000000) " " $0}' "$history" "$out/tests.txt" |
-  sort -s -rn -k1,1 | cut -d' ' -f2- >"$out/order.txt"
+  sort -s -rn -k1,1 >"$out/order.txt"
 
-# One make rule per compile and per test, so that a calling make -j shares its slots.
-# The compiles come first. A test waits for its compile itself rather than through a
-# make prerequisite, because make would put off a test whose prerequisite is still
-# running behind every later test and so break the longest-first order.
+# Groups. Beside the image in its cache folder the simulator keeps the code that the
+# runs there compiled. A later run of the same test, with another seed or other
+# plusargs besides +test, then needs a third to a half of the CPU time, where code
+# that another test left there does not help and can cost more than a fresh start.
+# So the lines of one testbench and +test (or with the same plusargs, where there is
+# no +test) form a group, which runs one test after another from its own copy of the
+# image.
+declare -A build_of=() group_of=() weight=() number=()
+while read -r seconds name files top seed init args; do
+  build_of[$name]=-
+  group_of[$name]=-
+  [ "$init" = - ] || continue
+  # shellcheck disable=SC2086
+  build_of[$name]=$(build_name "$files" "$top" $args)
+  key="${build_of[$name]} $args"
+  [[ " $args " != *" +test="* ]] || key="${build_of[$name]} $(grep -o ' +test=[^ ]*' <<<" $args")"
+  [ -n "${number[$key]:-}" ] || number[$key]=${#number[@]}
+  group_of[$name]=${number[$key]}
+  weight[${number[$key]}]=$((${weight[${number[$key]}]:-0} + seconds))
+done <"$out/order.txt"
+
+# One make rule per compile, per group and per test of its own compile, so that a
+# calling make -j shares its slots. The compiles come first, then the rest by their
+# CPU seconds. A test waits for its compile itself rather than through a make
+# prerequisite, because make would put off a test whose prerequisite is still running
+# behind every later test and so break the longest-first order.
 {
   echo "SHELL := /bin/bash"
   echo ".PHONY: all"
   printf 'all:'
-  while read -r name files top seed init args; do
-    # shellcheck disable=SC2086
-    [ "$init" != - ] || echo " build_$(build_name "$files" "$top" $args)"
+  while read -r seconds name _; do
+    [ "${build_of[$name]}" = - ] || echo " build_${build_of[$name]}"
   done <"$out/order.txt" | awk '!seen[$0]++' | tr -d '\n'
-  cut -d' ' -f1 "$out/order.txt" | sed 's/^/ test_/' | tr -d '\n'
-  echo
-  declare -A built=()
-  while read -r name files top seed init args; do
-    build=-
-    if [ "$init" = - ]; then
-      # shellcheck disable=SC2086
-      build=$(build_name "$files" "$top" $args)
-      if [ -z "${built[$build]:-}" ]; then
-        built[$build]=1
-        # shellcheck disable=SC2086
-        printf '.PHONY: build_%s\nbuild_%s:\n\t@build_one %s %s %s %s\n' "$build" "$build" \
-          "$build" "$files" "$top" "$(printf '%s\n' $args | grep -v '^+' | tr '\n' ' ')"
-      fi
+  while read -r seconds name _; do
+    group=${group_of[$name]}
+    if [ "$group" = - ]; then
+      echo "$seconds test_$name"
+    else
+      echo "${weight[$group]} group_$group"
     fi
-    printf '.PHONY: test_%s\ntest_%s:\n\t@run_one %s %s %s %s %s %s %s\n' "$name" "$name" "$name" \
-      "$build" "$files" "$top" "$seed" "$init" "$args"
+  done <"$out/order.txt" | awk '!seen[$2]++' | sort -s -rn -k1,1 | cut -d' ' -f2 |
+    sed 's/^/ /' | tr -d '\n'
+  echo
+  declare -A built=() recipe=()
+  while read -r seconds name files top seed init args; do
+    build=${build_of[$name]}
+    group=${group_of[$name]}
+    if [ "$group" = - ]; then
+      printf '.PHONY: test_%s\ntest_%s:\n\t@run_one %s - - %s %s %s %s %s\n' "$name" "$name" \
+        "$name" "$files" "$top" "$seed" "$init" "$args"
+      continue
+    fi
+    if [ -z "${built[$build]:-}" ]; then
+      built[$build]=1
+      # shellcheck disable=SC2086
+      printf '.PHONY: build_%s\nbuild_%s:\n\t@build_one %s %s %s %s\n' "$build" "$build" \
+        "$build" "$files" "$top" "$(printf '%s\n' $args | grep -v '^+' | tr '\n' ' ')"
+    fi
+    recipe[$group]+=$(printf '\t@run_one %s %s %s %s %s %s %s %s' "$name" "$build" "$group" \
+      "$files" "$top" "$seed" "$init" "$args")$'\n'
   done < <(sed 's/\$/$$/g' "$out/order.txt")
+  # A group's tests, longest first, then its copy goes
+  for group in "${!recipe[@]}"; do
+    printf '.PHONY: group_%s\ngroup_%s:\n%s\t@drop_group %s\n' "$group" "$group" \
+      "${recipe[$group]}" "$group"
+  done
 } >"$out/tests.mk"
 
 if [[ " ${MAKEFLAGS:-} " == *jobserver-auth* ]]; then
@@ -143,6 +185,7 @@ cat "$out/seconds.txt" "$out/seconds.new" 2>/dev/null |
 
 # The compiles (up to 614 MB a testbench) are not kept; their logs are
 find "$out/builds" -mindepth 1 -maxdepth 1 -type d -exec rm -rf {} +
+rm -rf "$out/groups"
 
 # A test without a verdict did not run
 while read -r name _; do
