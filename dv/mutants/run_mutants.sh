@@ -94,8 +94,10 @@ run_row() {
 export -f run_mutant run_row prove_synthesized
 export root out limit proof_limit
 
-# One make rule per mutant
-ids=$(tail -n +2 "$root/dv/mutants/mutants.tsv" | cut -f1)
+# One make rule per mutant. The proofs take longest (m77's several minutes on two
+# threads), so they start first rather than end the run.
+ids=$(tail -n +2 "$root/dv/mutants/mutants.tsv" | awk -F'\t' '{print ($8 ~ /^equiv:/ ? 0 : $8 ~ /^eqy:/ ? 1 : 2), $1}' |
+  sort -s -n -k1,1 | cut -d' ' -f2)
 if [ -n "${MUTANTS:-}" ]; then
   ids=$(grep -xF -f <(tr ' ' '\n' <<<"$MUTANTS") <<<"$ids") || { echo "no mutant $MUTANTS in the table"; exit 1; }
 fi
