@@ -160,7 +160,9 @@ module tb_wme_ctl;
   // Descriptor fields and the independent checks
   // ---------------------------------------------------------------------------
 
-  function automatic int field(desc_t d, int word, int low, int width);
+  // Kept as a call in the coverage build: inlined at every use, it made that build's
+  // C++ five times larger (105 MB) and its compile three times longer.
+  function automatic int field(desc_t d, int word, int low, int width); /*verilator no_inline_task*/
     return int'((d[word] >> low) & ((64'd1 << width) - 1));
   endfunction
 
