@@ -11,8 +11,11 @@ seed=$3
 init=$4
 shift 4
 # One thread to simulate and one to build and write output, because the suite runs
-# a test on every core and further threads there mostly add CPU time. Both options
-# are part of the cache key, so sim_build.sh compiles through this script.
+# a test on every core and further threads there mostly add CPU time. The build
+# thread stays even on two cores, because without it (--build-threads 0) long runs
+# are several times slower: two measurement tests had not finished after 650 CPU
+# seconds that took 158 and 189 with it. Both options are part of the cache key,
+# so sim_build.sh compiles through this script.
 # A run ends at its 20th error: a failing run (a mutant's, say) then leaves a short
 # log, where it would otherwise print every later assertion and check, once up to
 # 200 MB, and spend the rest of its time on that.
