@@ -46,7 +46,7 @@ explained in [doc/architecture.rst](doc/architecture.rst). Everything below is i
 RTL, wired into `wme_top` and tested at the top level against the reference model;
 [doc/known_issues.rst](doc/known_issues.rst) lists what is not done.
 
-- Descriptor ring of picture jobs with validation (fourteen reason codes), producer
+- Descriptor ring of picture jobs with validation (fifteen reason codes), producer
   offsets between jobs, written-row watermarks, completions in ring order with a
   software read index, faults, abort and a level interrupt.
 - Four-rung ladders: layers started lowest first, spatial predictors scaled from the
@@ -66,6 +66,13 @@ RTL, wired into `wme_top` and tested at the top level against the reference mode
   filter of up to eight taps, 112 interpolated samples a cycle and a search every 64
   cycles, from planes sized by partition.
 - Bi-prediction cost, 64-byte records and per-picture cost sums.
+- Up to four references per list: further references in a search table that ctl
+  reads after the descriptor, validated like the descriptor's own searches, walked in
+  passes of up to eight searches and four windows planned first-fit at fetch, with one
+  window per distinct reference in a pass, centres shared over up to eight searches,
+  bi-prediction per reference index and each table search's sums written back into
+  its entry. A job with one reference per list reads, searches and writes exactly as
+  in release 1.2.
 - 10-bit luma, chosen per job: an MSB plane in the 8-bit tile format and an LSB
   plane of 16-row tiles behind it, read once per stripe like the MSB tiles, 10-bit
   samples from the window fill to the record, filter sums exact at 10 bits with the
