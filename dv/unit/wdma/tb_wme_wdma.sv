@@ -1404,10 +1404,17 @@ module tb_wme_wdma;
     records_on = 1'b1;
     jobs_on = 1'b1;
     repeat (100) @(posedge clk);
-    w_stall = 1'b1;
-    while (!(mem_req.w_valid && !mem_rsp.w_ready && data_queue.size() > 0 &&
-             !data_queue[0].burst.completion && !data_queue[0].burst.sum))
-    @(posedge clk);
+    // A held last beat would leave no beat of its burst to drop, so it is let go
+    // and the stall tried again on a later beat
+    forever begin
+      w_stall = 1'b1;
+      while (!(mem_req.w_valid && !mem_rsp.w_ready && data_queue.size() > 0 &&
+               !data_queue[0].burst.completion && !data_queue[0].burst.sum))
+      @(posedge clk);
+      if (!mem_req.w.last) break;
+      w_stall = 1'b0;
+      @(posedge clk);
+    end
     completion_rate = 1000;
     completions_on = 1'b1;
     @(posedge clk);
