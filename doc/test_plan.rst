@@ -803,6 +803,44 @@ lines and 3 of its 10 branches, and every point it misses lies in ``pick`` or a 
 function, whose arms end in ``return`` (see above); sad misses 7 lines of the same
 kind in its level-0 copy of ``pick`` and its partition-size function.
 
+On the RTL of release 1.3 (commit 3562e2c), ``make coverage`` without ``COVERAGE_ALL``
+ran the 68 tests that the skip list and ``dv/coverage/repeated.txt`` leave, the new
+``top_refs_*`` tests among them. ``repeated.txt`` still comes from the release 1.2 run
+above, so it may leave out a test that now reaches a point no other test reaches. The
+run hit every cover point, so it was not redone with ``COVERAGE_ALL``. The three
+``tb_wme_ctl`` tests (``unit_ctl_s3``, ``unit_ctl_refs_1`` and ``unit_ctl_refs_2``)
+are not in the figures: the compiler needed over 10 GB for the largest file that
+Verilator writes for that testbench, even unoptimized, and was stopped on the shared
+machine. ctl is measured by the top-level tests alone. ``unit_wdma_s3`` ran again
+after a fix to its abort case, and its data replaced that of the failed run. Seven
+tests failed as the failing-tests section of the known issues lists, and their data
+are merged as the script merges them. Every cover point of Features and tests was
+hit (173 of 173):
+
+=======  =================  =================
+Unit     Line               Branch
+=======  =================  =================
+agg      100.0% (160/160)   98.6% (140/142)
+bip      100.0% (25/25)     100.0% (22/22)
+common   100.0% (22/22)     100.0% (38/38)
+ctl      97.7% (217/222)    94.1% (269/286)
+cur      100.0% (49/49)     100.0% (58/58)
+fme      95.4% (247/259)    93.7% (163/174)
+ime      100.0% (173/173)   94.8% (110/116)
+mvp      100.0% (81/81)     98.9% (174/176)
+rdma     100.0% (14/14)     100.0% (40/40)
+sched    99.3% (134/135)    98.8% (170/172)
+swm      100.0% (135/135)   98.6% (146/148)
+top      100.0% (1/1)       none
+wdma     100.0% (62/62)     100.0% (128/128)
+Total    98.7% (1320/1338)  97.2% (1458/1500)
+=======  =================  =================
+
+Of the units that release 1.3 changed, sched misses the window centre of eight
+searches that share one window and the divisor of six, both in
+``wme_sched_window``, and the arm of ``slot_in_flight`` that finds a slot in flight.
+agg and mvp miss only arms of functions that end in ``return``.
+
 Cover points
 ~~~~~~~~~~~~
 
