@@ -2,8 +2,7 @@
 // Every write address names its kind, and a block record also its slot, pass and
 // whether it ends the pass, so the checks below read the order straight off the bus.
 // Every list names three further references, so table search t has entry t, and the
-// harness follows each search by the entry its sum write names. Counting the writes
-// instead made the solver far slower.
+// harness follows each search by the entry its sum write names.
 module wme_wdma_formal (
     input logic clk_i,
     input logic rst_ni,
