@@ -43,14 +43,16 @@ second attempts at these shapes, and the figures below are the best of them.
 Targets and checks not met
 --------------------------
 
-- ``.ci/run`` does not yet leave room for a machine twice as slow on 2 cores. On this
-  machine it took 75 minutes on 2 cores on fb488d1 (test plan, CI run time),
-  against the 50 minutes that would keep a machine of half the speed per core inside
-  the 120-minute limit. On another machine the simulator kept two threads busy in a
-  single test although each run asks for one, which doubled the CPU time of the test
-  target there. Where that second thread's time goes, and how much grouping the
-  compiles of a testbench by test would save, has been measured only on samples of
-  the suite, and no change to the runner has been made yet.
+- ``.ci/run`` does not yet leave room for a machine twice as slow on 2 cores. On
+  6ddc4a5 it passed on 2 cores in 87 minutes (test plan, CI run time), against the 50
+  minutes that would keep a machine of half the speed per core inside the 120-minute
+  limit. That run had the rest of the machine busy with simulations, which made the
+  same tests cost 1.3 to 1.5 times the CPU seconds of the 75-minute run on fb488d1.
+  Running the tests of one ``+test`` from a cache of their own halves the CPU time
+  of those groups, but 110 of the 219 tests on a shared compile have no such sibling
+  and pay for a fresh compile of the code they reach, and the 15 performance runs
+  alone took 2,311 CPU seconds. No 8-core run was made, so the aim of about 15 minutes
+  there is unmeasured.
 - Up to four references per list (release 1.3) is specified in the interface
   document (More references per list) but not built. The RTL of this release ignores
   descriptor words 29 and 30, reads no search table and writes no table sums, so a

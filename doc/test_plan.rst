@@ -757,6 +757,48 @@ work, aaab96a (the same RTL without m77's row) passed in 25 minutes 38 seconds w
 5,964 CPU seconds in the tests. The 2-core time stays above the 50 minutes that
 would leave room for a machine twice as slow per core, which the known issues list.
 
+On commit 6ddc4a5 the test runner and the coverage build changed as below, and
+``.ci/run`` passed every target on 2 cores (``taskset -c 0,1``) in 87 minutes 12
+seconds, while simulations of other work kept the machine's other six cores busy (a
+load average of 15 to 30). The test target counted 6,625 CPU seconds in its tests,
+2,311 of them in the performance runs, and the coverage target's last Verilator build
+ended after 1,621 s (tb_wme_top 842 s, tb_wme_fme 430 s, tb_wme_ctl 224 s) and its
+runs after 2,268 s. The same 20 tests that took 690 CPU seconds in the fb488d1 run
+took 893 that morning with the old runner, so the two totals do not compare
+directly. The samples below were run side by side instead.
+
+What changed, none of it a check:
+
+* The simulator keeps the code that a run compiles beside the image in its cache
+  folder, and only later runs of the same test gain from it. Sharing one folder
+  among every test of a testbench left most runs paying for a fresh compile or more.
+  The runner now gives the lines of one testbench and ``+test`` a copy of the image
+  of their own and runs them one after another. On 14 top-level tests (three such
+  groups and four single tests), run side by side on one core each, the CPU time went
+  from 444 to 239 s. ``top_fill_random_145`` to ``147`` took 5 to 8 s each after
+  ``top_fill_random_144`` instead of 31 to 72 s, ``top_hang_lead1_u3c1u3_154`` 3.9 s
+  after ``+lead=0`` against 12.1 s alone. Single tests and the performance runs
+  gain nothing: ``top_perf_top_c_42`` took 161 s after ``top_perf_top_41`` and 179
+  s alone, ``top_perf_agg_top_47`` 167 s after both and 159 s alone.
+* The ctl testbench keeps ``field()`` a call in the coverage build. Inlined at each
+  of its uses it gave 105 MB of C++, now 20 MB, and the build takes about 180 CPU
+  seconds on one core against about 500. Its coverage data for ``unit_ctl_s3`` is the
+  same line for line as in the fb488d1 run.
+* The mutant runs start the equivalence proofs first (m77, then the eqy rows), so the
+  longest job no longer comes last.
+
+Kept as they were, with the reason:
+
+* The simulator's build thread (tools/README.rst). Without it the same 20-test
+  sample (two at a time through ``dv/run_tests.sh`` on cores 0 and 1) did not finish: its
+  first two runs, measurement tests that took 158 and 189 CPU seconds with one build
+  thread, had used 650 CPU seconds each after 11 minutes, where the whole sample
+  had taken 893 CPU seconds in 447 s with one build thread.
+* The engine of the slot table's bounded check. Run alone on one core, bitwuzla
+  reached step 14 of 20 in 81 s, where yices was at step 10 after two minutes,
+  boolector at step 9 after 43 s and ABC's bmc3 at step 10 after 46 s with each step
+  taking 2.6 times the one before.
+
 The 960x540 performance runs (``perf_small``, ``perf_agg_small``, ``perf_small10``)
 stop after 188 rows, because their cycles per search are the same in every stripe.
 Run in full (540 rows) on the same commit, with the top-rung runs of the same ``make

@@ -17,8 +17,8 @@ met it once ime's window read request was timed as a register output. wme_fme is
 laid out as six pieces, each below 10 GB of router memory, and met it once its lane
 samples were registered in sad and in each view, with no cycle added to a search.
 All units and all six pieces of fme are proved against their RTL. `.ci/run` passes
-on 6 cores in 26 minutes and on 2 cores in 75, longer than the 50 minutes that would
-leave room for a machine twice as slow (see
+on 6 cores in 26 minutes and on 2 cores in 87 on a heavily loaded machine, longer than
+the 50 minutes that would leave room for a machine twice as slow (see
 [Layout and netlists](#layout-and-netlists) and the known issues). Support for up to
 four references per list is specified in the interface document and modelled in the
 testbench's reference model, but not built.
@@ -172,13 +172,16 @@ by 5 blocks), and checks the window memory's slot reuse for 20 cycles (cover at
 depth 14). Of the 61 mutants of `dv/mutants`, 55 are killed by their tests, three are
 proved equivalent by eqy and one (m77, in sad) by the equivalence checker on every
 run, and two are waived. These figures are from `.ci/run` on a fresh clone of
-commit fb488d1 with an empty HOME on 2 cores (`taskset -c`, where `nproc` gives 2),
-which passed every target (226 tests passed and none failed, with the 7 known
-occupancy shapes reported) in 74 minutes 59 seconds, with 5,849 CPU seconds in the
-test target, while layout and equivalence runs used four other cores. On 6 cores a
-fresh clone of aaab96a, one commit before m77's proof, passed every target in 25
-minutes 38 seconds beside other work. The commits after fb488d1 change documents only.
-The CI time per target is in the test plan, and the 2-core time is a known issue.
+commit 6ddc4a5 with an empty HOME on 2 cores (`taskset -c 0,1`, where `nproc` gives
+2), which passed every target (226 tests passed and none failed, with the 7 known
+occupancy shapes reported) in 87 minutes 12 seconds, with 6,625 CPU seconds in the
+test target, while simulations of other work kept the other six cores busy at a load
+average of 15 to 30. To compare a run elsewhere with this one, `top_random_11` alone
+on the same two cores, right after it, took 31.2 CPU seconds in 15.8 s from a fresh
+compile cache and 13.8 in 7.8 s on its second run. No 8-core run was made on this
+commit; on 6 cores a fresh clone of aaab96a passed every target in 25 minutes 38
+seconds beside other work. The CI time per target is in the test plan, and the 2-core
+time is a known issue.
 
 ## Layout and netlists
 
