@@ -789,8 +789,8 @@ What changed, none of it a check:
 
 Kept as they were, with the reason:
 
-* The simulator's build thread (tools/README.rst). Without it the same 20-test
-  sample (two at a time through ``dv/run_tests.sh`` on cores 0 and 1) did not finish: its
+* The simulator's build thread (Flow tools). Without it the same 20-test sample,
+  two at a time through ``dv/run_tests.sh`` on cores 0 and 1, did not finish. Its
   first two runs, measurement tests that took 158 and 189 CPU seconds with one build
   thread, had used 650 CPU seconds each after 11 minutes, where the whole sample
   had taken 893 CPU seconds in 447 s with one build thread.
