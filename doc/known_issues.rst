@@ -40,22 +40,38 @@ second attempts at these shapes, and the figures below are the best of them.
   before the current stripe ends, because the current stripe's own reads already
   use the port.
 
+The performance tests of further references (test plan, Four references per list)
+fail their check that a pass costs no more than a job of the same searches. A pass
+that holds four searches of one picture on four windows runs at 65.1 to 65.3 cycles
+per search inside its stripes, where the jobs without further references that run the
+same searches run at 64.00. That is 1.7% to 2.0% more,
+above the 1% margin inside a stripe, while the runs with boundaries stay within their
+2% margin and every byte count matches the traffic rules. The tests' other
+configurations pass every check.
+
+- ``top_perf_refs_p_541``: the P picture with four references measures 65.28 against
+  64.00 for two P jobs of two references, and the B picture with two per list 65.23
+  against 64.00 for two B jobs.
+- ``top_perf_refs_b_542``: the B picture with four per list over eight pictures (two
+  passes of four searches) measures 65.08 against 64.00 for four B jobs. Over four
+  pictures (one pass of eight searches) it measures 64.00, as its comparison does.
+- ``top_perf_refs_pair_543``: the pair with two per list and pairing clear (one pass
+  of four searches per picture) measures 65.14 against 64.00 for two pair jobs. With
+  pairing set it measures 64.00, as its comparison does.
+
 Targets and checks not met
 --------------------------
 
-- ``.ci/run`` does not yet leave room for a machine twice as slow on 2 cores. On this
-  machine it took 75 minutes on 2 cores on fb488d1 (test plan, CI run time),
-  against the 50 minutes that would keep a machine of half the speed per core inside
-  the 120-minute limit. On another machine the simulator kept two threads busy in a
-  single test although each run asks for one, which doubled the CPU time of the test
-  target there. Where that second thread's time goes, and how much grouping the
-  compiles of a testbench by test would save, has been measured only on samples of
-  the suite, and no change to the runner has been made yet.
-- Up to four references per list (release 1.3) is specified in the interface
-  document (More references per list) but not built. The RTL of this release ignores
-  descriptor words 29 and 30, reads no search table and writes no table sums, so a
-  job with a ``more_refs`` field above zero searches its index-0 references only and
-  does not fail validation with reason 15. No test runs such a job yet.
+- ``.ci/run`` does not yet leave room for a machine twice as slow on 2 cores. On
+  6ddc4a5 it passed on 2 cores in 87 minutes (test plan, CI run time), against the 50
+  minutes that would keep a machine of half the speed per core inside the 120-minute
+  limit. That run had the rest of the machine busy with simulations, which made the
+  same tests cost 1.3 to 1.5 times the CPU seconds of the 75-minute run on fb488d1.
+  Running the tests of one ``+test`` from a cache of their own halves the CPU time
+  of those groups, but 110 of the 219 tests on a shared compile have no such sibling
+  and pay for a fresh compile of the code they reach, and the 15 performance runs
+  alone took 2,311 CPU seconds. No 8-core run was made, so the aim of about 15 minutes
+  there is unmeasured.
 - No mutant row covers the read-address register that the window memory's flop arrays
   gained last (``RegisterAddress`` of the 1R1W wrapper); the swm unit tests and the
   top-level tests run through it. A draw over the lines that 4a344de changed in the

@@ -34,9 +34,8 @@ fields are all zero keeps the release 1.2 rules. It also creates exactly as many
 objects in the model as before, because every new object draws on the calling
 thread's random numbers, so the stimulus of the existing tests does not move.
 
-No top-level test runs a job with further references yet, because the RTL of this
-release does not implement them, and the scoreboard still checks the searches of
-index 0 only.
+The top-level tests of further references are listed in Four references per list
+below. They fail on the RTL of this release, which does not implement them.
 
 The Python script ``crosscheck.py`` next to the model is a second, independent
 implementation. It computes small jobs straight from the specification and writes
@@ -105,14 +104,16 @@ AXI slave memory    Sparse bytes; read latency 300 cycles plus a random spread b
                     default; random return order across IDs with beats interleaved,
                     or whole bursts oldest first on request;
                     random AWREADY, WREADY and B delays; SLVERR or DECERR on chosen
-                    address ranges for reads and writes; stalls W on request
+                    address ranges for reads and writes; stalls W on request; on
+                    request a log of every read and write burst with its cycles
 Lite driver         One read and one write at a time, both may start together
 Picture writers     Tile layout, smooth scenes with grain, flat pictures, clips
 Ring builders       Descriptors packed from the model's descriptor class
 Scoreboard          Completions in ring order, every record of a completed job, the
                     record responses ahead of the completion address; a completion
                     burst with no strobe, left by an abort, is checked for its shape
-                    and is not an entry
+                    and is not an entry; search tables (see Four references per
+                    list)
 Environment         Reset, register setup, submission, waits, counter checks; a
                     write of CTRL.INIT also clears the model's job history
 ==================  ===============================================================
@@ -496,6 +497,39 @@ ones expected to hit the row's points; other tests may hit them as well.
      - ``aggregate_four_searches``, ``area_right_edge``, ``area_bottom_edge``,
        ``level_cplus_short_stripe``, ``refine_zero``
      - signoff_agg_rate
+   * - Further references per list: a P picture with four, B pictures with two and
+       four per list over four and eight pictures, lists naming one picture twice,
+       list 1 longer than list 0, 10-bit pictures, fractional search off and on, and
+       random jobs; every record of every index, the table sums and the table reads
+     - ``passes_1``, ``passes_2``, ``window_shared_in_picture``, ``sum_write``,
+       ``bipred_index_1``, ``bipred_index_2``, ``bipred_index_3``
+     - refs_p_four, refs_b_two, refs_b_four, refs_b_eight, refs_same_picture,
+       refs_list1_longer, refs_depth10, refs_frac, refs_random
+   * - Pass plans of three to eight passes: merged pairs with pairing clear, and the
+       eight-pass pair with a consumer of its first field
+     - ``passes_3``, ``passes_4``, ``passes_5``, ``passes_6``, ``passes_7``,
+       ``passes_8``
+     - refs_pass_counts, refs_merged_pair_eight
+   * - Tile reads of each reference and current picture per stripe and pass, against
+       the worked examples of the specification, and merged B pictures in one and in
+       two passes
+     - none
+     - refs_pair_five, refs_pair_five_unpaired, refs_merged_b, refs_agg_passes
+   * - Validation of further references: reason 15 in its three forms without a table
+       read, reason 6 for a merged index group on three pictures, and reasons 10, 11
+       and 12 from a table search, each followed by a valid job
+     - ``reason_further_references``
+     - refs_validation
+   * - Cycles per search, busy share and bytes of further references, each beside the
+       same searches in jobs without them
+     - none
+     - perf_refs_p, perf_refs_b, perf_refs_pair
+   * - Abort in a later pass and during the sum writes, a read error in a later pass,
+       SLVERR on a sum write, a table read error, and jobs with and without further
+       references behind one doorbell
+     - none
+     - refs_abort_pass, refs_abort_sums, refs_read_error, refs_sum_write_error,
+       refs_table_error, refs_mixed
 
 The measurement tests check their records against the model like every other test
 and print their figures; ``dv/perf/project.py`` projects them to the full ladder and
@@ -521,6 +555,248 @@ top_review_agg_rate_253    cycles per search, aggregation off and on,    64.0, 6
 top_review_agg_rate_253    the same at 17x17 regions                     86.0, 86.0  86.0, 86.0
 =========================  ============================================  ==========  ==========
 
+The ladder measurements were run again by the test runner of ``make test`` on the
+integrated RTL of release 1.3 (3562e2c) and, for two of them, on the last commit of
+release 1.2 (87c0085). The figures that the targets use are unchanged: 64.00 cycles
+per search, 93.6% busy and 5,103,360 reference bytes. At 10 bits the cycles per search
+fell from 64.31 to 64.27, and the job and stripe overheads of both depths fell
+(``dv/perf/project.py`` scales them to the ladder). The occupancy and aggregation runs
+were not run on 87c0085, so their column gives the figures of the README of release
+1.2, which also states that every figure with aggregation equals the figure without
+it. On 3562e2c ``top_perf_agg_top_47`` gives the busy share and reference bytes of
+``top_perf_top_41``.
+
+=========================  ===================================  ==========  ==========
+Test                       Figure                               1.2         1.3
+=========================  ===================================  ==========  ==========
+top_perf_top_41            cycles per search                    64.00       64.00
+top_perf_top_41            busy share, reference bytes          0.935,      0.936,
+                                                                5,103,360   5,103,360
+top_perf_top_41            stripe and job overhead, cycles      11.5, 2.0   11.9, -11.1
+top_perf_occupancy_45      busy share                           93.6%       0.936
+top_perf_agg_top_47        cycles per search                    64.0        64.00
+top_perf_top10_313         cycles per search                    64.31       64.27
+top_perf_top10_313         busy share, reference bytes          0.923,      0.924,
+                                                                6,434,560   6,434,560
+top_perf_top10_313         stripe and job overhead, cycles      53.9, 68.5  44.0, 19.0
+=========================  ===================================  ==========  ==========
+
+Four references per list
+------------------------
+
+A job with further references is built from pictures of a small GOP, each the scene
+moved by half its time in x and a quarter in y. The test gives the lists of each
+search as GOP times, index 0 first. The builder writes the search table in the order
+of the specification (index, then list), gives every table search its own record
+field and, with predictor 7, its own temporal field, and fills words 5 and 6 of every
+entry with 0xA5A5A5A5 and 0x5A5A5A5A and word 7 with 0xC3C30000 plus the entry
+number. The sums of these pictures stay far below the patterns, and the test checks
+that no expected sum equals its pattern.
+
+The scoreboard extends its checks to every search of every index:
+
+* Block records and area records of every table search are compared with the model
+  like those of index 0.
+* A search table becomes guarded when its job is handed to the scoreboard. Every
+  write into it must be one beat of 16 bytes at ``64 * table + 32 e + 16`` for an
+  entry e below E, with WSTRB ``0x0FF0`` (or zero after an abort). A single-beat
+  write outside every table fails.
+* At the completion of a valid job each table search has exactly one sum write. Its
+  data and words 5 and 6 in memory hold the model's sums (when the job has no read or
+  write error), words 0 to 4 and 7 are as software wrote them, its response came
+  before the completion address, its address came after the last block record of
+  its pass and of every earlier pass, and after every sum write of an earlier pass.
+* With the read log on, a job reads its table as ``ceil(E / 2)`` bursts, each once,
+  after both descriptor bursts returned and before the next descriptor's first burst,
+  and reads nothing at the table address when word 30 is zero or rules 1, 2, 3 or 15
+  fail.
+* The byte counters take the table bytes in RD_DESC and 16 bytes per sum write in WR.
+
+Where a test checks the read-once rule or its departure, it counts the reads of every
+tile of each picture. The jobs use predictors 0 and 1 only, so every window is centred
+at (0, 0), and the test finds the stripes whose window covers each tile row from the
+Traffic rules (every tile column, and the window's rows that lie in the picture). A
+reference named by n windows in every stripe must then have each tile read n times for
+each stripe that covers its row, so a window read in the wrong stripe shows as well
+as a missing or extra one. A tile of a current picture is read once in each pass that
+has a search of the picture, because the block rows of these pictures are whole tile
+rows. The windows per stripe come from the specification's examples.
+
+=========================  ===========================================================
+Test                       Jobs and what it checks
+=========================  ===========================================================
+refs_p_four                P picture with four references, fractional search and
+                           temporal predictors; ID reads 0x574D0103
+refs_b_two                 B picture with two per list over four pictures, one pass
+refs_b_four                four per list over four pictures (first example of Traffic
+                           with passes): one pass, each reference read once per
+                           stripe and each current block once
+refs_b_eight               four per list over eight pictures: two passes, each
+                           reference once per stripe, current blocks twice
+refs_same_picture          one picture in both lists and twice in one list, sharing
+                           one window; eight searches on two pictures, whose temporal
+                           vectors give each search of a window a centre of its own
+refs_list1_longer          ``more_refs`` 0 and 2: bi costs at index 0 only, alone and
+                           on picture B of a pair
+refs_pair_five             the pair (B1, B3) on five references with pairing: P0 and B4
+                           read twice per stripe, B2, P-8 and P8 once, every current
+                           block twice
+refs_pair_five_unpaired    the same with pairing clear: eight window reads per stripe,
+                           current blocks once
+refs_merged_b              merged B pictures packing into one pass and into two
+refs_merged_pair_eight     merged pair with pairing clear on eight pictures each
+                           (eight passes), then a job whose temporal source is the
+                           field of search (0, 0); its first read of that field must
+                           follow the responses of the top two rows of pass 7
+refs_pass_counts           merged pairs with pairing clear in three to seven passes
+refs_agg_passes            the first example with aggregation: two passes on the same
+                           four references, every reference twice per stripe, area
+                           records of every search
+refs_depth10               10-bit B picture and pair with further references
+refs_frac                  the same lists with fractional search off and on
+refs_abort_pass            abort at the first record write of pass 1; every entry
+                           holds its pattern or its sums, in pass order, words 0 to 4
+                           and 7 unchanged; the job then runs again from DESC_CONS and
+                           reads its table again
+refs_abort_sums            the same with the abort at the first sum write of a
+                           one-pass job
+refs_read_error            SLVERR on a reference that only pass 1 names: read error,
+                           one sum write per table search, the next job clean
+refs_sum_write_error       SLVERR on one sum write: write error, the entry keeps its
+                           pattern, the consumer of the job reports source failed
+refs_table_error           SLVERR on the second table burst: FAULT_STATUS 0x9 and
+                           FAULT_ADDR at that burst, no write by the job, which runs
+                           after ABORT and INIT
+refs_validation            reason 15 three ways (the first with table address 0,
+                           where a read would get DECERR), reason 6, reasons 11, 12
+                           and 10 from entry 1; each followed by a valid job
+refs_mixed                 six jobs behind one doorbell, half without further
+                           references but with a table address that must not be read
+refs_random                random jobs over a GOP of eight pictures, seeds 531 and 532
+=========================  ===========================================================
+
+Three measurement tests run each configuration below twice, first as one job with
+further references and then, from idle again, as the same searches in jobs without
+them. Every job takes the top-rung fields of ``perf_top`` (Level C+, 8 bits, ±16 by
+±16, refinement ±6, every predictor, fractional search) on pictures of 320 by 256 at
+300-cycle read latency, and every record of both runs is checked against the model.
+The spatial and temporal fields hold one vector each, so every search has a known
+primary predictor.
+
+A job without further references holds at most two searches of one picture, so the
+P picture with four references is set beside two P jobs of two references, the
+closest the descriptor allows (the same four windows, current blocks read twice
+rather than four times). Each B picture is set beside one B job per reference index
+with searches (0, i) and (1, i), and the pair (the example of Traffic with passes at
+twice its times, so that every distance is even) beside the pair jobs of index 0 and
+index 1 with the same pairing. With pairing set those two jobs have exactly the
+windows of the job's two passes.
+
+For each run the test finds the cycles per search inside each stripe of each pass
+from the record writes, and reports their median as ``perf_top`` does. It also
+reports the cycles per search from the first record write to the last, which
+includes every stripe, pass and job boundary, the busy share of the stripe cycles,
+and RD_REF and RD_CUR. It fails when:
+
+* the passes and window reads per stripe that it plans by the specification differ
+  from the specification's (and from the model's pass count)
+* RD_REF differs from the tiles of every window of every pass and stripe, which the
+  test computes from the window centres by the Traffic rules, or the read bursts of
+  one reference picture differ from its own share
+* RD_CUR differs from four bursts per block for each pass and picture
+* the job with further references needs more than 1% more cycles per search inside
+  a stripe than its comparison, more than 2% more with boundaries, or reads more
+  reference bytes, or its array is busy for a share more than 2 points lower
+
+Inside a stripe both runs use the same 64-cycle search, so the 1% margin only covers
+a median that lands on a stripe still filling. The 2% margin with boundaries is 1,600
+to 3,300 cycles at 256 rows, less than the about 5,000 cycles that a pass would lose
+if it waited for the first stripe of its four windows. A pass of four searches on one
+picture settles only after two or three stripes (65.11, 65.28 and 65.26 cycles per
+search at 128, 256 and 384 rows for the P picture, and 64.45 against 65.08 at 128 and
+256 rows for the B picture over eight pictures), so the tests run 256 rows. Each test
+prints every stripe's rate.
+
+Each cell gives the job with further references first and its comparison second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 9 10 10 9 14 12 10
+
+   * - Configuration
+     - Passes, window reads
+     - Cycles per search
+     - With boundaries
+     - Busy, %
+     - Reference bytes
+     - Current bytes
+     - Test
+   * - P picture, four references, beside two P jobs of two
+     - 1, 4 / 2, 4
+     - 65.28 / 64.00
+     - 65.43 / 64.27
+     - 91.1 / 92.7
+     - 614,400 / 614,400
+     - 81,920 / 163,840
+     - perf_refs_p
+   * - B picture, two per list, beside two B jobs
+     - 1, 4 / 2, 4
+     - 65.23 / 64.00
+     - 65.40 / 64.28
+     - 91.1 / 92.7
+     - 614,400 / 614,400
+     - 81,920 / 163,840
+     - perf_refs_p
+   * - B picture, four per list over four pictures, beside four B jobs
+     - 1, 4 / 4, 8
+     - 64.00 / 64.00
+     - 64.29 / 64.18
+     - 93.0 / 93.1
+     - 614,400 / 1,228,800
+     - 81,920 / 327,680
+     - perf_refs_b
+   * - B picture, four per list over eight pictures, beside four B jobs
+     - 2, 8 / 4, 8
+     - 65.08 / 64.00
+     - 65.08 / 64.18
+     - 91.9 / 93.2
+     - 1,228,800 / 1,228,800
+     - 163,840 / 327,680
+     - perf_refs_b
+   * - Pair, two per list, pairing set, beside two pair jobs
+     - 2, 7 / 2, 7
+     - 64.00 / 64.00
+     - 65.07 / 65.15
+     - 91.9 / 91.8
+     - 1,075,200 / 1,075,200
+     - 327,680 / 327,680
+     - perf_refs_pair
+   * - Pair, two per list, pairing clear, beside two pair jobs
+     - 2, 8 / 4, 8
+     - 65.14 / 64.00
+     - 65.28 / 64.15
+     - 91.6 / 93.2
+     - 1,228,800 / 1,228,800
+     - 163,840 / 327,680
+     - perf_refs_pair
+
+Every reference and current byte count matches the traffic rules and the model, so
+the one-pass jobs read each distinct reference once per stripe and the two-pass B
+picture reads its eight references once per stripe and its current blocks twice, as
+Traffic with passes states. The one-pass B picture reads half the reference bytes of
+its comparison. Every run with boundaries stays within 2% of its comparison. The
+one-pass B picture (eight searches on four windows) and the pair with pairing set
+(two passes over both pictures, each with the windows of one comparison job) match
+their comparison inside the stripes. The second pass of that pair and the comparison
+job with the same four windows both run at about 66.5 cycles per search, which the
+median of 64.00 does not show. The passes of four searches on one picture (the P
+picture, the B picture with two per list, both passes over eight pictures and both
+passes of the pair with pairing clear) run at 65.1 to 65.3 cycles per search against
+64.00, above the 1% margin, so all three tests fail (see the known issues). The
+10-bit and aggregating configurations were not measured. In the test runner of
+``make test`` the tests took 128, 188 and 165 CPU seconds on a quiet machine, and up
+to 298 on a busy one.
+
 Aggregation unit testbench
 --------------------------
 
@@ -542,6 +818,49 @@ phase of short passes, where the test checks that no search starts while it is l
 At the smallest regions, with one pass every two cycles, it must stay high and no pass
 may wait, in two jobs back to back of every residue of bw and bh modulo four (bw 8 to
 11, bh 4 to 7).
+
+Jobs with further references are walked in passes of up to four searches, each
+search with its own record field, member and pass end on its beats, and a third of
+the random jobs draw them. The testbench plans the passes by the search limit alone,
+because the window limit only decides which index groups share a pass, and the unit
+sees nothing of windows. A directed phase runs six such jobs, among them two with
+two passes of four members each, and checks its own pass plan before it streams. The
+records of searches in a later pass must match the model like those of the first,
+which shows that each pass finds the state of its members free, and the counter of
+such records must not be zero.
+
+Bi-prediction unit testbench
+----------------------------
+
+``tb_wme_bip`` pairs list 0 and list 1 by picture, reference index and block in its
+own model, not by the order of the stream. Besides random jobs with up to four
+references per list, it sends blocks with two index pairs in a row, list-1 searches
+without their list-0 partner, list-0 searches without theirs and four pairs, and it
+counts the bi-predicted records against the number these blocks must give.
+
+Scheduler unit testbench
+------------------------
+
+``tb_wme_sched`` drives wme_sched alone and plays ctl, mvp, swm, cur and ime. Its
+ctl fetches a ring of jobs into the table with their producers, present searches and
+pass plans, and answers the parameter port one cycle after each request, with random
+values in every other cycle. The plans come from the testbench's own planner, written
+from Passes in the interface specification. For every pass the testbench orders the
+members, assigns the windows by the sharing rule, averages the centres that its mvp
+returns and expects every stripe request, fill command, block command and search
+field by field, in order. Each run starts with directed jobs: the one-stripe window
+layouts of release 1.2, and then the specification's examples of further references
+(the eight-search B picture in one pass and, with aggregation, in two; the B picture
+on eight references; the five-reference pair with pairing set and clear; the merged
+pair with eight passes; three and four searches on one reference with the two centre
+examples), each after or before a job without further references, and a consumer
+whose only producer is named by a table search. A third of the random jobs then draw
+further references, half of them with producers named by their table searches only,
+so passes meet producers, watermark stalls and the abort. The window stage's divider is checked against integer division
+over its whole input range before the run. The testbench fails when a directed case
+was not walked or when none of its passes held eight members, loaded during the
+previous pass's walk, shared a centre among three, five, six or seven members, or
+waited for a producer of table searches only.
 
 Reading of the specification
 ----------------------------
@@ -635,6 +954,44 @@ fme lost points when its views moved out of sad: ``wme_fme_views`` reaches 5 of 
 lines and 3 of its 10 branches, and every point it misses lies in ``pick`` or a level
 function, whose arms end in ``return`` (see above); sad misses 7 lines of the same
 kind in its level-0 copy of ``pick`` and its partition-size function.
+
+On the RTL of release 1.3 (commit 3562e2c), ``make coverage`` without ``COVERAGE_ALL``
+ran the 68 tests that the skip list and ``dv/coverage/repeated.txt`` leave, the new
+``top_refs_*`` tests among them. ``repeated.txt`` still comes from the release 1.2 run
+above, so it may leave out a test that now reaches a point no other test reaches. The
+run hit every cover point, so it was not redone with ``COVERAGE_ALL``. The three
+``tb_wme_ctl`` tests (``unit_ctl_s3``, ``unit_ctl_refs_1`` and ``unit_ctl_refs_2``)
+are not in the figures: the compiler needed over 10 GB for the largest file that
+Verilator writes for that testbench, even unoptimized, and was stopped on the shared
+machine. ctl is measured by the top-level tests alone. ``unit_wdma_s3`` ran again
+after a fix to its abort case, and its data replaced that of the failed run. Seven
+tests failed as the failing-tests section of the known issues lists, and their data
+are merged as the script merges them. Every cover point of Features and tests was
+hit (173 of 173):
+
+=======  =================  =================
+Unit     Line               Branch
+=======  =================  =================
+agg      100.0% (160/160)   98.6% (140/142)
+bip      100.0% (25/25)     100.0% (22/22)
+common   100.0% (22/22)     100.0% (38/38)
+ctl      97.7% (217/222)    94.1% (269/286)
+cur      100.0% (49/49)     100.0% (58/58)
+fme      95.4% (247/259)    93.7% (163/174)
+ime      100.0% (173/173)   94.8% (110/116)
+mvp      100.0% (81/81)     98.9% (174/176)
+rdma     100.0% (14/14)     100.0% (40/40)
+sched    99.3% (134/135)    98.8% (170/172)
+swm      100.0% (135/135)   98.6% (146/148)
+top      100.0% (1/1)       none
+wdma     100.0% (62/62)     100.0% (128/128)
+Total    98.7% (1320/1338)  97.2% (1458/1500)
+=======  =================  =================
+
+Of the units that release 1.3 changed, sched misses the window centre of eight
+searches that share one window and the divisor of six, both in
+``wme_sched_window``, and the arm of ``slot_in_flight`` that finds a slot in flight.
+agg and mvp miss only arms of functions that end in ``return``.
 
 Cover points
 ~~~~~~~~~~~~
@@ -756,6 +1113,48 @@ m77 took 412 CPU seconds and 5.5 GB in a run of its own. On 6 cores, beside othe
 work, aaab96a (the same RTL without m77's row) passed in 25 minutes 38 seconds with
 5,964 CPU seconds in the tests. The 2-core time stays above the 50 minutes that
 would leave room for a machine twice as slow per core, which the known issues list.
+
+On commit 6ddc4a5 the test runner and the coverage build changed as below, and
+``.ci/run`` passed every target on 2 cores (``taskset -c 0,1``) in 87 minutes 12
+seconds, while simulations of other work kept the machine's other six cores busy (a
+load average of 15 to 30). The test target counted 6,625 CPU seconds in its tests,
+2,311 of them in the performance runs, and the coverage target's last Verilator build
+ended after 1,621 s (tb_wme_top 842 s, tb_wme_fme 430 s, tb_wme_ctl 224 s) and its
+runs after 2,268 s. The same 20 tests that took 690 CPU seconds in the fb488d1 run
+took 893 that morning with the old runner, so the two totals do not compare
+directly. The samples below were run side by side instead.
+
+What changed, none of it a check:
+
+* The simulator keeps the code that a run compiles beside the image in its cache
+  folder, and only later runs of the same test gain from it. Sharing one folder
+  among every test of a testbench left most runs paying for a fresh compile or more.
+  The runner now gives the lines of one testbench and ``+test`` a copy of the image
+  of their own and runs them one after another. On 14 top-level tests (three such
+  groups and four single tests), run side by side on one core each, the CPU time went
+  from 444 to 239 s. ``top_fill_random_145`` to ``147`` took 5 to 8 s each after
+  ``top_fill_random_144`` instead of 31 to 72 s, ``top_hang_lead1_u3c1u3_154`` 3.9 s
+  after ``+lead=0`` against 12.1 s alone. Single tests and the performance runs
+  gain nothing: ``top_perf_top_c_42`` took 161 s after ``top_perf_top_41`` and 179
+  s alone, ``top_perf_agg_top_47`` 167 s after both and 159 s alone.
+* The ctl testbench keeps ``field()`` a call in the coverage build. Inlined at each
+  of its uses it gave 105 MB of C++, now 20 MB, and the build takes about 180 CPU
+  seconds on one core against about 500. Its coverage data for ``unit_ctl_s3`` is the
+  same line for line as in the fb488d1 run.
+* The mutant runs start the equivalence proofs first (m77, then the eqy rows), so the
+  longest job no longer comes last.
+
+Kept as they were, with the reason:
+
+* The simulator's build thread (Flow tools). Without it the same 20-test sample,
+  two at a time through ``dv/run_tests.sh`` on cores 0 and 1, did not finish. Its
+  first two runs, measurement tests that took 158 and 189 CPU seconds with one build
+  thread, had used 650 CPU seconds each after 11 minutes, where the whole sample
+  had taken 893 CPU seconds in 447 s with one build thread.
+* The engine of the slot table's bounded check. Run alone on one core, bitwuzla
+  reached step 14 of 20 in 81 s, where yices was at step 10 after two minutes,
+  boolector at step 9 after 43 s and ABC's bmc3 at step 10 after 46 s with each step
+  taking 2.6 times the one before.
 
 The 960x540 performance runs (``perf_small``, ``perf_agg_small``, ``perf_small10``)
 stop after 188 rows, because their cycles per search are the same in every stripe.

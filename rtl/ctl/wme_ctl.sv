@@ -2,7 +2,9 @@
 // taken and freed strictly in ring order, so the entry k places later sits k slots
 // on and the oldest slot is always the next to complete. Descriptors are checked one
 // at a time in ring order, and a producer named by a positive offset is checked when
-// that later descriptor is checked.
+// that later descriptor is checked. A descriptor with further references brings its
+// search table into the parameter RAM, and its check covers the table searches and
+// plans its passes.
 module wme_ctl #(
     parameter wme_pkg::wme_cfg_t Cfg = wme_pkg::WmeDefaultCfg,
     parameter type lite_req_t = wme_pkg::lite_req_t,
@@ -53,6 +55,12 @@ module wme_ctl #(
     input logic                           write_beat_i,
     input logic                           array_busy_i,
     input logic                           stripe_active_i,
+
+    // Search parameters of a pass, one cycle after the request
+    input  logic                   param_req_valid_i,
+    input  wme_pkg::slot_t         param_req_slot_i,
+    input  wme_pkg::job_search_t   param_req_search_i,
+    output wme_pkg::search_param_t param_o,
 
     // Abort
     output logic abort_o,
@@ -119,11 +127,12 @@ module wme_ctl #(
   logic write_error_q[JobSlots];
   logic [7:0] reason_q[JobSlots];
   logic [7:0] held_reason_q[JobSlots];
-  logic [NumProducers-1:0] pending_q[JobSlots];
   logic [NumProducers-1:0] producer_used_q[JobSlots];
-  logic [NumProducers-1:0] producer_earlier_q[JobSlots];
-  distance_t [NumProducers-1:0] producer_distance_q[JobSlots];
+  earlier_mask_t earlier_mask_q[JobSlots];
+  later_mask_t later_mask_q[JobSlots];
+  later_mask_t pending_q[JobSlots];
   ring_pos_t [NumProducers-1:0] producer_index_q[JobSlots];
+  pass_plan_t plan_q[JobSlots];
   logic [NumSearches-1:0][31:0] cost_sum_q[JobSlots];
   logic [1:0][31:0] bi_sum_q[JobSlots];
   logic slot_failed[JobSlots];
@@ -144,10 +153,40 @@ module wme_ctl #(
   logic [JobSlots-1:0] slot_fetching;
   logic fetch_busy;
   slot_t beat_slot;
+  logic [2:0] beat_part;
   logic beat_half;
   logic beat_store;
+  logic table_store;
   logic desc_error;
+  logic desc_error_table;
   logic desc_fault;
+  logic [JobSlots-1:0] slot_loaded;
+  logic [JobSlots-1:0] slot_hold;
+  slot_t fetch_slot;
+  logic fault_table_q;
+  logic [2:0] fault_burst_q;
+  slot_t fault_slot_q;
+
+  // Parameter RAM: the addresses of each table search, and its producers and distances
+  localparam int unsigned ParamDepth = JobSlots * NumJobSearches;
+  localparam int unsigned ParamAddrWidth = $clog2(ParamDepth);
+  localparam int unsigned AddressBits = 4 * 32;
+  localparam int unsigned LinkBits = $bits(search_param_t) - AddressBits;
+
+  logic table_beat_q;
+  slot_t table_slot_q;
+  table_entry_t table_entry_q;
+  logic table_links_q;
+  logic [AddressBits-1:0] table_data_q;
+  logic table_write;
+  logic [ParamAddrWidth-1:0] table_write_addr;
+  logic param_read;
+  logic [ParamAddrWidth-1:0] param_read_addr;
+  logic [AddressBits-1:0] param_addresses;
+  logic [LinkBits-1:0] param_links;
+  search_param_t param_ram;
+  search_param_t param_desc_q;
+  logic param_from_table_q;
 
   // Checks
   check_state_e check_state_q;
@@ -157,17 +196,40 @@ module wme_ctl #(
   logic [7:0] field_reason;
   logic [7:0] aggregate_reason;
   logic [NumProducers-1:0] check_used;
-  logic [NumProducers-1:0] check_bad;
-  logic [NumProducers-1:0] check_earlier;
-  distance_t [NumProducers-1:0] check_distance;
+  logic check_bad;
   ring_pos_t [NumProducers-1:0] check_index;
-  logic [NumProducers-1:0] check_earlier_used;
-  logic [NumProducers-1:0] earlier_fail;
-  logic [NumProducers-1:0] later_wait;
+  earlier_mask_t check_earlier_mask;
+  later_mask_t check_later_mask;
+  logic earlier_fail;
   logic [7:0] check_reason;
   run_t check_run;
   job_t check_job;
-  logic [NumProducers-1:0] named_match[JobSlots];
+  logic named_match[JobSlots];
+  later_mask_t named_rest[JobSlots];
+  logic check_further;
+  logic check_further_q;
+  logic check_abandon;
+  logic validate_done;
+  logic validate_done_q;
+  logic search_start;
+  logic search_done;
+  logic search_read_valid;
+  logic search_read_ready;
+  job_search_t search_read_search;
+  rule_set_t search_fail;
+  rule_set_t table_fail;
+  logic [NumTableProducers-1:0] table_used;
+  ring_pos_t [NumTableProducers-1:0] table_index;
+  logic table_bad;
+  earlier_mask_t table_earlier_mask;
+  later_mask_t table_later_mask;
+  logic [NumDescProducers-1:0] desc_used;
+  logic [NumDescProducers-1:0] desc_bad;
+  logic [NumDescProducers-1:0] desc_earlier;
+  distance_t [NumDescProducers-1:0] desc_distance;
+  ring_pos_t [NumDescProducers-1:0] desc_index;
+  pass_plan_t search_plan;
+  pass_plan_t check_plan;
   logic named_ok[JobSlots];
 
   // Full table that cannot start
@@ -180,8 +242,6 @@ module wme_ctl #(
   logic oldest_ready;
   logic later_finished;
   logic later_started;
-  logic [NumProducers-1:0] retire_earlier_used;
-  logic [NumProducers-1:0] retire_later_used;
   logic earlier_source_failed;
   logic source_failed;
   logic retire;
@@ -200,11 +260,6 @@ module wme_ctl #(
 
   function automatic ring_pos_t next_index(ring_pos_t index, ring_size_t size);
     return (RingSizeWidth'(index) + 1'b1 == size) ? '0 : index + 1'b1;
-  endfunction
-
-  function automatic logic [NumSearches-1:0] present_searches(logic pair, logic [1:0] refs_a,
-                                                              logic [1:0] refs_b);
-    return {pair && refs_b > 2'd1, pair && refs_b > 2'd0, refs_a > 2'd1, refs_a > 2'd0};
   endfunction
 
   // Registers
@@ -265,7 +320,14 @@ module wme_ctl #(
     for (int slot = 0; slot < JobSlots; slot++) slot_fetching[slot] = state_q[slot] == SlotFetch;
   end
 
-  wme_ctl_fetch u_fetch (
+  always_comb begin
+    for (int slot = 0; slot < JobSlots; slot++) slot_loaded[slot] = half_done_q[slot] == 2'b11;
+  end
+
+  wme_ctl_fetch #(
+      .MaxWidth (Cfg.MaxWidth),
+      .MaxHeight(Cfg.MaxHeight)
+  ) u_fetch (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .abort_i(abort_q),
@@ -277,25 +339,42 @@ module wme_ctl #(
       .base_i(desc_base),
       .start_o(fetch_start),
       .fetching_i(slot_fetching),
+      .loaded_i(slot_loaded),
+      .current_slot_o(fetch_slot),
+      .current_job_i(job_q[fetch_slot]),
+      .hold_o(slot_hold),
       .desc_req_valid_o(desc_req_valid_o),
       .desc_req_ready_i(desc_req_ready_i),
       .desc_req_o(desc_req_o),
       .desc_beat_valid_i(desc_beat_valid_i),
       .desc_beat_i(desc_beat_i),
       .store_o(beat_store),
+      .table_store_o(table_store),
       .store_slot_o(beat_slot),
-      .store_half_o(beat_half),
+      .store_part_o(beat_part),
       .error_o(desc_error),
+      .error_table_o(desc_error_table),
       .fault_o(desc_fault),
       .busy_o(fetch_busy)
   );
 
+  assign beat_half = beat_part[0];
+
   // Checks
   assign check_start = check_state_q == CheckIdle && state_q[check_slot_q] == SlotReady &&
       !abort_q && !clear_table;
-  assign check_write = check_state_q == CheckWait && check_done &&
-      state_q[check_slot_q] == SlotReady;
   assign check_job = job_q[check_slot_q];
+  // A job that fails a rule ahead of the table read has no table to check
+  assign check_further = further_refs(check_job) &&
+      early_rules(check_job, Cfg.MaxWidth, Cfg.MaxHeight) == '0;
+  assign validate_done = check_done || validate_done_q;
+  assign check_write = check_state_q == CheckWait && validate_done &&
+      (!check_further_q || search_done) && state_q[check_slot_q] == SlotReady;
+  assign search_start = check_start && check_further;
+
+  // A descriptor read error drops the slot being checked
+  assign check_abandon = check_state_q == CheckWait && validate_done &&
+      state_q[check_slot_q] != SlotReady;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,8 +383,26 @@ module wme_ctl #(
       check_state_q <= CheckIdle;
     end else if (check_start) begin
       check_state_q <= CheckWait;
-    end else if (check_done) begin
+    end else if (check_write || check_abandon) begin
       check_state_q <= CheckIdle;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_further_q <= 1'b0;
+    end else if (check_start) begin
+      check_further_q <= check_further;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      validate_done_q <= 1'b0;
+    end else if (clear_table || check_start || check_write || check_abandon) begin
+      validate_done_q <= 1'b0;
+    end else if (check_done) begin
+      validate_done_q <= 1'b1;
     end
   end
 
@@ -322,35 +419,100 @@ module wme_ctl #(
       .aggregate_i(aggregate_q[check_slot_q]),
       .ring_index_i(ring_index_q[check_slot_q]),
       .desc_size_i(desc_size),
+      .table_fail_i(table_fail),
       .done_o(check_done),
       .field_reason_o(field_reason),
       .aggregate_reason_o(aggregate_reason),
-      .producer_used_o(check_used),
-      .producer_bad_o(check_bad),
-      .producer_earlier_o(check_earlier),
-      .producer_distance_o(check_distance),
-      .producer_index_o(check_index)
+      .producer_used_o(desc_used),
+      .producer_bad_o(desc_bad),
+      .producer_earlier_o(desc_earlier),
+      .producer_distance_o(desc_distance),
+      .producer_index_o(desc_index)
   );
 
-  // Producer rules against the history and the later slots
-  assign check_earlier_used = check_used & ~check_bad & check_earlier;
-  assign later_wait = check_used & ~check_bad & ~check_earlier;
+  // Table searches and pass plan of a job with further references
+  wme_ctl_search u_search (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(clear_table || check_abandon),
+      .start_i(search_start),
+      .job_i(check_job),
+      .aggregate_i(aggregate_q[check_slot_q]),
+      .ring_index_i(ring_index_q[check_slot_q]),
+      .desc_size_i(desc_size),
+      .read_valid_o(search_read_valid),
+      .read_ready_i(search_read_ready),
+      .read_search_o(search_read_search),
+      .read_data_i(param_ram),
+      .done_o(search_done),
+      .fail_o(search_fail),
+      .producer_used_o(table_used),
+      .producer_index_o(table_index),
+      .producer_bad_o(table_bad),
+      .earlier_mask_o(table_earlier_mask),
+      .later_mask_o(table_later_mask),
+      .plan_o(search_plan)
+  );
+
+  // Results of the table searches join those of the descriptor, and producers are
+  // kept by fetch distance. A job without further references walks its searches in
+  // one pass, or picture A and then picture B with pairing clear.
+  always_comb begin
+    logic [NumSearches-1:0] present;
+    logic split;
+    earlier_mask_t desc_earlier_mask;
+    later_mask_t desc_later_mask;
+    desc_earlier_mask = '0;
+    desc_later_mask = '0;
+    for (int producer = 0; producer < NumDescProducers; producer++) begin
+      for (int distance = 1; distance <= int'(MaxDistance); distance++) begin
+        if (desc_used[producer] && !desc_bad[producer] &&
+            desc_distance[producer] == DistanceWidth'(distance)) begin
+          if (desc_earlier[producer]) desc_earlier_mask[distance] = 1'b1;
+          else if (distance <= int'(MaxLaterDistance)) desc_later_mask[distance] = 1'b1;
+        end
+      end
+    end
+
+    present = present_searches(check_job.pair, check_job.refs_a, check_job.refs_b);
+    split = check_job.pair && !check_job.pairing;
+    check_index = {table_index, desc_index};
+    if (check_further_q) begin
+      table_fail = search_fail;
+      check_used = {table_used, desc_used};
+      check_bad = |desc_bad || table_bad;
+      check_earlier_mask = desc_earlier_mask | table_earlier_mask;
+      check_later_mask = desc_later_mask | table_later_mask;
+      check_plan = search_plan;
+    end else begin
+      table_fail = '0;
+      check_used = {{NumTableProducers{1'b0}}, desc_used};
+      check_bad = |desc_bad;
+      check_earlier_mask = desc_earlier_mask;
+      check_later_mask = desc_later_mask;
+      check_plan = '0;
+      check_plan.last_pass = pass_id_t'(split);
+      check_plan.mask[0] = NumJobSearches'(split ? {2'b00, present[1:0]} : present);
+      check_plan.mask[1] = NumJobSearches'(split ? {present[3:2], 2'b00} : 4'b0000);
+    end
+  end
 
   // The aggregation rules follow the producer rule, so a job that waits for a later
   // producer holds its aggregation reason until that producer has passed
   always_comb begin
     if (field_reason != ReasonNone) check_reason = field_reason;
-    else if (|check_bad || |earlier_fail) check_reason = ReasonProducer;
-    else if (later_wait == '0) check_reason = aggregate_reason;
+    else if (check_bad || earlier_fail) check_reason = ReasonProducer;
+    else if (check_later_mask == '0) check_reason = aggregate_reason;
     else check_reason = ReasonNone;
 
     for (int slot = 0; slot < JobSlots; slot++) begin
-      slot_t distance;
-      distance = check_slot_q - slot_t'(slot);
-      for (int producer = 0; producer < NumProducers; producer++) begin
-        named_match[slot][producer] = state_q[slot] == SlotValid && pending_q[slot][producer] &&
-            producer_distance_q[slot][producer] == DistanceWidth'(distance);
+      later_mask_t named;
+      named = '0;
+      for (int distance = 1; distance <= int'(MaxLaterDistance); distance++) begin
+        if (check_slot_q - slot_t'(slot) == slot_t'(distance)) named[distance] = 1'b1;
       end
+      named_match[slot] = state_q[slot] == SlotValid && (pending_q[slot] & named) != '0;
+      named_rest[slot] = pending_q[slot] & ~named;
       named_ok[slot] = check_run == run_q[slot] && check_job.layer < job_q[slot].layer;
     end
   end
@@ -370,7 +532,8 @@ module wme_ctl #(
         held_reason_q[slot] <= '0;
         pending_q[slot] <= '0;
         producer_used_q[slot] <= '0;
-        producer_earlier_q[slot] <= '0;
+        earlier_mask_q[slot] <= '0;
+        later_mask_q[slot] <= '0;
       end
       alloc_slot_q <= '0;
       retire_slot_q <= '0;
@@ -413,7 +576,9 @@ module wme_ctl #(
       // Beats
       if (beat_store && desc_beat_i.beat == LastBeat) half_done_q[beat_slot][beat_half] <= 1'b1;
       for (int slot = 0; slot < JobSlots; slot++) begin
-        if (state_q[slot] == SlotFetch && half_done_q[slot] == 2'b11) state_q[slot] <= SlotReady;
+        if (state_q[slot] == SlotFetch && slot_loaded[slot] && !slot_hold[slot]) begin
+          state_q[slot] <= SlotReady;
+        end
       end
 
       // Checked descriptor enters the table
@@ -422,22 +587,23 @@ module wme_ctl #(
         reason_q[check_slot_q] <= check_reason;
         held_reason_q[check_slot_q] <= aggregate_reason;
         done_q[check_slot_q] <= check_reason != ReasonNone;
-        runnable_q[check_slot_q] <= check_reason == ReasonNone && later_wait == '0;
-        pending_q[check_slot_q] <= (check_reason == ReasonNone) ? later_wait : '0;
+        runnable_q[check_slot_q] <= check_reason == ReasonNone && check_later_mask == '0;
+        pending_q[check_slot_q] <= (check_reason == ReasonNone) ? check_later_mask : '0;
         producer_used_q[check_slot_q] <= check_used;
-        producer_earlier_q[check_slot_q] <= check_earlier;
+        earlier_mask_q[check_slot_q] <= check_earlier_mask;
+        later_mask_q[check_slot_q] <= check_later_mask;
         check_slot_q <= check_slot_q + 1'b1;
 
         // Earlier jobs that wait for this descriptor
         for (int slot = 0; slot < JobSlots; slot++) begin
-          if (named_match[slot] != '0) begin
+          if (named_match[slot]) begin
             if (!named_ok[slot]) begin
               reason_q[slot] <= ReasonProducer;
               done_q[slot] <= 1'b1;
               pending_q[slot] <= '0;
             end else begin
-              pending_q[slot] <= pending_q[slot] & ~named_match[slot];
-              if ((pending_q[slot] & ~named_match[slot]) == '0) begin
+              pending_q[slot] <= named_rest[slot];
+              if (named_rest[slot] == '0) begin
                 if (held_reason_q[slot] != ReasonNone) begin
                   reason_q[slot] <= held_reason_q[slot];
                   done_q[slot]   <= 1'b1;
@@ -470,6 +636,8 @@ module wme_ctl #(
         runnable_q[retire_slot_q] <= 1'b0;
         pending_q[retire_slot_q] <= '0;
         producer_used_q[retire_slot_q] <= '0;
+        earlier_mask_q[retire_slot_q] <= '0;
+        later_mask_q[retire_slot_q] <= '0;
       end
 
       // Retirement
@@ -504,8 +672,8 @@ module wme_ctl #(
         end
       end
       if (check_write) begin
-        producer_distance_q[check_slot_q] <= check_distance;
         producer_index_q[check_slot_q] <= check_index;
+        plan_q[check_slot_q] <= check_plan;
         run_q[check_slot_q] <= check_run;
       end
       if (job_done_valid_i && state_q[job_done_i.slot] == SlotValid) begin
@@ -528,14 +696,12 @@ module wme_ctl #(
       .check_seq_i(seq_q[check_slot_q]),
       .check_group_i(check_job.group),
       .check_layer_i(check_job.layer),
-      .check_earlier_i(check_earlier_used),
-      .check_distance_i(check_distance),
+      .check_earlier_i(check_earlier_mask),
       .check_conflict_o(earlier_fail),
       .retire_i(retire),
       .retire_seq_i(seq_q[retire_slot_q]),
       .retire_failed_i(retire_faulted),
-      .retire_earlier_i(retire_earlier_used),
-      .retire_distance_i(producer_distance_q[retire_slot_q]),
+      .retire_earlier_i(earlier_mask_q[retire_slot_q]),
       .retire_source_failed_o(earlier_source_failed)
   );
 
@@ -545,13 +711,12 @@ module wme_ctl #(
       slot_failed[slot] = state_q[slot] == SlotValid &&
           (reason_q[slot] != ReasonNone || read_error_q[slot] || write_error_q[slot]);
     end
-    retire_earlier_used = producer_used_q[retire_slot_q] & producer_earlier_q[retire_slot_q];
-    retire_later_used = producer_used_q[retire_slot_q] & ~producer_earlier_q[retire_slot_q];
     source_failed = earlier_source_failed;
-    for (int producer = 0; producer < NumProducers; producer++) begin
-      slot_t later_slot;
-      later_slot = retire_slot_q + slot_t'(producer_distance_q[retire_slot_q][producer]);
-      if (retire_later_used[producer] && slot_failed[later_slot]) source_failed = 1'b1;
+    for (int distance = 1; distance <= int'(MaxLaterDistance); distance++) begin
+      if (later_mask_q[retire_slot_q][distance] &&
+          slot_failed[retire_slot_q+slot_t'(distance)]) begin
+        source_failed = 1'b1;
+      end
     end
   end
 
@@ -584,10 +749,10 @@ module wme_ctl #(
   always_comb begin
     later_finished = 1'b1;
     later_started  = 1'b1;
-    for (int producer = 0; producer < NumProducers; producer++) begin
+    for (int distance = 1; distance <= int'(MaxLaterDistance); distance++) begin
       slot_t later_slot;
-      later_slot = retire_slot_q + slot_t'(producer_distance_q[retire_slot_q][producer]);
-      if (retire_later_used[producer] && reason_q[retire_slot_q] == ReasonNone) begin
+      later_slot = retire_slot_q + slot_t'(distance);
+      if (later_mask_q[retire_slot_q][distance] && reason_q[retire_slot_q] == ReasonNone) begin
         if (!(state_q[later_slot] == SlotValid && done_q[later_slot])) later_finished = 1'b0;
         if (!(state_q[later_slot] == SlotValid && (started_q[later_slot] || done_q[later_slot])))
           later_started = 1'b0;
@@ -650,6 +815,9 @@ module wme_ctl #(
       fault_addr_q <= '0;
       fault_line_pending_q <= 1'b0;
       fault_line_offset_q <= '0;
+      fault_table_q <= 1'b0;
+      fault_burst_q <= '0;
+      fault_slot_q <= '0;
       desc_cons_q <= '0;
       cmpl_prod_q <= '0;
     end else begin
@@ -664,13 +832,21 @@ module wme_ctl #(
       // The descriptor address is formed in the cycle after the fault
       fault_line_pending_q <= 1'b0;
       if (fault_line_pending_q) begin
-        fault_addr_q <= AddrWidth'(desc_base + DescLineWidth'(fault_line_offset_q)) << 6;
+        if (fault_table_q) begin
+          fault_addr_q <= AddrWidth'(DescLineWidth'(job_q[fault_slot_q].table_addr) +
+                                     DescLineWidth'(fault_burst_q)) << 6;
+        end else begin
+          fault_addr_q <= AddrWidth'(desc_base + DescLineWidth'(fault_line_offset_q)) << 6;
+        end
       end
       if (desc_fault) begin
         halted_q <= 1'b1;
         fault_status_q <= {desc_beat_i.resp, 2'b01};
         fault_line_pending_q <= 1'b1;
         fault_line_offset_q <= {ring_index_q[beat_slot], beat_half};
+        fault_table_q <= desc_error_table;
+        fault_burst_q <= beat_part;
+        fault_slot_q <= beat_slot;
       end else if (cmpl_fault && !halted_q) begin
         halted_q <= 1'b1;
         fault_status_q <= {completion_done_resp_i, 2'b10};
@@ -705,16 +881,112 @@ module wme_ctl #(
       job_table_o[slot].done = state_q[slot] == SlotValid && done_q[slot];
       job_table_o[slot].failed = slot_failed[slot];
       job_table_o[slot].ring_index = RingIndexWidth'(ring_index_q[slot]);
-      for (int search = 0; search < NumSearches; search++) begin
+      for (int search = 0; search < NumJobSearches; search++) begin
         job_table_o[slot].spatial_source_index[search] =
-            RingIndexWidth'(producer_index_q[slot][search]);
+            RingIndexWidth'(producer_index_q[slot][spatial_producer(search)]);
         job_table_o[slot].temporal_source_index[search] =
-            RingIndexWidth'(producer_index_q[slot][NumSearches+search]);
+            RingIndexWidth'(producer_index_q[slot][temporal_producer(search)]);
+        job_table_o[slot].spatial_needed[search] =
+            producer_used_q[slot][spatial_producer(search)];
+        job_table_o[slot].temporal_needed[search] =
+            producer_used_q[slot][temporal_producer(search)];
       end
+      job_table_o[slot].present = job_searches(job_q[slot]);
+      job_table_o[slot].plan = plan_q[slot];
       job_table_o[slot].job = job_q[slot];
       job_aggregate_o[slot] = state_q[slot] == SlotValid && aggregate_q[slot];
     end
   end
+
+  // Table beats: the even beat of an entry holds words 0 to 3, the odd one word 4.
+  // A beat is registered before its entry is found and written, because beats arrive
+  // late in the cycle. The slot is checked two cycles after its last beat at the
+  // earliest, after the write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_beat_q <= 1'b0;
+    end else begin
+      table_beat_q <= table_store && !desc_beat_i.error && !clear_table;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (table_store) begin
+      table_slot_q <= beat_slot;
+      table_entry_q <= table_entry_t'({beat_part, desc_beat_i.beat[1]});
+      table_links_q <= desc_beat_i.beat[0];
+      table_data_q <= desc_beat_i.data;
+    end
+  end
+
+  // The second half of a last burst of an odd table is dropped
+  assign table_write = table_beat_q && table_entry_q < table_entry_count(job_q[table_slot_q]);
+  assign table_write_addr = {
+    table_slot_q, entry_search(job_q[table_slot_q].more_refs, table_entry_q)
+  };
+
+  // The parameter port has the read side whenever it asks, and the checks wait
+  assign search_read_ready = !param_req_valid_i;
+  assign param_read = param_req_valid_i || search_read_valid;
+  assign param_read_addr = param_req_valid_i ? {param_req_slot_i, param_req_search_i} :
+      {check_slot_q, search_read_search};
+
+  wme_ram_1r1w #(
+      .Depth(ParamDepth),
+      .Width(AddressBits)
+  ) u_param_addresses (
+      .clk_i(clk_i),
+      .read_enable_i(param_read),
+      .read_addr_i(param_read_addr),
+      .read_data_o(param_addresses),
+      .write_enable_i(table_write && !table_links_q),
+      .write_addr_i(table_write_addr),
+      .write_data_i(table_data_q)
+  );
+
+  wme_ram_1r1w #(
+      .Depth(ParamDepth),
+      .Width(LinkBits)
+  ) u_param_links (
+      .clk_i(clk_i),
+      .read_enable_i(param_read),
+      .read_addr_i(param_read_addr),
+      .read_data_o(param_links),
+      .write_enable_i(table_write && table_links_q),
+      .write_addr_i(table_write_addr),
+      .write_data_i({
+        table_data_q[7:0], table_data_q[15:8], table_data_q[21:16], table_data_q[29:24]
+      })
+  );
+
+  always_comb begin
+    param_ram.ref_addr = param_addresses[31:0];
+    param_ram.record_addr = param_addresses[63:32];
+    param_ram.spatial_addr = param_addresses[95:64];
+    param_ram.temporal_addr = param_addresses[127:96];
+    {param_ram.spatial_producer, param_ram.temporal_producer, param_ram.dist_cur,
+     param_ram.dist_src} = param_links;
+  end
+
+  // Search parameters: index 0 from the descriptor, the others from the RAM
+  always_ff @(posedge clk_i) begin
+    if (param_req_valid_i) begin
+      param_from_table_q <= param_req_search_i[3:2] != 2'd0;
+      param_desc_q.ref_addr <= job_q[param_req_slot_i].ref_addr[param_req_search_i[1:0]];
+      param_desc_q.record_addr <= job_q[param_req_slot_i].record_addr[param_req_search_i[1:0]];
+      param_desc_q.spatial_addr <= job_q[param_req_slot_i].spatial_addr[param_req_search_i[1:0]];
+      param_desc_q.temporal_addr <=
+          job_q[param_req_slot_i].temporal_addr[param_req_search_i[1:0]];
+      param_desc_q.spatial_producer <=
+          job_q[param_req_slot_i].spatial_producer[param_req_search_i[1:0]];
+      param_desc_q.temporal_producer <=
+          job_q[param_req_slot_i].temporal_producer[param_req_search_i[1:0]];
+      param_desc_q.dist_cur <= job_q[param_req_slot_i].dist_cur[param_req_search_i[1:0]];
+      param_desc_q.dist_src <= job_q[param_req_slot_i].dist_src[param_req_search_i[1:0]];
+    end
+  end
+
+  assign param_o = param_from_table_q ? param_ram : param_desc_q;
 
 `ifndef SYNTHESIS
   // Start rule of the job order, written out in ring order from the oldest slot: the
