@@ -14,8 +14,7 @@ review of partition aggregation, which also read the requirements and the plan o
 Rows B1 to B4 come from the review of 10-bit input, which read the requirements, the
 plan and the specification and design description of release 1.1. Rows C1 to C5 come
 from the review of four references per list, which read the requirements and the whole
-plan. Their tests are written, and their result on the RTL is pending, because the RTL
-of this release does not implement further references yet.
+plan. Their tests pass on the RTL of release 1.3 (``make test``).
 
 .. list-table::
    :header-rows: 1
@@ -421,8 +420,10 @@ of this release does not implement further references yet.
      - agg freed its state per job, so a second pass with four more searches found no
        free state: back-pressure on ime that cannot clear, or dropped SADs.
      - high
-     - agg frees its state at the last stripe of each pass as at a job's, and a pass
-       holds at most four searches with aggregation.
+     - A pass holds at most four searches with aggregation, and agg keeps its state by
+       the search's member, its place in the pass. Every pass walks the stripes from the
+       top, so each member's state is written before it is read and a later pass finds
+       it free with no clearing, as a later job does.
      - ``top_refs_agg_passes_511`` (the four-over-four B picture with aggregation in
        two passes, every area record of every search scored against the model, under
        the cycle watchdog), ``top_refs_random_531`` and ``top_refs_random_532``
