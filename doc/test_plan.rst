@@ -958,6 +958,8 @@ rtl_macros_one_block_4      one_block test over the RTL with the macros in place
 gl_agg_one_area_220         agg_one_area test at seed 220 over the netlist, against the model
 gl_depth_one_block_300      depth_one_block test (a 10-bit job) at seed 300 over the netlist,
                             against the model
+gl_refs_b_two_502           refs_b_two test (a B picture with two references in each list)
+                            at seed 502 over the netlist, against the model
 ==========================  ==============================================================
 
 The control outputs are the master port's AWVALID, WVALID, ARVALID, BREADY and RREADY,

@@ -18,6 +18,7 @@ runs=(
   "gl_one_block_4|$gl_sim $netlist $out/gl_one_block_4 dv/gl/tb.f tb_wme_top 4 +test=one_block"
   "gl_agg_one_area_220|$gl_sim $netlist $out/gl_agg_one_area_220 dv/gl/tb.f tb_wme_top 220 +test=agg_one_area"
   "gl_depth_one_block_300|$gl_sim $netlist $out/gl_depth_one_block_300 dv/gl/tb.f tb_wme_top 300 +test=depth_one_block"
+  "gl_refs_b_two_502|$gl_sim $netlist $out/gl_refs_b_two_502 dv/gl/tb.f tb_wme_top 502 +test=refs_b_two"
   "rtl_macros_one_block_4|$sim dv/gl/macros_rtl.f tb_wme_top 4 - +test=one_block"
 )
 
