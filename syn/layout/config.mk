@@ -54,8 +54,10 @@ export WME_MACRO_TRACK_GAP ?= $(or $(WME_MACRO_TRACK_GAP_$(WME_UNIT)),0.004)
 # lower utilization, so that the die's edge holds every pin (about 18 pins a
 # micron of perimeter on the four layers below). bip's ports grew to 13,657 bits
 # with the wider search fields, which a die at 22% could not hold (12,116 places).
+# ime's 17,120 port bits did not fit the edge of its die at 45% (16,548 places).
 CORE_UTILIZATION_wme_cur = 30
 CORE_UTILIZATION_wme_bip = 15
+CORE_UTILIZATION_wme_ime = 38
 
 # Units with many macros get room for their columns, and the channels between
 # them for the cells, without blocking the ports
