@@ -182,40 +182,42 @@ The CI time per target is in the test plan, and the 2-core time is a known issue
 
 ## Layout and netlists
 
-`make synth` maps the full-size design of release 1.2 to ASAP7 at the slow corner
-with the register-file macros: 2.01 million cells (336,933 registers), 361,429 um2,
-and the 2080 ps clock met with 64 ps to spare by the synthesis tool's layout
-estimate (on commit 6665be1, with fme's lane samples registered in each source). It
-also writes `area.txt`, the registers, macros and area of each unit.
+`make synth` maps the full-size design of release 1.3 to ASAP7 at the slow corner
+with the register-file and RAM macros: 2.06 million cells (349,281 registers),
+386,853 um2, and the 2080 ps clock met with 62 ps to spare by the synthesis tool's
+layout estimate (on commit 3562e2c; release 1.2 had 2,005,092 cells, 336,933
+registers, 361,429 um2 and 64 ps). Its latest path runs from sched's window
+information to a window centre register. It also writes `area.txt`, the registers,
+macros and area of each unit.
 The window memory has 144 register files: the IME copy 64 for its high banks and
 81,920 bits of low banks in flops (85,192 registers and 42,454 um2 of registers and
 macros), and the FME copy 80 (48 for its high banks, 32 for its low banks; 22,216
 um2). wme_agg keeps its 64 register files (48 for the quadrant maps, 16 for the
-carried entries) and wme_cur its two. `make unit-area` gave the same split for the
+carried entries) and wme_cur its two. wme_mvp has 96 RAM macros (35,062 um2), wme_ctl
+two register files for its search parameters and wme_wdma its 13. `make unit-area` gave the same split for the
 netlists that `make pnr` synthesized unit by unit on the RTL before fme's sample
 registers: wme_swm 439,628 cells (144 macros, 101,810 um2), wme_agg 83,561 cells
 (64 macros, 30,892 um2) and wme_cur 33,748 cells (2 macros, 5,520 um2).
 
-`make pnr` laid out each of the eleven units of release 1.2 on its own at full size
-from one configuration and one set of port budgets (`syn/layout`). wme_fme is laid out
-by its submodules, as six pieces from the same configuration and constraints, because
-laid out whole it peaked at 22.6 GB of the machine's 23.5 GB; by pieces the largest
-peak is 9.3 GB. Every unit and piece routed with every net connected and no router
-DRC fault, and every unit and piece has positive setup and hold slack at the slow and
-fast corners with extracted wires. wme_swm met the clock at its third attempt (48.1
-ps of slow-corner setup slack), after the first two missed by 54.9 and 114.8 ps on its
-read address. fme's piece holding sad missed the slow corner by 12.9 ps at the best
-of three attempts while the views sent their lane samples late in the cycle; with
-the samples registered in sad and in each view (6665be1), sad's piece and both views
-met at the first attempt, with 54.3, 43.2 and 38.4 ps of slow-corner setup slack.
-`make equiv` proved the routed netlists of ten units equal to the RTL, wme_swm and
-wme_ime among them on this release's RTL, and all six pieces of fme, each against its
-RTL with the same submodules as boxes (sad's piece and the views on 6665be1); sad's
-piece is proved in two steps, through its synthesized netlist. fme is thus proved by
-its pieces, not as one netlist. The port budgets leave 100 ps between units for the
-wires of the full chip, which no run has checked.
-`make gl` runs the full-size netlist of `make synth` in the simulator: on 6665be1
-the one-block test, a one-area aggregation test and a 10-bit one-block test pass on
-it against the model, and started from unknown state it leaves reset with every
-control output known. Figures per unit are in [syn/layout/README.rst](syn/layout/README.rst) and
+`make pnr` lays out each of the eleven units on its own at full size from one
+configuration and one set of port budgets (`syn/layout`). wme_fme is laid out by its
+submodules, as six pieces from the same configuration and constraints, because laid
+out whole it peaked at 22.6 GB of the machine's 23.5 GB; by pieces the largest peak
+is 9.3 GB. On the RTL of release 1.3 (3562e2c) every unit was laid out again except
+wme_rdma and wme_swm, whose RTL is that of release 1.2, and fme's view of levels 2
+and 3, which was still running. Every unit and piece routed
+with every net connected and no router DRC fault, and every one meets setup at the
+slow and fast corners with extracted wires. Three miss hold at the fast corner at a
+single endpoint: wme_cur by 4.6 ps, wme_bip by 0.7 ps and fme's top by 1.4 ps (see
+the layout notes for their paths). bip and ime were given a lower utilization so that
+their wider ports fit the die's edge. `make equiv` proved the routed netlists of every
+unit laid out on 3562e2c equal to the RTL, and of fme's pieces those of its top,
+sad, filter and select, each against its RTL with the same submodules as boxes. The
+two views were not yet proved on 3562e2c, so fme's proof by its pieces is not closed
+on this release. The port budgets leave 100 ps between
+units for the wires of the full chip, which no run has checked.
+`make gl` runs the full-size netlist of `make synth` in the simulator: on 3562e2c
+the one-block test, a one-area aggregation test, a 10-bit one-block test and a B
+picture with two references in each list pass on it against the model, and started
+from unknown state it leaves reset with every control output known. Figures per unit are in [syn/layout/README.rst](syn/layout/README.rst) and
 [doc/test_plan.rst](doc/test_plan.rst).
