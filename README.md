@@ -212,9 +212,9 @@ single endpoint: wme_cur by 4.6 ps, wme_bip by 0.7 ps and fme's top by 1.4 ps (s
 the layout notes for their paths). bip and ime were given a lower utilization so that
 their wider ports fit the die's edge. `make equiv` proved the routed netlists of every
 unit laid out on 3562e2c equal to the RTL, and of fme's pieces those of its top,
-sad, filter and select, each against its RTL with the same submodules as boxes. The
-two views were not yet proved on 3562e2c, so fme's proof by its pieces is not closed
-on this release. The port budgets leave 100 ps between
+sad, filter, select and the view of level 1, each against its RTL with the same
+submodules as boxes. The view of levels 2 and 3 was not yet proved on 3562e2c, so
+fme's proof by its pieces is not closed on this release. The port budgets leave 100 ps between
 units for the wires of the full chip, which no run has checked.
 `make gl` runs the full-size netlist of `make synth` in the simulator: on 3562e2c
 the one-block test, a one-area aggregation test, a 10-bit one-block test and a B
