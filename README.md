@@ -10,18 +10,19 @@ searches 8-bit luma or 10-bit luma stored in two planes, with exact 10-bit costs
 drives it through an AXI4-Lite register port and a descriptor ring in
 memory; all picture, record and ring traffic goes through one AXI4 128-bit master.
 
-This is release 1.2, which adds 10-bit input to the features of release 1.1. Every
-test of the suite passes apart from the occupancy shapes listed in the known issues.
-Every unit was laid out again and meets the 480 MHz clock at both corners. wme_swm
-met it once ime's window read request was timed as a register output. wme_fme is
-laid out as six pieces, each below 10 GB of router memory, and met it once its lane
-samples were registered in sad and in each view, with no cycle added to a search.
-All units and all six pieces of fme are proved against their RTL. `.ci/run` passes
-on 6 cores in 26 minutes and on 2 cores in 87 on a heavily loaded machine, longer than
-the 50 minutes that would leave room for a machine twice as slow (see
-[Layout and netlists](#layout-and-netlists) and the known issues). Support for up to
-four references per list is specified in the interface document and modelled in the
-testbench's reference model, but not built.
+This is release 1.3, which lets each list of a current picture name up to four
+references (ID register 0x574D0103). The further references come from a search table,
+and a job is walked in passes of up to eight searches, so a job with one reference per
+list gives the reads, records and sums of release 1.2. Every test of the suite passes
+apart from the occupancy shapes listed in the known issues and the three measurement
+tests of further references: a pass of four searches of one picture on four windows
+takes 65.1 to 65.3 cycles per search, where the same searches as jobs without further
+references take 64.0. The units were laid out again on the RTL of release 1.3 and
+meet setup at both corners, but three miss hold at the fast corner at one endpoint
+each, by 0.7 to 4.6 ps, and one of fme's six pieces was not finished (see
+[Layout and netlists](#layout-and-netlists)). `.ci/run` takes longer on 2 cores than
+the 50 minutes that would leave room for a machine twice as slow (see the known
+issues).
 
 ```
             +---------------------------------------------------------------+
