@@ -159,9 +159,18 @@ share that the bytes read per search allow at the 13.1 bytes per cycle of
 | SAD array busy, one reference at ±48 / ±40 / ±33 by ±24 (bound 79.0%) | at least 90% | 70.8% / 70.8% / 70.9% (missed) | `top_range_p48_61`, `_p40_63`, `_p33_64` |
 | SAD array busy, two references at ±48 / ±40 / ±33 by ±24 (bound 90.5%) | at least 90% | 79.4% / 79.9% / 79.5% (missed) | `top_range_b48_62`, `top_fill_b40_139`, `top_fill_b33_140` |
 | SAD array busy, merged ±96 by ±24 (bound 79.0%) | at least 90% | 66.4% (missed) | `top_range_merged96_65` |
+| Cycles per search inside stripes, P picture with four references / as two jobs | within 1% | 65.28 / 64.00 (missed) | `top_perf_refs_p_541` |
+| The same, B picture with two per list / as two jobs | within 1% | 65.23 / 64.00 (missed) | `top_perf_refs_p_541` |
+| The same, B picture with four per list on four pictures, one pass / as four jobs | within 1% | 64.00 / 64.00 | `top_perf_refs_b_542` |
+| The same, B picture with four per list on eight pictures, two passes / as four jobs | within 1% | 65.08 / 64.00 (missed) | `top_perf_refs_b_542` |
+| The same, pair with two per list, pairing on / off, against pair jobs | within 1% | 64.00 / 65.14 against 64.00 (off missed) | `top_perf_refs_pair_543` |
 
 The top-rung tests run 720 rows by 320 pixels and the 960x540 test 540 rows by 128
-pixels. Aggregation needs Level C+, so its Level C+ figure is set against the same
+pixels. The measurements of further references run 256 rows by 320 pixels with the
+top rung's settings, each job beside the jobs without further references that search
+the same references, and their 1% margin is the test's own (the architecture sets no
+new target); every one of their reference byte counts matches the traffic rules, and
+with boundaries included every configuration stays within 2%. Aggregation needs Level C+, so its Level C+ figure is set against the same
 Level C run as without it. Every figure with aggregation on equals the figure with it
 off, and at the smallest regions of a four-search job `top_review_agg_rate_253`
 measures 64.0 cycles per search with it off and on. The 10-bit runs use 10-bit
