@@ -204,8 +204,7 @@ configuration and one set of port budgets (`syn/layout`). wme_fme is laid out by
 submodules, as six pieces from the same configuration and constraints, because laid
 out whole it peaked at 22.6 GB of the machine's 23.5 GB; by pieces the largest peak
 is 9.3 GB. On the RTL of release 1.3 (3562e2c) every unit was laid out again except
-wme_rdma and wme_swm, whose RTL is that of release 1.2, and fme's view of levels 2
-and 3, which was still running. Every unit and piece routed
+wme_rdma and wme_swm, whose RTL is that of release 1.2. Every unit and piece routed
 with every net connected and no router DRC fault, and every one meets setup at the
 slow and fast corners with extracted wires. Three miss hold at the fast corner at a
 single endpoint: wme_cur by 4.6 ps, wme_bip by 0.7 ps and fme's top by 1.4 ps (see
@@ -213,8 +212,8 @@ the layout notes for their paths). bip and ime were given a lower utilization so
 their wider ports fit the die's edge. `make equiv` proved the routed netlists of every
 unit laid out on 3562e2c equal to the RTL, and of fme's pieces those of its top,
 sad, filter, select and the view of level 1, each against its RTL with the same
-submodules as boxes. The view of levels 2 and 3 was not yet proved on 3562e2c, so
-fme's proof by its pieces is not closed on this release. The port budgets leave 100 ps between
+submodules as boxes. The proof of the view of levels 2 and 3 on 3562e2c was still
+running, so fme's proof by its pieces is not yet closed on this release. The port budgets leave 100 ps between
 units for the wires of the full chip, which no run has checked.
 `make gl` runs the full-size netlist of `make synth` in the simulator: on 3562e2c
 the one-block test, a one-area aggregation test, a 10-bit one-block test and a B
