@@ -62,10 +62,12 @@ configurations pass every check.
 Targets and checks not met
 --------------------------
 
-- ``.ci/run`` does not yet leave room for a machine twice as slow on 2 cores. On
-  6ddc4a5 it passed on 2 cores in 87 minutes (test plan, CI run time), against the 50
+- ``.ci/run`` does not leave room for a machine twice as slow on 2 cores, after two
+  attempts. The best figure is 75 minutes on 2 cores on fb488d1, before the runner
+  gave each test its own compile copy; on 6ddc4a5, with that change, it passed on 2
+  cores in 87 minutes (test plan, CI run time). Both are above the 50
   minutes that would keep a machine of half the speed per core inside the 120-minute
-  limit. That run had the rest of the machine busy with simulations, which made the
+  limit, and release 1.3 adds 26 top-level tests on top. That run had the rest of the machine busy with simulations, which made the
   same tests cost 1.3 to 1.5 times the CPU seconds of the 75-minute run on fb488d1.
   Running the tests of one ``+test`` from a cache of their own halves the CPU time
   of those groups, but 110 of the 219 tests on a shared compile have no such sibling
@@ -77,8 +79,17 @@ Targets and checks not met
   top-level tests run through it. A draw over the lines that 4a344de changed in the
   wrapper and in wme_swm_copy found none that takes a fault of the fixed operator list
   (see the mutant notes), so no row was added.
-- The whole design is timed with routed wires unit by unit only. Ten units, and the
-  six pieces of fme, meet 2080 ps at both corners (``syn/layout``) against port
+- Three layouts of release 1.3 miss hold at the fast corner, each at one endpoint,
+  at the first attempt (``make pnr``, layout notes): wme_cur by 4.6 ps on the path
+  from ``read_req_ready_i`` to ``cur_cmd_ready_o``, wme_bip by 0.7 ps from
+  ``record_ready_i`` to ``fme_result_ready_o``, both straight from an input port to
+  an output port, and fme's top by 1.4 ps from ``held_q`` into select's box port. No
+  second attempt was made. Every unit and piece meets setup at both corners.
+- The proof of fme's view of levels 2 and 3 on the RTL of release 1.3 (``make equiv``)
+  had not ended when these notes were written, so fme's proof by pieces is not closed
+  on this release. The view came out of layout cell for cell as in release 1.2.
+- The whole design is timed with routed wires unit by unit only. The units and the
+  six pieces of fme meet setup at both corners (``syn/layout``) against port
   budgets that leave 100 ps between units for the chip's own wires, which no run has
   checked. The whole design is timed only by the synthesis tool's estimate (``make
   synth``).
