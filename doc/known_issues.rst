@@ -85,9 +85,6 @@ Targets and checks not met
   ``record_ready_i`` to ``fme_result_ready_o``, both straight from an input port to
   an output port, and fme's top by 1.4 ps from ``held_q`` into select's box port. No
   second attempt was made. Every unit and piece meets setup at both corners.
-- The proof of fme's view of levels 2 and 3 on the RTL of release 1.3 (``make equiv``)
-  had not ended when these notes were written, so fme's proof by pieces is not closed
-  on this release. The view came out of layout cell for cell as in release 1.2.
 - The whole design is timed with routed wires unit by unit only. The units and the
   six pieces of fme meet setup at both corners (``syn/layout``) against port
   budgets that leave 100 ps between units for the chip's own wires, which no run has

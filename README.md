@@ -19,7 +19,7 @@ tests of further references: a pass of four searches of one picture on four wind
 takes 65.1 to 65.3 cycles per search, where the same searches as jobs without further
 references take 64.0. The units were laid out again on the RTL of release 1.3 and
 meet setup at both corners, but three miss hold at the fast corner at one endpoint
-each, by 0.7 to 4.6 ps, and one of fme's six pieces was not finished (see
+each, by 0.7 to 4.6 ps. Every unit and every piece of fme is proved against its RTL (see
 [Layout and netlists](#layout-and-netlists)). `.ci/run` takes longer on 2 cores than
 the 50 minutes that would leave room for a machine twice as slow (see the known
 issues).
@@ -231,9 +231,8 @@ single endpoint: wme_cur by 4.6 ps, wme_bip by 0.7 ps and fme's top by 1.4 ps (s
 the layout notes for their paths). bip and ime were given a lower utilization so that
 their wider ports fit the die's edge. `make equiv` proved the routed netlists of every
 unit laid out on 3562e2c equal to the RTL, and of fme's pieces those of its top,
-sad, filter, select and the view of level 1, each against its RTL with the same
-submodules as boxes. The proof of the view of levels 2 and 3 on 3562e2c was still
-running, so fme's proof by its pieces is not yet closed on this release. The port budgets leave 100 ps between
+sad, filter, select and both views, each against its RTL with the same
+submodules as boxes. The port budgets leave 100 ps between
 units for the wires of the full chip, which no run has checked.
 `make gl` runs the full-size netlist of `make synth` in the simulator: on 3562e2c
 the one-block test, a one-area aggregation test, a 10-bit one-block test and a B
