@@ -12,12 +12,12 @@ memory; all picture, record and ring traffic goes through one AXI4 128-bit maste
 
 This is release 1.3, which lets each list of a current picture name up to four
 references (ID register 0x574D0103). The further references come from a search table,
-and a job is walked in passes of up to eight searches, so a job with one reference per
-list gives the reads, records and sums of release 1.2. Every test of the suite passes
+and a job is walked in passes of up to eight searches. A job with one reference per
+list gives the same reads, records and sums as in release 1.2. Every test of the suite passes
 apart from the occupancy shapes listed in the known issues and the three measurement
 tests of further references: a pass of four searches of one picture on four windows
 takes 65.1 to 65.3 cycles per search, where the same searches as jobs without further
-references take 64.0. The units were laid out again on the RTL of release 1.3 and
+references take 64.0. Every unit whose RTL changed was laid out again and
 meet setup at both corners, but three miss hold at the fast corner at one endpoint
 each, by 0.7 to 4.6 ps. Every unit and every piece of fme is proved against its RTL (see
 [Layout and netlists](#layout-and-netlists)). `.ci/run` takes longer on 2 cores than
