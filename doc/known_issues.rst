@@ -67,7 +67,12 @@ Targets and checks not met
   gave each test its own compile copy; on 6ddc4a5, with that change, it passed on 2
   cores in 87 minutes (test plan, CI run time). Both are above the 50
   minutes that would keep a machine of half the speed per core inside the 120-minute
-  limit, and release 1.3 adds 26 top-level tests on top. That run had the rest of the machine busy with simulations, which made the
+  limit, and release 1.3 adds 26 top-level tests on top. On the release 1.3 merge
+  (d72c1b0) on 8 cores, with layout proofs on three of them, the test, lint, elab,
+  formal and mutant targets were done within 37 minutes, but the Verilator build of
+  the ctl unit testbench for coverage had compiled one 56 MB C++ file for over 27 CPU
+  minutes by then. The testbench's cases of further references made that file grow
+  back after keeping ``field()`` a call had cut it to 20 MB. That run had the rest of the machine busy with simulations, which made the
   same tests cost 1.3 to 1.5 times the CPU seconds of the 75-minute run on fb488d1.
   Running the tests of one ``+test`` from a cache of their own halves the CPU time
   of those groups, but 110 of the 219 tests on a shared compile have no such sibling
