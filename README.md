@@ -200,6 +200,18 @@ commit; on 6 cores a fresh clone of aaab96a passed every target in 25 minutes 38
 seconds beside other work. The CI time per target is in the test plan, and the 2-core
 time is a known issue.
 
+On the release 1.3 merge (d72c1b0), `.ci/run` on a fresh clone with an empty HOME on
+8 cores, beside layout proofs on three of them, passed lint and elab, `make test`
+(252 tests passed and none failed, with the 7 occupancy shapes and the 3 measurements
+of further references reported as known, 7,209 CPU seconds), `make formal` (8 jobs,
+among them a bounded check of wdma's sum writes and completion order, 16 cycles) and
+`make mutants` (70 rows, the 14 drawn for release 1.3 among them, every one killed,
+proved equivalent or waived) within 37 minutes. At 48 minutes its coverage target was
+still compiling the Verilator build of the ctl unit testbench, so no coverage figure
+and no total time of this run is given. A coverage run of the same RTL without the
+ctl unit tests, whose build did not fit the memory left beside other work, measured
+98.7% of lines and 97.2% of branches and hit all 173 cover points (test plan).
+
 ## Layout and netlists
 
 `make synth` maps the full-size design of release 1.3 to ASAP7 at the slow corner
