@@ -66,13 +66,17 @@ build_name() {
 build() {
   local name=$1 files=$2 top=$3
   shift 3
-  local log=$out/log/build_$name.log began=$SECONDS
+  local log=$out/log/build_$name.log began=$SECONDS opt_fast=-O1
+  # The ctl testbench's directed cases inline into one coroutine of about 800,000
+  # lines, which gcc at -O1 had not compiled after 32 CPU minutes. At -O0 the whole
+  # testbench compiles in about 130 CPU seconds and each of its tests runs in 2 s.
+  [ "$top" = tb_wme_ctl ] && opt_fast=-O0
   rm -f "$out/obj/$name/sim"
   if timeout "$build_limit" verilator --cc --exe --main --timing --assert --coverage-line \
     -Wno-fatal -Wno-lint -Wno-style -f "$files" --top-module "$top" "$@" -Mdir "$out/obj/$name" \
     -o sim >"$log" 2>&1 &&
     timeout "$build_limit" make -s -C "$out/obj/$name" -f "V$top.mk" \
-      OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >>"$log" 2>&1 &&
+      OPT_FAST=$opt_fast OPT_SLOW=-O0 OPT_GLOBAL=-O0 >>"$log" 2>&1 &&
     [ -x "$out/obj/$name/sim" ]; then
     # Only the binary is run: the C++ and objects, up to 470 MB a testbench, go
     find "$out/obj/$name" -mindepth 1 ! -name sim -delete
