@@ -1430,6 +1430,7 @@ package wme_test_pkg;
     `include "wme_tests_review.svh"
     `include "wme_tests_signoff.svh"
     `include "wme_tests_refs.svh"
+    `include "wme_tests_share.svh"
     `include "wme_tests_perf_refs.svh"
 
     task run(string name);
@@ -1491,6 +1492,7 @@ package wme_test_pkg;
           if (!found) run_review(name, found);
           if (!found) run_signoff(name, found);
           if (!found) run_refs_tests(name, found);
+          if (!found) run_share(name, found);
           if (!found) run_perf_refs(name, found);
           env.check(found, {"unknown test ", name});
         end
