@@ -530,6 +530,12 @@ ones expected to hit the row's points; other tests may hit them as well.
      - none
      - refs_abort_pass, refs_abort_sums, refs_read_error, refs_sum_write_error,
        refs_table_error, refs_mixed
+   * - One window shared by three, five, six, seven and eight searches in single
+       pictures, pairs and merged jobs, with sums of the searches' centres that are
+       negative and off a multiple of n, positive, and exact multiples, and centres
+       clamped before they are summed
+     - ``window_shared_in_picture``
+     - refs_share3, refs_share5, refs_share6, refs_share7, refs_share8
 
 The measurement tests check their records against the model like every other test
 and print their figures; ``dv/perf/project.py`` projects them to the full ladder and
@@ -622,6 +628,30 @@ as a missing or extra one. A tile of a current picture is read once in each pass
 has a search of the picture, because the block rows of these pictures are whole tile
 rows. The windows per stripe come from the specification's examples.
 
+The shared-window tests (``+test=refs_share`` with ``+searches=3`` to ``8``) give every
+search on one reference a centre of its own. Each such search has a temporal field
+whose vector is the same for all blocks of a stripe and four times the wanted centre,
+so its stripe average is exactly that centre before the clamp. The test works out the
+clamped centres and the shared centre of each stripe from Windows of a pass with its
+own arithmetic, checks that the model used them and that the model shares one window
+among all n searches, and counts the reads of every tile of the shared picture
+against the rows that the window of each stripe covers at these centres. The y centre therefore shows at the port. The x centre does not,
+because the clamp keeps every window across all tile columns of the picture, so it is
+checked through the records alone. With ranges of ±24 or ±40 by ±8, refinement of ±2
+and only the centre and temporal predictors, the records depend on it. Run by hand
+against the RTL, copies of the model that divided the x sum, or the y sum, toward zero gave record and sum
+mismatches in all five tests. A copy that divided both through ``floor(2^24 / n)``,
+as the stripe average does, gave them in the tests of three to seven searches. With
+eight that reciprocal is exact and changes no centre.
+
+Each test runs two jobs on 64 by 64 pictures, the second with every centre negated.
+Every job has a stripe whose x sum and a stripe whose y sum are negative and not a
+multiple of 16 n and 4 n, and a stripe with a positive sum off a multiple. The Level C
+job of each test has four stripes, and its last two have sums that are exact
+multiples. For example, the three searches of the first stripe of the P picture have
+the centres (-32, -8), (0, 4) and (16, 0), so the sums -16 and -4 give the centre
+(-16, -4), where division toward zero would give (0, 0).
+
 =========================  ===========================================================
 Test                       Jobs and what it checks
 =========================  ===========================================================
@@ -673,6 +703,19 @@ refs_validation            reason 15 three ways (the first with table address 0,
 refs_mixed                 six jobs behind one doorbell, half without further
                            references but with a table address that must not be read
 refs_random                random jobs over a GOP of eight pictures, seeds 531 and 532
+refs_share3                a P picture naming one reference three times, then a pair
+                           with pairing (Level C+) that names it once in picture A and
+                           twice in picture B
+refs_share5                a B picture (Level C+) with three and two searches on one
+                           reference, one centre clamped at the top; a merged pair with
+                           pairing with five searches on it beside a window of one
+refs_share6                a pair with pairing and three searches per picture; a merged
+                           B picture (Level C+) with three per list
+refs_share7                a B picture with seven searches on one reference and one on
+                           another, one centre clamped at the left; a pair with pairing
+                           (Level C+) with four and three
+refs_share8                a B picture (Level C+) with four per list on one reference; a
+                           merged pair with pairing and two per list
 =========================  ===========================================================
 
 Three measurement tests run each configuration below twice, first as one job with
