@@ -106,6 +106,25 @@ SETUP_SLACK_MARGIN_wme_fme_top = 60
 SETUP_SLACK_MARGIN_wme_fme_sad_top = 60
 export SETUP_SLACK_MARGIN = $(or $(SETUP_SLACK_MARGIN_$(WME_UNIT)),20)
 
+# Hold repair once more after detailed routing, on extracted wires, for the units
+# that the estimates of global routing left short. On fme's top the extracted clock
+# tree is 40 to 70 ps faster than its estimate, and unevenly so. A register's clock
+# moved by up to 36 ps against the reference pin of the port budgets, and 621 output
+# ports ended under 10 ps of hold slack. On the ready pass-throughs of cur and bip the
+# only hold buffer the repair uses adds about 14 ps at the fast corner and 35 ps at
+# the slow one, against 37 to 41 ps of setup slack. With the 20 ps setup margin the
+# repairs before routing give that buffer back, so after routing, where the wires no
+# longer move, these two units let it spend setup slack down to zero.
+WME_ROUTED_HOLD_SETUP_MARGIN_wme_cur = 0
+WME_ROUTED_HOLD_SETUP_MARGIN_wme_bip = 0
+WME_ROUTED_HOLD_SETUP_MARGIN_wme_fme_top = 60
+ifneq ($(WME_ROUTED_HOLD_SETUP_MARGIN_$(WME_UNIT)),)
+export WME_ROUTED_HOLD_SETUP_MARGIN = $(WME_ROUTED_HOLD_SETUP_MARGIN_$(WME_UNIT))
+# The flow clears HOLD_SLACK_MARGIN before the route step
+export WME_ROUTED_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
+export POST_DETAIL_ROUTE_TCL = $(abspath $(LAYOUT_DIR)routed_hold_repair.tcl)
+endif
+
 # The job table alone is 4,212 input bits, so pins go on two layers each way.
 # Pins on every track of M4 broke the spacing rules, so they keep the default
 # of every second track.
