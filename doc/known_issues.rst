@@ -84,12 +84,6 @@ Targets and checks not met
   top-level tests run through it. A draw over the lines that 4a344de changed in the
   wrapper and in wme_swm_copy found none that takes a fault of the fixed operator list
   (see the mutant notes), so no row was added.
-- Three layouts of release 1.3 miss hold at the fast corner, each at one endpoint,
-  at the first attempt (``make pnr``, layout notes): wme_cur by 4.6 ps on the path
-  from ``read_req_ready_i`` to ``cur_cmd_ready_o``, wme_bip by 0.7 ps from
-  ``record_ready_i`` to ``fme_result_ready_o``, both straight from an input port to
-  an output port, and fme's top by 1.4 ps from ``held_q`` into select's box port. No
-  second attempt was made. Every unit and piece meets setup at both corners.
 - The whole design is timed with routed wires unit by unit only. The units and the
   six pieces of fme meet setup at both corners (``syn/layout``) against port
   budgets that leave 100 ps between units for the chip's own wires, which no run has

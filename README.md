@@ -18,8 +18,8 @@ apart from the occupancy shapes listed in the known issues and the three measure
 tests of further references: a pass of four searches of one picture on four windows
 takes 65.1 to 65.3 cycles per search, where the same searches as jobs without further
 references take 64.0. Every unit whose RTL changed was laid out again and
-meet setup at both corners, but three miss hold at the fast corner at one endpoint
-each, by 0.7 to 4.6 ps. Every unit and every piece of fme is proved against its RTL (see
+meets setup and hold at both corners, three of them after a second attempt with a
+hold repair after routing. Every unit and every piece of fme is proved against its RTL (see
 [Layout and netlists](#layout-and-netlists)). `.ci/run` takes longer on 2 cores than
 the 50 minutes that would leave room for a machine twice as slow (see the known
 issues).
@@ -238,10 +238,11 @@ out whole it peaked at 22.6 GB of the machine's 23.5 GB; by pieces the largest p
 is 9.3 GB. On the RTL of release 1.3 (3562e2c) every unit was laid out again except
 wme_rdma and wme_swm, whose RTL is that of release 1.2. Every unit and piece routed
 with every net connected and no router DRC fault, and every one meets setup at the
-slow and fast corners with extracted wires. Three miss hold at the fast corner at a
-single endpoint: wme_cur by 4.6 ps, wme_bip by 0.7 ps and fme's top by 1.4 ps (see
-the layout notes for their paths). bip and ime were given a lower utilization so that
-their wider ports fit the die's edge. `make equiv` proved the routed netlists of every
+slow and fast corners with extracted wires, and hold at both corners too. At the
+first attempt wme_cur, wme_bip and fme's top missed hold at the fast corner by 0.7 to
+4.6 ps at one endpoint each. A second attempt repaired hold once more on the extracted
+wires after routing and closed all three (see the layout notes). bip and ime were
+given a lower utilization so that their wider ports fit the die's edge. `make equiv` proved the routed netlists of every
 unit laid out on 3562e2c equal to the RTL, and of fme's pieces those of its top,
 sad, filter, select and both views, each against its RTL with the same
 submodules as boxes. The port budgets leave 100 ps between
