@@ -116,6 +116,7 @@ module wme_sched #(
   logic load_start;
   logic requests_done;
   logic stripe_started;
+  logic request_hold;
   logic pass_issued;
   logic job_issued;
   logic cur_done;
@@ -437,6 +438,7 @@ module wme_sched #(
       .go_i(go_q),
       .go_ctx_id_i(new_ctx_q),
       .stripe_started_i(stripe_started),
+      .walk_hold_i(request_hold),
       .job_table_i(job_table_i),
       .watermark_i(watermark_i),
       .stripe_req_valid_o(stripe_req_valid_o),
@@ -484,6 +486,7 @@ module wme_sched #(
       .search_ready_i(search_ready_i),
       .search_o(search_o),
       .stripe_started_o(stripe_started),
+      .request_hold_o(request_hold),
       .pass_issued_o(pass_issued),
       .job_issued_o(job_issued),
       .idle_o(walk_idle)

@@ -12,6 +12,7 @@ package wme_sched_pkg;
   localparam int unsigned OwedWidth = 16;
   localparam int unsigned MemberCountWidth = 4;
   localparam int unsigned CenterSumWidth = MvWidth + 3;
+  localparam int unsigned RingSlots = WmeDefaultCfg.WindowSlots;
 
   typedef logic [ColWidth-1:0] col_count_t;
   typedef logic [1:0] window_index_t;

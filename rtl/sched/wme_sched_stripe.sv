@@ -16,6 +16,7 @@ module wme_sched_stripe (
     input logic                                                     go_i,
     input wme_sched_pkg::ctx_id_t                                   go_ctx_id_i,
     input logic                                                     stripe_started_i,
+    input logic                                                     walk_hold_i,
 
     input wme_pkg::job_entry_t   [wme_pkg::JobSlots-1:0] job_table_i,
     input wme_pkg::block_coord_t [wme_pkg::JobSlots-1:0] watermark_i,
@@ -78,6 +79,9 @@ module wme_sched_stripe (
   logic req_push_ready;
   logic info_push_ready;
   logic req_pop_valid;
+  logic req_hold;
+  logic shown_q;
+  logic [1:0] taken_q;
   logic info_pop_valid;
   // Stripe request as queued
   typedef struct packed {
@@ -86,6 +90,7 @@ module wme_sched_stripe (
     logic two_rows;
     logic first;
     logic last;
+    logic four_windows;
   } req_entry_t;
 
   req_entry_t req;
@@ -213,6 +218,7 @@ module wme_sched_stripe (
     req.two_rows = two_rows;
     req.first = (row0_q == '0);
     req.last = pass_last;
+    req.four_windows = (ctx.num_windows == 3'd4);
 
     info = '0;
     info.ctx_id = ctx_id_q;
@@ -234,7 +240,7 @@ module wme_sched_stripe (
       .push_ready_o(req_push_ready),
       .push_data_i(req),
       .pop_valid_o(req_pop_valid),
-      .pop_ready_i(stripe_req_ready_i),
+      .pop_ready_i(stripe_req_ready_i && !req_hold),
       .pop_data_o(req_out),
       /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
       .count_o()
@@ -272,7 +278,27 @@ module wme_sched_stripe (
     stripe_req_o.last = req_out.last;
   end
 
-  assign stripe_req_valid_o = req_pop_valid;
+  // Requests taken by mvp ahead of the walker: 0 while the walker is on the stripe
+  // before the head request, 1 or 2 while it is further behind. A request of a pass on
+  // four windows waits for the walker to reach the stripe before it, and a request
+  // behind a walked stripe on four windows waits for the walker's hold. Once shown, a
+  // request stays valid.
+  assign req_hold = !shown_q && ((taken_q != '0) ? req_out.four_windows : walk_hold_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+      shown_q <= 1'b0;
+    end else if (abort_i) begin
+      taken_q <= '0;
+      shown_q <= 1'b0;
+    end else begin
+      taken_q <= taken_q + 2'(stripe_req_valid_o && stripe_req_ready_i) - 2'(stripe_started_i);
+      shown_q <= stripe_req_valid_o && !stripe_req_ready_i;
+    end
+  end
+
+  assign stripe_req_valid_o = req_pop_valid && !req_hold;
   assign info_valid_o = info_pop_valid;
   assign requests_done_o = (state_q == ReqIdle) && !req_pop_valid;
   assign idle_o = (state_q == ReqIdle) && !req_pop_valid && !info_pop_valid;
@@ -290,6 +316,13 @@ module wme_sched_stripe (
 
   lookahead_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ahead <= stripe_count_t'(Lookahead));
+
+  taken_within_lookahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) taken_q <= 2'(Lookahead));
+
+  stripe_start_after_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+      stripe_started_i |-> taken_q != '0);
 
   started_not_past_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)

@@ -21,6 +21,7 @@ module wme_sched_walk (
     output wme_pkg::search_t search_o,
 
     output logic stripe_started_o,
+    output logic request_hold_o,
     output logic pass_issued_o,
     output logic job_issued_o,
     output logic idle_o
@@ -50,6 +51,8 @@ module wme_sched_walk (
   block_index_t next_row_base_q;
   block_index_t block_top_q;
   block_index_t block_bottom_q;
+  logic request_hold_q;
+  col_count_t hold_last_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // each stage uses part of the pass
   pass_ctx_t ctx;
@@ -83,18 +86,42 @@ module wme_sched_walk (
   assign stripe_ready_o = load;
   assign load_row_base = (stripe_i.info.row0 == '0) ? '0 : next_row_base_q;
 
+  // A stripe on four windows shares every ring with the stripe before it, which leaves
+  // room ahead for RingSlots - span - 1 of its columns in each ring. The span + 1 columns
+  // after those start filling only when the stripe before it ends, and the last of them
+  // is first read by block column RingSlots - span - 1. We hold the next stripe request
+  // to mvp until the walk reaches that column, because the request's source reads would
+  // otherwise take half the read port from those fills.
+  logic hold_stripe;
+  col_count_t hold_last;
+
+  assign hold_stripe = load_ctx.num_windows == 3'd4 && load_ctx.span <= 4'(RingSlots - 2);
+  assign hold_last = col_count_t'(RingSlots - 2) - col_count_t'(load_ctx.span);
+
+  always_ff @(posedge clk_i) begin
+    if (load) hold_last_q <= hold_last;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
       first_pending_q <= 1'b0;
+      request_hold_q <= 1'b0;
     end else if (abort_i) begin
       active_q <= 1'b0;
       first_pending_q <= 1'b0;
+      request_hold_q <= 1'b0;
     end else begin
       if (load) first_pending_q <= stripe_i.info.job_first;
       else if (push) first_pending_q <= 1'b0;
       if (load) active_q <= 1'b1;
       else if (push && stripe_end) active_q <= 1'b0;
+      if (load) begin
+        request_hold_q <= hold_stripe;
+      end else if (push && last_member && last_block &&
+                   (last_col || col_count_t'(bx_q) == hold_last_q)) begin
+        request_hold_q <= 1'b0;
+      end
     end
   end
 
@@ -196,6 +223,7 @@ module wme_sched_walk (
 
   assign search_valid_o = search_pop_valid;
   assign stripe_started_o = load;
+  assign request_hold_o = request_hold_q;
   assign pass_issued_o = search_valid_o && search_ready_i && search_o.pass_last;
   assign job_issued_o = search_valid_o && search_ready_i && search_o.last;
   assign idle_o = !active_q && !search_pop_valid;
