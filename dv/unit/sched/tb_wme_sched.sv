@@ -12,6 +12,7 @@ module tb_wme_sched;
   localparam int MaxCycles = 600000;
   localparam int StartMissLimit = 16;
   localparam int StripeMissLimit = 40;
+  localparam int RingSlots = 8;
   localparam int MaxReported = 20;
 
   logic clk;
@@ -818,6 +819,8 @@ module tb_wme_sched;
     bit stripe_first;
     bit stripe_last;
     int stripe;
+    bit request_hold;
+    int hold_last;
   } search_expect_t;
 
   typedef struct packed {
@@ -848,6 +851,9 @@ module tb_wme_sched;
   int walked_job;
   int stripes_requested;
   int stripes_searched;
+  bit walk_hold;
+  int walk_hold_last;
+  int held_request_cycles;
   bit walk_active;
   int flight[$];
   bit last_issued[MaxJobs];
@@ -1170,10 +1176,25 @@ module tb_wme_sched;
           stripe_first = 1'b0;
           item.stripe_last = end_of_stripe;
           item.stripe = serial;
+          item.request_hold = (windows == 4) && (2 * tiles <= RingSlots - 2);
+          item.hold_last = RingSlots - 2 - 2 * tiles;
           expect_search.push_back(item);
         end
       end
     end
+  endfunction
+
+  // Whether the next stripe request may wait for the walk
+  function automatic bit request_held(stripe_plan_t plan);
+    int members[$];
+    int window_of[$];
+    int window_count[$];
+    line_addr_t window_ref[$];
+    if (stripes_searched < stripes_requested) begin
+      pass_members(plan.mask, members);
+      return pass_windows(plan.job, members, window_of, window_count, window_ref) == 4;
+    end
+    return walk_hold;
   endfunction
 
   // Rows each producer must have written before a stripe is requested
@@ -1290,6 +1311,7 @@ module tb_wme_sched;
     flight.delete();
     stripes_requested = 0;
     stripes_searched = 0;
+    walk_hold = 1'b0;
     ime_last_due = 0;
     // Fetch resumes at the first job without a completion
     fetch_next = num_jobs;
@@ -1513,6 +1535,11 @@ module tb_wme_sched;
           check(1'b1, "");
         end
         if (want.stripe_first) stripes_searched++;
+        if (want.stripe_first) begin
+          walk_hold = want.request_hold;
+          walk_hold_last = want.hold_last;
+        end
+        if (want.stripe_last || int'(search.bx) > walk_hold_last) walk_hold = 1'b0;
         entry.search = search;
         entry.stripe_last = want.stripe_last;
         ime_last_due = (ime_last_due > cycle ? ime_last_due : cycle) + $urandom_range(1, 4);
@@ -1565,8 +1592,15 @@ module tb_wme_sched;
     end
 
     // A stripe whose producers are ready must be requested soon, once its pass can be
-    // loaded into a free context
+    // loaded into a free context. Behind a stripe on four windows the request waits until
+    // the walk has left the columns whose fills could not start ahead, and a request of a
+    // pass on four windows waits for the walk to reach the stripe before it.
     if (expect_stripe_plan.size() > 0 && !abort && mvp_pending.size() < 3 &&
+        units_before(expect_stripe_plan[0].job * MaxPasses + expect_stripe_plan[0].pass) <= 1 &&
+        stripes_requested < stripes_searched + 2 && request_held(expect_stripe_plan[0])) begin
+      held_request_cycles++;
+      stripe_miss = 0;
+    end else if (expect_stripe_plan.size() > 0 && !abort && mvp_pending.size() < 3 &&
         units_before(expect_stripe_plan[0].job * MaxPasses + expect_stripe_plan[0].pass) <= 1 &&
         stripes_requested < stripes_searched + 2 &&
         !(stripe_req_valid && stripe_req_ready)) begin
@@ -1816,6 +1850,7 @@ module tb_wme_sched;
     started_two_refs = 0;
     started_one_ref = 0;
     stripe_serial = 0;
+    held_request_cycles = 0;
     rotated_stripes = 0;
     directed_stripes = 0;
     rotated_job_starts = 0;
@@ -1910,9 +1945,9 @@ module tb_wme_sched;
         starts, overlapped_starts, reordered_starts, stall_cycles, in_flight_stripes,
         shared_windows, chained_stripes, ring_size);
     $display(
-        "rings: %0d rotated stripes, %0d at a job start, %0d of three or four windows (of %0d), %0d chained after an odd ring",
+        "rings: %0d rotated stripes, %0d at a job start, %0d of three or four windows (of %0d), %0d chained after an odd ring, %0d cycles of a held stripe request",
         rotated_stripes, rotated_job_starts, three_window_rotations, wide_walk_stripes,
-        chained_rounded);
+        chained_rounded, held_request_cycles);
     $display(
         "jobs: %0d Level C, %0d Level C+, %0d one-block, %0d ragged, %0d paired, %0d walked twice, %0d one reference, %0d two references",
         started_level_c, started_level_cplus, started_one_block, started_ragged, started_paired,
