@@ -163,6 +163,28 @@ We use the space that a stripe leaves unused by rotating the rings (see Walk ord
   four windows, or of two chained windows, work this way only and keep the
   stripe-start wait they had.
 
+A walk of four windows has a second cost, which comes from the read port. A ring of
+eight slots holds ``span + 1`` columns of the stripe's last block column, so the next
+stripe can fill only its first ``7 - span`` columns ahead (five at span 2). Its next
+``span + 1`` columns start when the stripe before it ends. That is also when mvp frees
+a stripe buffer and starts reading the sources of the stripe after next, about 300
+bursts for four members at 20 blocks wide. rdma shares the port round robin, so those
+reads took half of it from the late columns, and a pass of four searches on four
+windows ran at 65.1 to 65.3 cycles per search against 64.00 for the same searches as
+jobs of two windows.
+
+sched therefore holds the stripe request behind a stripe on four windows until the
+walker reaches block column ``7 - span`` of that stripe, the first that reads the last
+late column. A request of a pass on four windows is also not shown to mvp while the
+walker is more than one stripe behind it, because once valid it must stay valid, and
+mvp would take it at the next stripe start. The source reads then run in the middle
+of the stripe, where the port has room, and the centres are back before swm can take
+the next stripe's commands (at block column 13 of 20, when the current stripe starts
+its last fill in each ring). For example, at span 2 the request goes to mvp 2,560
+cycles (five block columns) after the stripe starts. Walks on fewer windows keep their
+timing, and so do chained pairs, whose 16-slot rings leave ``15 - span`` columns to
+fill ahead.
+
 The next ring belongs to the window stage of sched, not to the job, so the first
 stripe of the next job starts on the rings the previous job's last stripe leaves
 free, where a ring of the right kind is free (see Walk order). Reset and abort set it
