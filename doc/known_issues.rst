@@ -40,25 +40,6 @@ second attempts at these shapes, and the figures below are the best of them.
   before the current stripe ends, because the current stripe's own reads already
   use the port.
 
-The performance tests of further references (test plan, Four references per list)
-fail their check that a pass costs no more than a job of the same searches. A pass
-that holds four searches of one picture on four windows runs at 65.1 to 65.3 cycles
-per search inside its stripes, where the jobs without further references that run the
-same searches run at 64.00. That is 1.7% to 2.0% more,
-above the 1% margin inside a stripe, while the runs with boundaries stay within their
-2% margin and every byte count matches the traffic rules. The tests' other
-configurations pass every check.
-
-- ``top_perf_refs_p_541``: the P picture with four references measures 65.28 against
-  64.00 for two P jobs of two references, and the B picture with two per list 65.23
-  against 64.00 for two B jobs.
-- ``top_perf_refs_b_542``: the B picture with four per list over eight pictures (two
-  passes of four searches) measures 65.08 against 64.00 for four B jobs. Over four
-  pictures (one pass of eight searches) it measures 64.00, as its comparison does.
-- ``top_perf_refs_pair_543``: the pair with two per list and pairing clear (one pass
-  of four searches per picture) measures 65.14 against 64.00 for two pair jobs. With
-  pairing set it measures 64.00, as its comparison does.
-
 Targets and checks not met
 --------------------------
 

@@ -711,11 +711,12 @@ and RD_REF and RD_CUR. It fails when:
 Inside a stripe both runs use the same 64-cycle search, so the 1% margin only covers
 a median that lands on a stripe still filling. The 2% margin with boundaries is 1,600
 to 3,300 cycles at 256 rows, less than the about 5,000 cycles that a pass would lose
-if it waited for the first stripe of its four windows. A pass of four searches on one
-picture settles only after two or three stripes (65.11, 65.28 and 65.26 cycles per
-search at 128, 256 and 384 rows for the P picture, and 64.45 against 65.08 at 128 and
-256 rows for the B picture over eight pictures), so the tests run 256 rows. Each test
-prints every stripe's rate.
+if it waited for the first stripe of its four windows. Before sched held the stripe
+request behind a stripe on four windows (architecture, Next-stripe fills), a pass of
+four searches on one picture settled only after two or three stripes (65.11, 65.28
+and 65.26 cycles per search at 128, 256 and 384 rows for the P picture, and 64.45
+against 65.08 at 128 and 256 rows for the B picture over eight pictures), so the tests
+run 256 rows. Each test prints every stripe's rate.
 
 Each cell gives the job with further references first and its comparison second.
 
@@ -733,49 +734,49 @@ Each cell gives the job with further references first and its comparison second.
      - Test
    * - P picture, four references, beside two P jobs of two
      - 1, 4 / 2, 4
-     - 65.28 / 64.00
-     - 65.43 / 64.27
-     - 91.1 / 92.7
+     - 64.00 / 64.00
+     - 64.00 / 64.37
+     - 91.2 / 92.6
      - 614,400 / 614,400
      - 81,920 / 163,840
      - perf_refs_p
    * - B picture, two per list, beside two B jobs
      - 1, 4 / 2, 4
-     - 65.23 / 64.00
-     - 65.40 / 64.28
-     - 91.1 / 92.7
+     - 64.00 / 64.00
+     - 64.00 / 64.33
+     - 91.2 / 92.6
      - 614,400 / 614,400
      - 81,920 / 163,840
      - perf_refs_p
    * - B picture, four per list over four pictures, beside four B jobs
      - 1, 4 / 4, 8
      - 64.00 / 64.00
-     - 64.29 / 64.18
-     - 93.0 / 93.1
+     - 64.00 / 64.16
+     - 92.5 / 93.2
      - 614,400 / 1,228,800
      - 81,920 / 327,680
      - perf_refs_b
    * - B picture, four per list over eight pictures, beside four B jobs
      - 2, 8 / 4, 8
-     - 65.08 / 64.00
-     - 65.08 / 64.18
-     - 91.9 / 93.2
+     - 64.00 / 64.00
+     - 64.00 / 64.15
+     - 92.4 / 93.2
      - 1,228,800 / 1,228,800
      - 163,840 / 327,680
      - perf_refs_b
    * - Pair, two per list, pairing set, beside two pair jobs
      - 2, 7 / 2, 7
      - 64.00 / 64.00
-     - 65.07 / 65.15
-     - 91.9 / 91.8
+     - 64.55 / 64.56
+     - 92.6 / 92.6
      - 1,075,200 / 1,075,200
      - 327,680 / 327,680
      - perf_refs_pair
    * - Pair, two per list, pairing clear, beside two pair jobs
      - 2, 8 / 4, 8
-     - 65.14 / 64.00
-     - 65.28 / 64.15
-     - 91.6 / 93.2
+     - 64.00 / 64.00
+     - 64.00 / 64.12
+     - 92.4 / 93.2
      - 1,228,800 / 1,228,800
      - 163,840 / 327,680
      - perf_refs_pair
@@ -788,14 +789,15 @@ its comparison. Every run with boundaries stays within 2% of its comparison. The
 one-pass B picture (eight searches on four windows) and the pair with pairing set
 (two passes over both pictures, each with the windows of one comparison job) match
 their comparison inside the stripes. The second pass of that pair and the comparison
-job with the same four windows both run at about 66.5 cycles per search, which the
-median of 64.00 does not show. The passes of four searches on one picture (the P
-picture, the B picture with two per list, both passes over eight pictures and both
-passes of the pair with pairing clear) run at 65.1 to 65.3 cycles per search against
-64.00, above the 1% margin, so all three tests fail (see the known issues). The
-10-bit and aggregating configurations were not measured. In the test runner of
-``make test`` the tests took 128, 188 and 165 CPU seconds on a quiet machine, and up
-to 298 on a busy one.
+job with the same four windows both run at 65.0 to 65.4 cycles per search in the
+stripes after the first (66.3 to 67.1 before the hold), which the median of 64.00 does
+not show. The passes of four searches on one picture (the P picture, the B picture
+with two per list, both passes over eight pictures and both passes of the pair with
+pairing clear) now run at 64.00 in every stripe, where they ran at 65.1 to 65.3
+before the hold, so all three tests pass. The figures are from ``make test`` with
+``FILTER='^top_perf_refs_'`` on commit e49c763. The 10-bit and aggregating
+configurations were not measured. In the test runner of ``make test`` the tests took
+128, 155 and 134 CPU seconds on a shared machine.
 
 Aggregation unit testbench
 --------------------------

@@ -14,10 +14,9 @@ This is release 1.3, which lets each list of a current picture name up to four
 references (ID register 0x574D0103). The further references come from a search table,
 and a job is walked in passes of up to eight searches. A job with one reference per
 list gives the same reads, records and sums as in release 1.2. Every test of the suite passes
-apart from the occupancy shapes listed in the known issues and the three measurement
-tests of further references: a pass of four searches of one picture on four windows
-takes 65.1 to 65.3 cycles per search, where the same searches as jobs without further
-references take 64.0. Every unit whose RTL changed was laid out again and
+apart from the occupancy shapes listed in the known issues. A pass of four searches of
+one picture on four windows takes 64.00 cycles per search, as the same searches do as
+jobs without further references. Every unit whose RTL changed was laid out again and
 meet setup at both corners, but three miss hold at the fast corner at one endpoint
 each, by 0.7 to 4.6 ps. Every unit and every piece of fme is proved against its RTL (see
 [Layout and netlists](#layout-and-netlists)). `.ci/run` takes longer on 2 cores than
@@ -159,11 +158,11 @@ share that the bytes read per search allow at the 13.1 bytes per cycle of
 | SAD array busy, one reference at ±48 / ±40 / ±33 by ±24 (bound 79.0%) | at least 90% | 70.8% / 70.8% / 70.9% (missed) | `top_range_p48_61`, `_p40_63`, `_p33_64` |
 | SAD array busy, two references at ±48 / ±40 / ±33 by ±24 (bound 90.5%) | at least 90% | 79.4% / 79.9% / 79.5% (missed) | `top_range_b48_62`, `top_fill_b40_139`, `top_fill_b33_140` |
 | SAD array busy, merged ±96 by ±24 (bound 79.0%) | at least 90% | 66.4% (missed) | `top_range_merged96_65` |
-| Cycles per search inside stripes, P picture with four references / as two jobs | within 1% | 65.28 / 64.00 (missed) | `top_perf_refs_p_541` |
-| The same, B picture with two per list / as two jobs | within 1% | 65.23 / 64.00 (missed) | `top_perf_refs_p_541` |
+| Cycles per search inside stripes, P picture with four references / as two jobs | within 1% | 64.00 / 64.00 | `top_perf_refs_p_541` |
+| The same, B picture with two per list / as two jobs | within 1% | 64.00 / 64.00 | `top_perf_refs_p_541` |
 | The same, B picture with four per list on four pictures, one pass / as four jobs | within 1% | 64.00 / 64.00 | `top_perf_refs_b_542` |
-| The same, B picture with four per list on eight pictures, two passes / as four jobs | within 1% | 65.08 / 64.00 (missed) | `top_perf_refs_b_542` |
-| The same, pair with two per list, pairing on / off, against pair jobs | within 1% | 64.00 / 65.14 against 64.00 (off missed) | `top_perf_refs_pair_543` |
+| The same, B picture with four per list on eight pictures, two passes / as four jobs | within 1% | 64.00 / 64.00 | `top_perf_refs_b_542` |
+| The same, pair with two per list, pairing on / off, against pair jobs | within 1% | 64.00 / 64.00 against 64.00 | `top_perf_refs_pair_543` |
 
 The top-rung tests run 720 rows by 320 pixels and the 960x540 test 540 rows by 128
 pixels. The measurements of further references run 256 rows by 320 pixels with the
