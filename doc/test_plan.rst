@@ -858,7 +858,11 @@ pair with eight passes; three and four searches on one reference with the two ce
 examples), each after or before a job without further references, and a consumer
 whose only producer is named by a table search. A third of the random jobs then draw
 further references, half of them with producers named by their table searches only,
-so passes meet producers, watermark stalls and the abort. The window stage's divider is checked against integer division
+so passes meet producers, watermark stalls and the abort. A stripe whose producers
+are ready must be requested within 40 cycles, except while the request may wait for
+the walk (architecture, Next-stripe fills): behind a stripe on four windows until the
+walk has passed block column ``6 - span``, and for a pass on four windows until the
+walk reaches the stripe before it. The window stage's divider is checked against integer division
 over its whole input range before the run. The testbench fails when a directed case
 was not walked or when none of its passes held eight members, loaded during the
 previous pass's walk, shared a centre among three, five, six or seven members, or
