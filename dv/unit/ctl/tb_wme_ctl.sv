@@ -2620,116 +2620,235 @@ module tb_wme_ctl;
     check(given == reason, $sformatf("%s: reason %0d, model gives %0d", what, reason, given));
   endtask
 
-  // Aggregation rules 13 and 14 on their boundaries and against the earlier rules
-  task automatic test_aggregate_rules();
-    desc_t d;
-    int index;
-    clear_irq();
+  // Directed validation cases: a base descriptor, edits of its fields and, for a job with
+  // a table, edits of its plain rows. Edits apply in order. We make the rows at the first
+  // edit that touches them, so an edit of word 30 ahead of that still sizes the table.
+  localparam int Desc = -1;
 
+  typedef struct {
+    int entry;
+    int word;
+    int high;
+    int low;
+    logic [31:0] value;
+    bit copy;
+    int from_entry;
+    int from_word;
+  } edit_t;
+
+  typedef enum int {
+    CaseExpect,
+    CaseExpectTable,
+    CaseExpectAgain,
+    CaseSubmit,
+    CaseDrain
+  } case_kind_t;
+
+  typedef struct {
+    case_kind_t kind;
+    desc_t base;
+    edit_t edits[$];
+    int reason;
+    string what;
+  } rule_case_t;
+
+  // Edits: a field of the descriptor or of a table row, or a whole word copied
+  function automatic edit_t set_field(int word, int high, int low, logic [31:0] value);
+    return '{entry: Desc, word: word, high: high, low: low, value: value, copy: 0,
+             from_entry: Desc, from_word: 0};
+  endfunction
+
+  function automatic edit_t set_row_field(int entry, int word, int high, int low,
+                                          logic [31:0] value);
+    edit_t edit = set_field(word, high, low, value);
+    edit.entry = entry;
+    return edit;
+  endfunction
+
+  function automatic edit_t row_picture(int entry, int n);
+    return set_row_field(entry, 0, 31, 0, picture(n));
+  endfunction
+
+  function automatic edit_t copy_word(int entry, int word, int from_entry, int from_word);
+    return '{entry: entry, word: word, high: 31, low: 0, value: 0, copy: 1,
+             from_entry: from_entry, from_word: from_word};
+  endfunction
+
+  // Cases
+  function automatic rule_case_t new_case(case_kind_t kind, desc_t base, int reason,
+                                          string what, edit_t edits[$] = {});
+    rule_case_t c;
+    c.kind = kind;
+    c.base = base;
+    c.edits = edits;
+    c.reason = reason;
+    c.what = what;
+    return c;
+  endfunction
+
+  function automatic rule_case_t expect_job(desc_t base, int reason, string what,
+                                            edit_t edits[$] = {});
+    return new_case(CaseExpect, base, reason, what, edits);
+  endfunction
+
+  function automatic rule_case_t expect_table_job(desc_t base, int reason, string what,
+                                                  edit_t edits[$] = {});
+    return new_case(CaseExpectTable, base, reason, what, edits);
+  endfunction
+
+  // The descriptor of the case before, with its table, edited further
+  function automatic rule_case_t expect_again(int reason, string what, edit_t edits[$]);
+    return new_case(CaseExpectAgain, '0, reason, what, edits);
+  endfunction
+
+  function automatic rule_case_t submit_job(desc_t base);
+    return new_case(CaseSubmit, base, 0, "");
+  endfunction
+
+  function automatic rule_case_t doorbell_and_drain();
+    return new_case(CaseDrain, '0, 0, "");
+  endfunction
+
+  function automatic logic [31:0] with_field(logic [31:0] word, int high, int low,
+                                             logic [31:0] value);
+    logic [31:0] mask = 32'(((64'd1 << (high - low + 1)) - 1) << low);
+    return (word & ~mask) | ((value << low) & mask);
+  endfunction
+
+  function automatic bit touches_rows(edit_t edit);
+    return edit.entry != Desc || (edit.copy && edit.from_entry != Desc);
+  endfunction
+
+  // Descriptor of a case, with its table placed; `previous` is the one of the case before
+  function automatic desc_t case_desc(rule_case_t c, desc_t previous);
+    desc_t d = c.kind == CaseExpectAgain ? previous : c.base;
+    table_row_t rows[$];
+    bit rows_made = 0;
+    foreach (c.edits[e]) begin
+      edit_t edit = c.edits[e];
+      logic [31:0] value = edit.value;
+      if (touches_rows(edit) && !rows_made) begin
+        plain_rows(d, rows);
+        rows_made = 1;
+      end
+      if (edit.copy) value = edit.from_entry == Desc ? d[edit.from_word] :
+                                                       rows[edit.from_entry][edit.from_word];
+      if (edit.entry == Desc) d[edit.word] = with_field(d[edit.word], edit.high, edit.low, value);
+      else rows[edit.entry][edit.word] = with_field(rows[edit.entry][edit.word], edit.high,
+                                                    edit.low, value);
+    end
+    if (c.kind == CaseExpectTable) begin
+      if (!rows_made) plain_rows(d, rows);
+      d = place_table(d, rows);
+    end
+    return d;
+  endfunction
+
+  task automatic run_cases(input rule_case_t cases[]);
+    desc_t d = '0;
+    foreach (cases[n]) begin
+      if (cases[n].kind == CaseDrain) begin
+        ring_doorbell();
+        drain();
+        continue;
+      end
+      d = case_desc(cases[n], d);
+      if (cases[n].kind == CaseSubmit) submit(d);
+      else submit_expect(d, cases[n].reason, cases[n].what);
+    end
+  endtask
+
+  // A job whose later producer is submitted after it, checked once the producer is in.
+  // With a hold time the job must still wait for its producer after that many cycles.
+  task automatic expect_with_producer(input desc_t d, input desc_t producer, input int hold,
+                                      input string waits, input int reason,
+                                      input string what);
+    int index = desc_prod_shadow;
+    submit(d);
+    if (hold > 0) begin
+      ring_doorbell();
+      wait_cycles(hold);
+      check(waits_for_producer(index), waits);
+    end
+    submit(producer);
+    check(expected_reason(log_index.size() - 2) == reason, what);
+    ring_doorbell();
+    drain();
+  endtask
+
+  // Sources enabled and the spatial producer of search 0 one entry on
+  function automatic desc_t next_producer(desc_t d, int layer);
+    d[0][1:0] = 2'(layer);
+    d[0][15:8] = 8'h87;
+    d[7][7:0] = 8'd1;
+    return d;
+  endfunction
+
+  // Aggregation rules 13 and 14 on their boundaries and against the earlier rules
+  rule_case_t aggregate_cases[] = '{
     // Region size: (2 rx + 1) * (2 ry + 1) up to 1,225 passes
-    submit_expect(aggregate_desc(50, 1, 4, 4), 0, "aggregate with a 9x9 region");
-    submit_expect(aggregate_desc(50, 1, 17, 17), 0, "35x35 region, exactly 1,225");
-    submit_expect(aggregate_desc(50, 1, 24, 12), 0, "49x25 region, exactly 1,225");
-    submit_expect(aggregate_desc(50, 1, 12, 24), 0, "25x49 region, exactly 1,225");
-    submit_expect(aggregate_desc(50, 1, 46, 6), 0, "93x13 region, 1,209");
-    submit_expect(aggregate_desc(50, 1, 48, 0), 0, "97x1 region");
-    submit_expect(aggregate_desc(50, 1, 0, 24), 0, "1x49 region");
-    ring_doorbell();
-    drain();
-    submit_expect(aggregate_desc(51, 1, 24, 13), 14, "49x27 region");
-    submit_expect(aggregate_desc(51, 1, 18, 17), 14, "37x35 region");
-    submit_expect(aggregate_desc(51, 1, 17, 18), 14, "35x37 region");
-    submit_expect(aggregate_desc(51, 1, 13, 24), 14, "27x49 region");
-    submit_expect(aggregate_desc(51, 1, 47, 6), 14, "95x13 region, 1,235");
-    submit_expect(aggregate_desc(51, 1, 48, 24), 14, "full 97x49 region");
-    ring_doorbell();
-    drain();
+    expect_job(aggregate_desc(50, 1, 4, 4), 0, "aggregate with a 9x9 region"),
+    expect_job(aggregate_desc(50, 1, 17, 17), 0, "35x35 region, exactly 1,225"),
+    expect_job(aggregate_desc(50, 1, 24, 12), 0, "49x25 region, exactly 1,225"),
+    expect_job(aggregate_desc(50, 1, 12, 24), 0, "25x49 region, exactly 1,225"),
+    expect_job(aggregate_desc(50, 1, 46, 6), 0, "93x13 region, 1,209"),
+    expect_job(aggregate_desc(50, 1, 48, 0), 0, "97x1 region"),
+    expect_job(aggregate_desc(50, 1, 0, 24), 0, "1x49 region"),
+    doorbell_and_drain(),
+    expect_job(aggregate_desc(51, 1, 24, 13), 14, "49x27 region"),
+    expect_job(aggregate_desc(51, 1, 18, 17), 14, "37x35 region"),
+    expect_job(aggregate_desc(51, 1, 17, 18), 14, "35x37 region"),
+    expect_job(aggregate_desc(51, 1, 13, 24), 14, "27x49 region"),
+    expect_job(aggregate_desc(51, 1, 47, 6), 14, "95x13 region, 1,235"),
+    expect_job(aggregate_desc(51, 1, 48, 24), 14, "full 97x49 region"),
+    doorbell_and_drain(),
 
     // Merged ranges allow rx up to 96
-    d = aggregate_desc(52, 1, 96, 0);
-    d[0][5] = 1'b1;
-    d[2][6:0] = 7'd96;
-    submit_expect(d, 0, "merged 193x1 region");
-    d[2][28:24] = 5'd3;
-    submit_expect(d, 14, "merged 193x7 region");
+    expect_job(aggregate_desc(52, 1, 96, 0), 0, "merged 193x1 region",
+               '{set_field(0, 5, 5, 1), set_field(2, 6, 0, 96)}),
+    expect_again(14, "merged 193x7 region", '{set_field(2, 28, 24, 3)}),
 
     // Without the aggregate bit neither rule applies
-    d = aggregate_desc(52, 0, 24, 13);
-    d[0][7] = 1'b0;
-    submit_expect(d, 0, "large region and Level C without aggregate");
+    expect_job(aggregate_desc(52, 0, 24, 13), 0, "large region and Level C without aggregate",
+               '{set_field(0, 7, 7, 0)}),
 
     // Level C: rule 13 comes first, also when rule 14 fails too
-    submit_expect(aggregate_desc(52, 0, 4, 4), 13, "aggregate with Level C");
-    submit_expect(aggregate_desc(52, 0, 24, 13), 13, "Level C and a 49x27 region");
-    submit_expect(aggregate_desc(52, 0, 48, 24), 13, "Level C and the full region");
-    ring_doorbell();
-    drain();
+    expect_job(aggregate_desc(52, 0, 4, 4), 13, "aggregate with Level C"),
+    expect_job(aggregate_desc(52, 0, 24, 13), 13, "Level C and a 49x27 region"),
+    expect_job(aggregate_desc(52, 0, 48, 24), 13, "Level C and the full region"),
+    doorbell_and_drain(),
 
     // Earlier rules win over the aggregation rules
-    d = aggregate_desc(53, 0, 24, 13);
-    d[2][12:8] = 5'd25;
-    submit_expect(d, 4, "range rule ahead of rules 13 and 14");
-    d = aggregate_desc(53, 1, 24, 13);
-    d[2][22:16] = 7'd49;
-    submit_expect(d, 5, "refinement rule ahead of rule 14");
-    d = aggregate_desc(53, 0, 4, 4);
-    d[0][22:20] = 3'd5;
-    submit_expect(d, 7, "GOP rule ahead of rule 13");
-    d = aggregate_desc(53, 0, 4, 4);
-    d[0][15:8] = 8'h80;
-    d[10][5:0] = 6'h2F;
-    submit_expect(d, 11, "distance rule ahead of rule 13");
-    d = aggregate_desc(53, 0, 24, 13);
-    d[0][15:8] = 8'h80;
-    d[8][7:0] = 8'd4;
-    submit_expect(d, 12, "producer offset rule ahead of rules 13 and 14");
-    submit_expect(aggregate_desc(54, 1, 4, 4), 0, "valid layer 1 producer");
-    d = aggregate_desc(54, 0, 4, 4);
-    d[0][15:8] = 8'h87;
-    d[7][7:0] = 8'hFF;
-    submit_expect(d, 12, "earlier producer of the same layer ahead of rule 13");
-    ring_doorbell();
-    drain();
+    expect_job(aggregate_desc(53, 0, 24, 13), 4, "range rule ahead of rules 13 and 14",
+               '{set_field(2, 12, 8, 25)}),
+    expect_job(aggregate_desc(53, 1, 24, 13), 5, "refinement rule ahead of rule 14",
+               '{set_field(2, 22, 16, 49)}),
+    expect_job(aggregate_desc(53, 0, 4, 4), 7, "GOP rule ahead of rule 13",
+               '{set_field(0, 22, 20, 5)}),
+    expect_job(aggregate_desc(53, 0, 4, 4), 11, "distance rule ahead of rule 13",
+               '{set_field(0, 15, 8, 'h80), set_field(10, 5, 0, 'h2F)}),
+    expect_job(aggregate_desc(53, 0, 24, 13), 12, "producer offset rule ahead of rules 13 and 14",
+               '{set_field(0, 15, 8, 'h80), set_field(8, 7, 0, 4)}),
+    expect_job(aggregate_desc(54, 1, 4, 4), 0, "valid layer 1 producer"),
+    expect_job(aggregate_desc(54, 0, 4, 4), 12,
+               "earlier producer of the same layer ahead of rule 13",
+               '{set_field(0, 15, 8, 'h87), set_field(7, 7, 0, 'hFF)}),
+    doorbell_and_drain()
+  };
+
+  task automatic test_aggregate_rules();
+    clear_irq();
+    run_cases(aggregate_cases);
 
     // A later producer is checked before the aggregation rules, so the job waits for it
-    index = desc_prod_shadow;
-    d = aggregate_desc(55, 0, 4, 4);
-    d[0][1:0] = 2'd2;
-    d[0][15:8] = 8'h87;
-    d[7][7:0] = 8'd1;
-    submit(d);
-    ring_doorbell();
-    wait_cycles(200);
-    check(waits_for_producer(index), "Level C aggregate job waits for its later producer");
-    submit(valid_desc(55, 1));
-    check(expected_reason(log_index.size() - 2) == 13, "rule 13 once the later producer passes");
-    ring_doorbell();
-    drain();
-
-    index = desc_prod_shadow;
-    d = aggregate_desc(56, 1, 24, 13);
-    d[0][1:0] = 2'd1;
-    d[0][15:8] = 8'h87;
-    d[7][7:0] = 8'd1;
-    submit(d);
-    ring_doorbell();
-    wait_cycles(200);
-    check(waits_for_producer(index), "aggregate job with a large region waits for its producer");
-    submit(valid_desc(56, 1));
-    check(expected_reason(log_index.size() - 2) == 12, "failing later producer gives rule 12");
-    ring_doorbell();
-    drain();
-
-    index = desc_prod_shadow;
-    d = aggregate_desc(57, 1, 17, 17);
-    d[0][1:0] = 2'd2;
-    d[0][15:8] = 8'h87;
-    d[7][7:0] = 8'd1;
-    submit(d);
-    submit(valid_desc(57, 1));
-    check(expected_reason(log_index.size() - 2) == 0, "legal aggregate job with a producer");
-    ring_doorbell();
-    drain();
+    expect_with_producer(next_producer(aggregate_desc(55, 0, 4, 4), 2), valid_desc(55, 1), 200,
+                         "Level C aggregate job waits for its later producer", 13,
+                         "rule 13 once the later producer passes");
+    expect_with_producer(next_producer(aggregate_desc(56, 1, 24, 13), 1), valid_desc(56, 1), 200,
+                         "aggregate job with a large region waits for its producer", 12,
+                         "failing later producer gives rule 12");
+    expect_with_producer(next_producer(aggregate_desc(57, 1, 17, 17), 2), valid_desc(57, 1), 0,
+                         "", 0, "legal aggregate job with a producer");
     expect_reg(RegIrqStatus, 32'(IrqCompletion | IrqJobError), "IRQ after aggregation checks");
     clear_irq();
   endtask
@@ -2937,57 +3056,44 @@ module tb_wme_ctl;
   endtask
 
   // Rule 15 and the early rules stop the table read; later rules do not
+  rule_case_t rule15_cases[] = '{
+    expect_job(with_more_refs(valid_desc(130, 1), 0, 1, 0, 0), 15, "list-1 count of a P job",
+               '{set_field(29, 31, 0, 0)}),
+    expect_job(with_more_refs(valid_desc(130, 1), 1, 0, 2, 0), 15,
+               "picture B count without pair"),
+    expect_job(with_more_refs(refs_desc(130, 1, 2, 1), 1, 1, 1, 1), 15,
+               "list-1 count of a one-reference picture B"),
+    expect_job(with_more_refs(refs_desc(130, 1, 1, 2), 2, 1, 0, 3), 15,
+               "list-1 count of a one-reference picture A"),
+    expect_job(with_more_refs(valid_desc(130, 1), 0, 3, 0, 0), 1, "size rule ahead of rule 15",
+               '{set_field(1, 12, 0, 15)}),
+    expect_job(with_more_refs(valid_desc(130, 1), 0, 3, 3, 0), 2,
+               "stride rule ahead of rule 15", '{set_field(3, 31, 16, 3)}),
+    expect_job(with_more_refs(valid_desc(130, 1), 2, 0, 0, 0), 3,
+               "reference rule ahead of rule 15", '{set_field(0, 19, 18, 1)}),
+    expect_job(with_more_refs(valid_desc(130, 1), 2, 1, 0, 0), 15,
+               "rule 15 ahead of the range rule", '{set_field(2, 12, 8, 25)}),
+    doorbell_and_drain()
+  };
+
+  // The range rule comes after the table read
+  rule_case_t range_after_table_cases[] = '{
+    expect_table_job(with_more_refs(valid_desc(131, 1), 3, 0, 0, 0), 4,
+                     "range rule of a job with a table", '{set_field(2, 12, 8, 25)}),
+    doorbell_and_drain()
+  };
+
   task automatic test_refs_rule15();
-    desc_t d;
     int first;
-    table_row_t rows[$];
     clear_irq();
     first = read_log.size();
-    d = valid_desc(130, 1);
-    d[29] = 32'h0;
-    d = with_more_refs(d, 0, 1, 0, 0);
-    submit_expect(d, 15, "list-1 count of a P job");
-    d = valid_desc(130, 1);
-    d = with_more_refs(d, 1, 0, 2, 0);
-    submit_expect(d, 15, "picture B count without pair");
-    d = refs_desc(130, 1, 2, 1);
-    d = with_more_refs(d, 1, 1, 1, 1);
-    submit_expect(d, 15, "list-1 count of a one-reference picture B");
-    d = refs_desc(130, 1, 1, 2);
-    d = with_more_refs(d, 2, 1, 0, 3);
-    submit_expect(d, 15, "list-1 count of a one-reference picture A");
-    d = valid_desc(130, 1);
-    d[1][12:0] = 13'd15;
-    d = with_more_refs(d, 0, 3, 0, 0);
-    submit_expect(d, 1, "size rule ahead of rule 15");
-    d = valid_desc(130, 1);
-    d[3][31:16] = 16'd3;
-    d = with_more_refs(d, 0, 3, 3, 0);
-    submit_expect(d, 2, "stride rule ahead of rule 15");
-    d = valid_desc(130, 1);
-    d[0][19:18] = 2'd1;
-    d = with_more_refs(d, 2, 0, 0, 0);
-    submit_expect(d, 3, "reference rule ahead of rule 15");
-    d = valid_desc(130, 1);
-    d[2][12:8] = 5'd25;
-    d = with_more_refs(d, 2, 1, 0, 0);
-    submit_expect(d, 15, "rule 15 ahead of the range rule");
-    ring_doorbell();
-    drain();
+    run_cases(rule15_cases);
     check(table_reads_since(first) == 0, $sformatf(
           "no table read for a job failing rules 1, 2, 3 or 15, %0d seen",
           table_reads_since(first)));
 
-    // The range rule comes after the table read
     first = read_log.size();
-    d = valid_desc(131, 1);
-    d[2][12:8] = 5'd25;
-    d = with_more_refs(d, 3, 0, 0, 0);
-    plain_rows(d, rows);
-    d = place_table(d, rows);
-    submit_expect(d, 4, "range rule of a job with a table");
-    ring_doorbell();
-    drain();
+    run_cases(range_after_table_cases);
     check(table_reads_since(first) == 2, "table of a job failing the range rule is read");
     expect_reg(RegIrqStatus, 32'(IrqCompletion | IrqJobError), "IRQ after rule 15 jobs");
     clear_irq();
@@ -3068,142 +3174,93 @@ module tb_wme_ctl;
   endtask
 
   // Own field, distance and producer rules over the table searches, and their order
-  task automatic test_refs_validation();
-    desc_t d;
-    desc_t base;
-    table_row_t rows[$];
-    int index;
-    clear_irq();
-    base = refs_desc(134, 1, 2, 2);
-    base = with_more_refs(base, 1, 1, 1, 1);
+  function automatic desc_t four_table_searches();
+    return with_more_refs(refs_desc(134, 1, 2, 2), 1, 1, 1, 1);
+  endfunction
 
+  function automatic edit_t sources(logic [7:0] value);
+    return set_field(0, 15, 8, value);
+  endfunction
+
+  rule_case_t table_rule_cases[] = '{
     // Distances with the temporal predictor
-    d = base;
-    d[0][15:8] = 8'h80;
-    plain_rows(d, rows);
-    rows[2][4][21:16] = 6'd0;
-    d = place_table(d, rows);
-    submit_expect(d, 11, "table dist_cur zero");
-    d = base;
-    d[0][15:8] = 8'h80;
-    plain_rows(d, rows);
-    rows[3][4][29:24] = 6'd17;
-    d = place_table(d, rows);
-    submit_expect(d, 11, "table dist_src 17");
-    d = base;
-    d[0][15:8] = 8'h80;
-    plain_rows(d, rows);
-    rows[0][4][21:16] = 6'h10;
-    rows[1][4][29:24] = 6'h30;
-    d = place_table(d, rows);
-    submit_expect(d, 0, "table distances 16 and -16");
-    d = base;
-    plain_rows(d, rows);
-    rows[0][4][21:16] = 6'd0;
-    d = place_table(d, rows);
-    submit_expect(d, 0, "table distance zero without the temporal predictor");
+    expect_table_job(four_table_searches(), 11, "table dist_cur zero",
+                     '{sources('h80), set_row_field(2, 4, 21, 16, 0)}),
+    expect_table_job(four_table_searches(), 11, "table dist_src 17",
+                     '{sources('h80), set_row_field(3, 4, 29, 24, 17)}),
+    expect_table_job(four_table_searches(), 0, "table distances 16 and -16",
+                     '{sources('h80), set_row_field(0, 4, 21, 16, 'h10),
+                       set_row_field(1, 4, 29, 24, 'h30)}),
+    expect_table_job(four_table_searches(), 0,
+                     "table distance zero without the temporal predictor",
+                     '{set_row_field(0, 4, 21, 16, 0)}),
 
     // Own fields
-    d = base;
-    d[0][15:8] = 8'h80;
-    plain_rows(d, rows);
-    rows[1][3] = d[17];
-    d = place_table(d, rows);
-    submit_expect(d, 10, "table temporal field on a descriptor record field");
-    d = base;
-    d[0][15:8] = 8'h84;
-    plain_rows(d, rows);
-    d[22] = rows[3][1];
-    d = place_table(d, rows);
-    submit_expect(d, 10, "descriptor spatial field on a table record field");
-    d = base;
-    d[0][15:8] = 8'h80;
-    plain_rows(d, rows);
-    rows[2][3] = rows[0][1];
-    d = place_table(d, rows);
-    submit_expect(d, 10, "table temporal field on another table record field");
-    d = base;
-    d[0][15:8] = 8'h84;
-    plain_rows(d, rows);
-    rows[3][2] = rows[3][1];
-    d = place_table(d, rows);
-    submit_expect(d, 10, "table spatial field on its own record field");
-    d = base;
-    plain_rows(d, rows);
-    rows[3][2] = rows[3][1];
-    d = place_table(d, rows);
-    submit_expect(d, 0, "own field without an enabled source");
-    ring_doorbell();
-    drain();
+    expect_table_job(four_table_searches(), 10,
+                     "table temporal field on a descriptor record field",
+                     '{sources('h80), copy_word(1, 3, Desc, 17)}),
+    expect_table_job(four_table_searches(), 10,
+                     "descriptor spatial field on a table record field",
+                     '{sources('h84), copy_word(Desc, 22, 3, 1)}),
+    expect_table_job(four_table_searches(), 10,
+                     "table temporal field on another table record field",
+                     '{sources('h80), copy_word(2, 3, 0, 1)}),
+    expect_table_job(four_table_searches(), 10, "table spatial field on its own record field",
+                     '{sources('h84), copy_word(3, 2, 3, 1)}),
+    expect_table_job(four_table_searches(), 0, "own field without an enabled source",
+                     '{copy_word(3, 2, 3, 1)}),
+    doorbell_and_drain(),
 
     // Producer offsets of table searches
-    d = base;
-    d[0][15:8] = 8'h84;
-    plain_rows(d, rows);
-    rows[1][4][7:0] = 8'd4;
-    d = place_table(d, rows);
-    submit_expect(d, 12, "table spatial producer +4");
-    d = base;
-    d[0][15:8] = 8'h80;
-    plain_rows(d, rows);
-    rows[2][4][15:8] = 8'hF0;
-    d = place_table(d, rows);
-    submit_expect(d, 12, "table temporal producer -16");
-    d = base;
-    d[0][15:8] = 8'h80;
-    plain_rows(d, rows);
-    rows[2][4][15:8] = 8'hF0;
-    d = place_table(d, rows);
-    d[0][5] = 1'b0;
-    d[2][12:8] = 5'd25;
-    submit_expect(d, 4, "range rule ahead of a table producer");
-    ring_doorbell();
-    drain();
+    expect_table_job(four_table_searches(), 12, "table spatial producer +4",
+                     '{sources('h84), set_row_field(1, 4, 7, 0, 4)}),
+    expect_table_job(four_table_searches(), 12, "table temporal producer -16",
+                     '{sources('h80), set_row_field(2, 4, 15, 8, 'hF0)}),
+    expect_table_job(four_table_searches(), 4, "range rule ahead of a table producer",
+                     '{sources('h80), set_row_field(2, 4, 15, 8, 'hF0), set_field(0, 5, 5, 0),
+                       set_field(2, 12, 8, 25)}),
+    doorbell_and_drain(),
 
     // A producer of the same group and layer, then one of a lower layer
-    submit(valid_desc(135, 1));
-    d = base;
-    d[6][31:24] = 8'd135;
-    d[0][15:8] = 8'h80;
-    plain_rows(d, rows);
-    rows[3][4][15:8] = 8'hFF;
-    d = place_table(d, rows);
-    submit_expect(d, 12, "table producer of the same layer");
-    submit(valid_desc(136, 0));
-    d = base;
-    d[6][31:24] = 8'd136;
-    d[0][15:8] = 8'h84;
-    plain_rows(d, rows);
-    rows[3][4][7:0] = 8'hFF;
-    rows[0][4][15:8] = 8'hFF;
-    d = place_table(d, rows);
-    submit_expect(d, 0, "table producer of a lower layer");
-    ring_doorbell();
-    drain();
+    submit_job(valid_desc(135, 1)),
+    expect_table_job(four_table_searches(), 12, "table producer of the same layer",
+                     '{set_field(6, 31, 24, 135), sources('h80),
+                       set_row_field(3, 4, 15, 8, 'hFF)}),
+    submit_job(valid_desc(136, 0)),
+    expect_table_job(four_table_searches(), 0, "table producer of a lower layer",
+                     '{set_field(6, 31, 24, 136), sources('h84), set_row_field(3, 4, 7, 0, 'hFF),
+                       set_row_field(0, 4, 15, 8, 'hFF)}),
+    doorbell_and_drain()
+  };
+
+  // Order between the rules of the descriptor and of the table
+  rule_case_t table_order_cases[] = '{
+    expect_table_job(four_table_searches(), 10, "table own field ahead of a descriptor distance",
+                     '{sources('h80), set_field(10, 5, 0, 0), copy_word(0, 3, 1, 1)}),
+    expect_table_job(four_table_searches(), 7, "descriptor GOP rule ahead of a table own field",
+                     '{set_field(0, 22, 20, 5), sources('h80), copy_word(0, 3, 1, 1)}),
+    expect_table_job(four_table_searches(), 11,
+                     "table distance ahead of a descriptor producer",
+                     '{sources('h80), set_field(8, 7, 0, 9), set_row_field(3, 4, 21, 16, 20)}),
+    expect_table_job(four_table_searches(), 12,
+                     "table producer ahead of the aggregation rules",
+                     '{set_field(0, 7, 7, 1), sources('h80), set_row_field(1, 4, 15, 8, 7)}),
+    doorbell_and_drain()
+  };
+
+  task automatic test_refs_validation();
+    desc_t d;
+    clear_irq();
+    run_cases(table_rule_cases);
 
     // A later producer named only by a table search holds the job
-    index = desc_prod_shadow;
-    d = refs_desc(137, 2, 2, 0);
-    d = with_more_refs(d, 1, 0, 0, 0);
-    d[0][15:8] = 8'h80;
-    plain_rows(d, rows);
-    rows[0][4][15:8] = 8'd1;
-    d = place_table(d, rows);
-    submit(d);
-    ring_doorbell();
-    wait_cycles(300);
-    check(waits_for_producer(index), "job waits for a later producer of a table search");
-    submit(valid_desc(137, 1));
-    check(expected_reason(log_index.size() - 2) == 0, "table search with a later producer");
-    ring_doorbell();
-    drain();
-    index = desc_prod_shadow;
-    d = refs_desc(138, 1, 2, 0);
-    d = with_more_refs(d, 0, 1, 0, 0);
-    d[0][15:8] = 8'h84;
-    plain_rows(d, rows);
-    rows[0][4][7:0] = 8'd2;
-    d = place_table(d, rows);
+    d = case_desc(expect_table_job(with_more_refs(refs_desc(137, 2, 2, 0), 1, 0, 0, 0), 0, "",
+                                   '{sources('h80), set_row_field(0, 4, 15, 8, 1)}), '0);
+    expect_with_producer(d, valid_desc(137, 1), 300,
+                         "job waits for a later producer of a table search", 0,
+                         "table search with a later producer");
+    d = case_desc(expect_table_job(with_more_refs(refs_desc(138, 1, 2, 0), 0, 1, 0, 0), 0, "",
+                                   '{sources('h84), set_row_field(0, 4, 7, 0, 2)}), '0);
     submit(d);
     submit(valid_desc(138, 0));
     submit(valid_desc(139, 0));
@@ -3211,85 +3268,47 @@ module tb_wme_ctl;
     ring_doorbell();
     drain();
 
-    // Order between the rules of the descriptor and of the table
-    d = base;
-    d[0][15:8] = 8'h80;
-    d[10][5:0] = 6'd0;
-    plain_rows(d, rows);
-    rows[0][3] = rows[1][1];
-    d = place_table(d, rows);
-    submit_expect(d, 10, "table own field ahead of a descriptor distance");
-    d = base;
-    d[0][22:20] = 3'd5;
-    d[0][15:8] = 8'h80;
-    plain_rows(d, rows);
-    rows[0][3] = rows[1][1];
-    d = place_table(d, rows);
-    submit_expect(d, 7, "descriptor GOP rule ahead of a table own field");
-    d = base;
-    d[0][15:8] = 8'h80;
-    d[8][7:0] = 8'd9;
-    plain_rows(d, rows);
-    rows[3][4][21:16] = 6'd20;
-    d = place_table(d, rows);
-    submit_expect(d, 11, "table distance ahead of a descriptor producer");
-    d = base;
-    d[0][7] = 1'b1;
-    d[0][15:8] = 8'h80;
-    plain_rows(d, rows);
-    rows[1][4][15:8] = 8'd7;
-    d = place_table(d, rows);
-    submit_expect(d, 12, "table producer ahead of the aggregation rules");
-    ring_doorbell();
-    drain();
+    run_cases(table_order_cases);
     clear_irq();
   endtask
 
   // Rule 6 by index group
-  task automatic test_refs_merged();
-    desc_t d;
-    table_row_t rows[$];
-    clear_irq();
-    d = refs_desc(140, 1, 2, 2);
+  function automatic desc_t merged_pair(int group, int p0, int p1, int p2, int p3);
+    desc_t d = refs_desc(group, 1, 2, 2);
     d[0][5:4] = 2'b11;
-    d[13] = picture(0);
-    d[14] = picture(1);
-    d[15] = picture(0);
-    d[16] = picture(1);
-    d = with_more_refs(d, 1, 1, 1, 0);
-    rows = '{table_row(picture(2), 0), table_row(picture(3), 1), table_row(picture(4), 2)};
-    d = place_table(d, rows);
-    submit_expect(d, 6, "index group 1 on three references");
-    rows = '{table_row(picture(2), 0), table_row(picture(3), 1), table_row(picture(3), 2)};
-    d = place_table(d, rows);
-    submit_expect(d, 0, "index group 1 on two references");
-    rows[2] = table_row(picture(4), 2);
-    d = place_table(d, rows);
-    d[0][22:20] = 3'd6;
-    submit_expect(d, 6, "rule 6 ahead of the GOP rule");
-    d[2][22:16] = 7'd20;
-    submit_expect(d, 5, "refinement rule ahead of rule 6");
-    ring_doorbell();
-    drain();
+    d[13] = picture(p0);
+    d[14] = picture(p1);
+    d[15] = picture(p2);
+    d[16] = picture(p3);
+    return d;
+  endfunction
+
+  rule_case_t merged_cases[] = '{
+    expect_table_job(with_more_refs(merged_pair(140, 0, 1, 0, 1), 1, 1, 1, 0), 6,
+                     "index group 1 on three references",
+                     '{row_picture(0, 2), row_picture(1, 3), row_picture(2, 4)}),
+    expect_table_job(with_more_refs(merged_pair(140, 0, 1, 0, 1), 1, 1, 1, 0), 0,
+                     "index group 1 on two references",
+                     '{row_picture(0, 2), row_picture(1, 3), row_picture(2, 3)}),
+    expect_table_job(with_more_refs(merged_pair(140, 0, 1, 0, 1), 1, 1, 1, 0), 6,
+                     "rule 6 ahead of the GOP rule",
+                     '{row_picture(0, 2), row_picture(1, 3), row_picture(2, 4),
+                       set_field(0, 22, 20, 6)}),
+    expect_again(5, "refinement rule ahead of rule 6", '{set_field(2, 22, 16, 20)}),
+    doorbell_and_drain(),
 
     // One reference per picture: release 1.2 counts three windows, the index group two
-    d = refs_desc(141, 1, 2, 2);
-    d[0][5:4] = 2'b11;
-    d[13] = picture(0);
-    d[14] = picture(0);
-    d[15] = picture(1);
-    d[16] = picture(1);
-    submit_expect(d, 6, "picture A and B each on one reference, no table");
-    d = with_more_refs(d, 1, 0, 0, 0);
-    rows = '{table_row(picture(1), 0)};
-    d = place_table(d, rows);
-    submit_expect(d, 0, "the same searches with a table");
-    d[0][4] = 1'b0;
-    rows = '{table_row(picture(7), 0)};
-    d = place_table(d, rows);
-    submit_expect(d, 0, "no rule 6 with pairing clear");
-    ring_doorbell();
-    drain();
+    expect_job(merged_pair(141, 0, 0, 1, 1), 6, "picture A and B each on one reference, no table"),
+    expect_table_job(with_more_refs(merged_pair(141, 0, 0, 1, 1), 1, 0, 0, 0), 0,
+                     "the same searches with a table", '{row_picture(0, 1)}),
+    expect_table_job(with_more_refs(merged_pair(141, 0, 0, 1, 1), 1, 0, 0, 0), 0,
+                     "no rule 6 with pairing clear", '{set_field(0, 4, 4, 0), row_picture(0, 7)}),
+    doorbell_and_drain()
+  };
+
+  task automatic test_refs_merged();
+    clear_irq();
+    run_cases(merged_cases);
     clear_irq();
   endtask
 
