@@ -1151,8 +1151,179 @@ module tb_wme_ime;
     run_phase();
   endtask
 
-  initial begin
+  // Phases by name and the settings that differ from default_phase, as words of the form
+  // setting=value. A setting seq_wrap=N starts ring 0 N sequence numbers before the wrap.
+  typedef struct {
+    string name;
+    string settings;
+  } phase_spec_t;
+
+  typedef phase_spec_t phase_list_t[];
+
+  // Settings of several phases
+  localparam string BackToBack = {"range_x=16 range_y=8 refine_x=6 refine_y=6 fills=8 ",
+    "x0_tiles=2 center_limit=4 pred_mode=PredSome prefill=1 back_to_back=1 cmd_percent=100 ",
+    "block_percent=100 ready_percent=100 searches=10"};
+  localparam string FullRate = "cmd_percent=100 block_percent=100 ready_percent=100";
+  localparam string Edges = {"block_mode=BlockCopyEdge pred_mode=PredCorners table_mode=TableZero ",
+    "range_x=12 range_y=6 refine_x=12 refine_y=6 searches=16"};
+  localparam string LambdaMax = "content=ContentGradient table_mode=TableFull lambda=4095";
+
+  // The lists are returned by functions rather than held in initialized variables,
+  // because an initialized variable shifts the random seeds of the processes after it.
+  function automatic phase_list_t first_phases();
+    return '{
+      // Random content, refinement inside a larger range, several jobs and two rings
+      '{"random", "jobs=3 rings=2 searches=60"},
+
+      // Merged ranges on chained rings, full search included
+      '{"merged ranges", {"chained=1 range_x=96 range_y=24 center_limit=20 fills=63 x0_tiles=14 ",
+                          "searches=24 jobs=2"}},
+      '{"merged full search", {"chained=1 range_x=48 range_y=24 refine_x=48 refine_y=24 ",
+                               "center_limit=20 fills=63 searches=4"}},
+
+      // Flat content and lambda 0: every candidate costs the same
+      '{"flat lambda 0", "content=ContentFlat block_mode=BlockFlat lambda=0"},
+
+      // Flat content with only entry 0 set: the vector ties decide
+      '{"flat first entry", {"content=ContentFlat block_mode=BlockFlat table_mode=TableFirstOnly ",
+                             "lambda=4095 center_limit=6"}},
+
+      // Mirrored predictors on flat content: the vertical component ties, x decides
+      '{"mirrored predictors", {"content=ContentFlat block_mode=BlockFlat lambda=0 ",
+                                "pred_mode=PredMirror center_limit=0 range_x=10 refine_x=2 ",
+                                "refine_y=1"}},
+
+      // Periodic content: equal SADs at many vectors
+      '{"periodic", "content=ContentPeriodic table_mode=TableZero jobs=2"},
+
+      // Lambda and table at their maxima, indices past 63
+      '{"lambda max", LambdaMax},
+
+      // Full search with the best vector on the range edge, predictors at the corners
+      '{"full search edges", Edges},
+
+      // Refinement smaller than the range with corner predictors and no predictors
+      '{"corner predictors", "pred_mode=PredCorners range_x=20 range_y=10 refine_x=3 refine_y=2"},
+      '{"no predictors", "pred_mode=PredNone jobs=2"},
+
+      // Chained rings with wrap of the slots and of the sequence numbers
+      '{"chained wrap", "chained=1 rings=2 fills=63 searches=60 seq_wrap=20 center_limit=60"},
+      '{"ring wrap", {"fills=63 searches=60 seq_wrap=7 ", FullRate, " fill_percent=80"}},
+
+      // Back-to-back refinement of +-6 and full search of +-24 by +-12
+      '{"back-to-back 6", BackToBack},
+      '{"back-to-back full", {BackToBack, " range_x=24 range_y=12 refine_x=24 refine_y=12 ",
+                              "center_limit=8 searches=5"}},
+
+      // Two jobs with different lambda back to back: the second job's table is loaded
+      // while the first job still searches, so the read stream has no gap at the boundary
+      '{"back-to-back jobs", {BackToBack, " jobs=2 distinct_lambda=1"}}
+    };
+  endfunction
+
+  function automatic phase_list_t later_phases();
+    return '{
+      // Jobs of one search each with the results held back for a while, so the first
+      // search of job 2 waits for the bank of job 0 until that result has left
+      '{"short jobs", {"jobs=4 searches=4 refine_x=0 refine_y=0 pred_mode=PredNone ",
+                       "cur_new_percent=0 fill_percent=100 distinct_lambda=1 cmd_percent=100 ",
+                       "block_percent=100 hold_cycles=600"}},
+
+      // Abort in mid-search, then a fresh job
+      '{"abort", "searches=30 abort=1"},
+      '{"after abort", "jobs=2"},
+
+      // agg holds its ready low in stretches, so prepared searches wait for it
+      '{"agg stalls", {"jobs=2 searches=40 ", FullRate, " fill_percent=80 agg_stall=1"}},
+
+      // 10-bit samples: random content, the largest differences both ways, the largest
+      // costs, and back-to-back searches at full rate
+      '{"10-bit random", "depth10=1 jobs=2 rings=2"},
+      '{"10-bit white against black", {"depth10=1 content=ContentWhite block_mode=BlockBlack ",
+                                       "table_mode=TableFull lambda=4095 searches=16"}},
+      '{"10-bit black against white", {"depth10=1 content=ContentBlack block_mode=BlockWhite ",
+                                       "searches=16"}},
+      '{"10-bit lambda max", {"depth10=1 ", LambdaMax}},
+      '{"10-bit periodic", "depth10=1 content=ContentPeriodic table_mode=TableZero"},
+      '{"10-bit full search edges", {"depth10=1 ", Edges}},
+      '{"10-bit back-to-back", {"depth10=1 ", BackToBack}}
+    };
+  endfunction
+
+  // Value of an enum type by its name
+  class enum_names #(type item_t = content_e);
+    static function item_t parse(string value);
+      item_t item = item.first();
+      for (int n = 0; n < item.num(); n++, item = item.next()) begin
+        if (item.name() == value) return item;
+      end
+      $fatal(1, "unknown setting value %s", value);
+    endfunction
+  endclass
+
+  function automatic void apply_setting(inout phase_t setup, input string key,
+                                        input string value);
+    int number = value.atoi();
+    case (key)
+      "searches": setup.searches = number;
+      "rings": setup.rings = number;
+      "chained": setup.chained = number != 0;
+      "fills": setup.fills = number;
+      "x0_tiles": setup.x0_tiles = number;
+      "seq_wrap": setup.seq_base[0] = 65536 - number;
+      "content": setup.content = enum_names#(content_e)::parse(value);
+      "block_mode": setup.block_mode = enum_names#(block_mode_e)::parse(value);
+      "pred_mode": setup.pred_mode = enum_names#(pred_mode_e)::parse(value);
+      "table_mode": setup.table_mode = enum_names#(table_mode_e)::parse(value);
+      "jobs": setup.jobs = number;
+      "range_x": setup.range_x = number;
+      "range_y": setup.range_y = number;
+      "refine_x": setup.refine_x = number;
+      "refine_y": setup.refine_y = number;
+      "lambda": setup.lambda = number;
+      "distinct_lambda": setup.distinct_lambda = number != 0;
+      "center_limit": setup.center_limit = number;
+      "cur_new_percent": setup.cur_new_percent = number;
+      "cmd_percent": setup.cmd_percent = number;
+      "block_percent": setup.block_percent = number;
+      "ready_percent": setup.ready_percent = number;
+      "hold_cycles": setup.hold_cycles = number;
+      "fill_percent": setup.fill_percent = number;
+      "prefill": setup.prefill = number != 0;
+      "back_to_back": setup.back_to_back = number != 0;
+      "abort": setup.abort = number != 0;
+      "agg_stall": setup.agg_stall = number != 0;
+      "depth10": setup.depth10 = number != 0;
+      default: $fatal(1, "phase %s: unknown setting %s", setup.name, key);
+    endcase
+  endfunction
+
+  // Settings apply left to right, so a later word overrides an earlier one
+  function automatic phase_t phase_of(phase_spec_t spec);
     phase_t setup;
+    string word = "";
+    setup = default_phase(spec.name);
+    for (int n = 0; n <= spec.settings.len(); n++) begin
+      byte character = n < spec.settings.len() ? spec.settings[n] : " ";
+      if (character != " ") begin
+        word = {word, string'(character)};
+      end else if (word.len() > 0) begin
+        int split = -1;
+        for (int at = 0; at < word.len(); at++) if (word[at] == "=" && split < 0) split = at;
+        if (split <= 0) $fatal(1, "phase %s: setting %s has no value", spec.name, word);
+        apply_setting(setup, word.substr(0, split - 1), word.substr(split + 1, word.len() - 1));
+        word = "";
+      end
+    end
+    return setup;
+  endfunction
+
+  task automatic run_phases(input phase_spec_t specs[]);
+    foreach (specs[n]) start_phase(phase_of(specs[n]));
+  endtask
+
+  initial begin
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -1178,285 +1349,9 @@ module tb_wme_ime;
     ten_bit_results = 0;
     agg_ready = 1'b1;
     reset_dut();
-
-    // Random content, refinement inside a larger range, several jobs and two rings
-    setup = default_phase("random");
-    setup.jobs = 3;
-    setup.rings = 2;
-    setup.searches = 60;
-    start_phase(setup);
-
-    // Merged ranges on chained rings, full search included
-    setup = default_phase("merged ranges");
-    setup.chained = 1'b1;
-    setup.range_x = 96;
-    setup.range_y = 24;
-    setup.center_limit = 20;
-    setup.fills = 63;
-    setup.x0_tiles = 14;
-    setup.searches = 24;
-    setup.jobs = 2;
-    start_phase(setup);
-
-    setup = default_phase("merged full search");
-    setup.chained = 1'b1;
-    setup.range_x = 48;
-    setup.range_y = 24;
-    setup.refine_x = 48;
-    setup.refine_y = 24;
-    setup.center_limit = 20;
-    setup.fills = 63;
-    setup.searches = 4;
-    start_phase(setup);
-
-    // Flat content and lambda 0: every candidate costs the same
-    setup = default_phase("flat lambda 0");
-    setup.content = ContentFlat;
-    setup.block_mode = BlockFlat;
-    setup.lambda = 0;
-    start_phase(setup);
-
-    // Flat content with only entry 0 set: the vector ties decide
-    setup = default_phase("flat first entry");
-    setup.content = ContentFlat;
-    setup.block_mode = BlockFlat;
-    setup.table_mode = TableFirstOnly;
-    setup.lambda = 4095;
-    setup.center_limit = 6;
-    start_phase(setup);
-
-    // Mirrored predictors on flat content: the vertical component ties, x decides
-    setup = default_phase("mirrored predictors");
-    setup.content = ContentFlat;
-    setup.block_mode = BlockFlat;
-    setup.lambda = 0;
-    setup.pred_mode = PredMirror;
-    setup.center_limit = 0;
-    setup.range_x = 10;
-    setup.refine_x = 2;
-    setup.refine_y = 1;
-    start_phase(setup);
-
-    // Periodic content: equal SADs at many vectors
-    setup = default_phase("periodic");
-    setup.content = ContentPeriodic;
-    setup.table_mode = TableZero;
-    setup.jobs = 2;
-    start_phase(setup);
-
-    // Lambda and table at their maxima, indices past 63
-    setup = default_phase("lambda max");
-    setup.content = ContentGradient;
-    setup.table_mode = TableFull;
-    setup.lambda = 4095;
-    start_phase(setup);
-
-    // Full search with the best vector on the range edge, predictors at the corners
-    setup = default_phase("full search edges");
-    setup.block_mode = BlockCopyEdge;
-    setup.pred_mode = PredCorners;
-    setup.table_mode = TableZero;
-    setup.range_x = 12;
-    setup.range_y = 6;
-    setup.refine_x = 12;
-    setup.refine_y = 6;
-    setup.searches = 16;
-    start_phase(setup);
-
-    // Refinement smaller than the range with corner predictors and no predictors
-    setup = default_phase("corner predictors");
-    setup.pred_mode = PredCorners;
-    setup.range_x = 20;
-    setup.range_y = 10;
-    setup.refine_x = 3;
-    setup.refine_y = 2;
-    start_phase(setup);
-
-    setup = default_phase("no predictors");
-    setup.pred_mode = PredNone;
-    setup.jobs = 2;
-    start_phase(setup);
-
-    // Chained rings with wrap of the slots and of the sequence numbers
-    setup = default_phase("chained wrap");
-    setup.chained = 1'b1;
-    setup.rings = 2;
-    setup.fills = 63;
-    setup.searches = 60;
-    setup.seq_base[0] = 65536 - 20;
-    setup.center_limit = 60;
-    start_phase(setup);
-
-    setup = default_phase("ring wrap");
-    setup.fills = 63;
-    setup.searches = 60;
-    setup.seq_base[0] = 65536 - 7;
-    setup.cmd_percent = 100;
-    setup.block_percent = 100;
-    setup.ready_percent = 100;
-    setup.fill_percent = 80;
-    start_phase(setup);
-
-    // Back-to-back refinement of +-6 and full search of +-24 by +-12
-    setup = default_phase("back-to-back 6");
-    setup.range_x = 16;
-    setup.range_y = 8;
-    setup.refine_x = 6;
-    setup.refine_y = 6;
-    setup.fills = 8;
-    setup.x0_tiles = 2;
-    setup.center_limit = 4;
-    setup.pred_mode = PredSome;
-    setup.prefill = 1'b1;
-    setup.back_to_back = 1'b1;
-    setup.cmd_percent = 100;
-    setup.block_percent = 100;
-    setup.ready_percent = 100;
-    setup.searches = 10;
-    start_phase(setup);
-
-    setup = default_phase("back-to-back full");
-    setup.range_x = 24;
-    setup.range_y = 12;
-    setup.refine_x = 24;
-    setup.refine_y = 12;
-    setup.fills = 8;
-    setup.x0_tiles = 2;
-    setup.center_limit = 8;
-    setup.pred_mode = PredSome;
-    setup.prefill = 1'b1;
-    setup.back_to_back = 1'b1;
-    setup.cmd_percent = 100;
-    setup.block_percent = 100;
-    setup.ready_percent = 100;
-    setup.searches = 5;
-    start_phase(setup);
-
-    // Two jobs with different lambda back to back: the second job's table is loaded
-    // while the first job still searches, so the read stream has no gap at the boundary
-    setup = default_phase("back-to-back jobs");
-    setup.range_x = 16;
-    setup.range_y = 8;
-    setup.refine_x = 6;
-    setup.refine_y = 6;
-    setup.fills = 8;
-    setup.x0_tiles = 2;
-    setup.center_limit = 4;
-    setup.pred_mode = PredSome;
-    setup.prefill = 1'b1;
-    setup.back_to_back = 1'b1;
-    setup.cmd_percent = 100;
-    setup.block_percent = 100;
-    setup.ready_percent = 100;
-    setup.searches = 10;
-    setup.jobs = 2;
-    setup.distinct_lambda = 1'b1;
-    start_phase(setup);
+    run_phases(first_phases());
     check(jobs[0].lambda != jobs[1].lambda, "back-to-back jobs differ in lambda");
-
-    // Jobs of one search each with the results held back for a while, so the first
-    // search of job 2 waits for the bank of job 0 until that result has left
-    setup = default_phase("short jobs");
-    setup.jobs = 4;
-    setup.searches = 4;
-    setup.refine_x = 0;
-    setup.refine_y = 0;
-    setup.pred_mode = PredNone;
-    setup.cur_new_percent = 0;
-    setup.fill_percent = 100;
-    setup.distinct_lambda = 1'b1;
-    setup.cmd_percent = 100;
-    setup.block_percent = 100;
-    setup.hold_cycles = 600;
-    start_phase(setup);
-
-    // Abort in mid-search, then a fresh job
-    setup = default_phase("abort");
-    setup.searches = 30;
-    setup.abort = 1'b1;
-    start_phase(setup);
-
-    setup = default_phase("after abort");
-    setup.jobs = 2;
-    start_phase(setup);
-
-    // agg holds its ready low in stretches, so prepared searches wait for it
-    setup = default_phase("agg stalls");
-    setup.jobs = 2;
-    setup.searches = 40;
-    setup.cmd_percent = 100;
-    setup.block_percent = 100;
-    setup.ready_percent = 100;
-    setup.fill_percent = 80;
-    setup.agg_stall = 1'b1;
-    start_phase(setup);
-
-    // 10-bit samples: random content, the largest differences both ways, the largest
-    // costs, and back-to-back searches at full rate
-    setup = default_phase("10-bit random");
-    setup.depth10 = 1'b1;
-    setup.jobs = 2;
-    setup.rings = 2;
-    start_phase(setup);
-
-    setup = default_phase("10-bit white against black");
-    setup.depth10 = 1'b1;
-    setup.content = ContentWhite;
-    setup.block_mode = BlockBlack;
-    setup.table_mode = TableFull;
-    setup.lambda = 4095;
-    setup.searches = 16;
-    start_phase(setup);
-
-    setup = default_phase("10-bit black against white");
-    setup.depth10 = 1'b1;
-    setup.content = ContentBlack;
-    setup.block_mode = BlockWhite;
-    setup.searches = 16;
-    start_phase(setup);
-
-    setup = default_phase("10-bit lambda max");
-    setup.depth10 = 1'b1;
-    setup.content = ContentGradient;
-    setup.table_mode = TableFull;
-    setup.lambda = 4095;
-    start_phase(setup);
-
-    setup = default_phase("10-bit periodic");
-    setup.depth10 = 1'b1;
-    setup.content = ContentPeriodic;
-    setup.table_mode = TableZero;
-    start_phase(setup);
-
-    setup = default_phase("10-bit full search edges");
-    setup.depth10 = 1'b1;
-    setup.block_mode = BlockCopyEdge;
-    setup.pred_mode = PredCorners;
-    setup.table_mode = TableZero;
-    setup.range_x = 12;
-    setup.range_y = 6;
-    setup.refine_x = 12;
-    setup.refine_y = 6;
-    setup.searches = 16;
-    start_phase(setup);
-
-    setup = default_phase("10-bit back-to-back");
-    setup.depth10 = 1'b1;
-    setup.range_x = 16;
-    setup.range_y = 8;
-    setup.refine_x = 6;
-    setup.refine_y = 6;
-    setup.fills = 8;
-    setup.x0_tiles = 2;
-    setup.center_limit = 4;
-    setup.pred_mode = PredSome;
-    setup.prefill = 1'b1;
-    setup.back_to_back = 1'b1;
-    setup.cmd_percent = 100;
-    setup.block_percent = 100;
-    setup.ready_percent = 100;
-    setup.searches = 10;
-    start_phase(setup);
+    run_phases(later_phases());
 
     // Coverage of the key levels and corner cases
     $display("coverage: %0d cost ties, %0d magnitude ties, %0d vertical ties, %0d edge bests,",
