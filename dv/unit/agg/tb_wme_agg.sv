@@ -961,6 +961,40 @@ module tb_wme_agg;
     drain(200000);
   endtask
 
+  // Name, back-pressure and cost table of a phase; a negative percent keeps the last one
+  function automatic void begin_phase(string name, ready_mode_e mode, int percent,
+                                      int cost_mode);
+    phase = name;
+    ready_mode = mode;
+    if (percent >= 0) ready_percent = percent;
+    set_cost_table(cost_mode);
+  endfunction
+
+  // A new job, already queued; the caller sets its fields before the jobs are built
+  function automatic agg_job add_job(ref agg_job jobs[$], input string name);
+    agg_job job = new_job(name);
+    jobs.push_back(job);
+    return job;
+  endfunction
+
+  // Four searches with pairing, each pass issued as soon as possible
+  function automatic void fast_pairs(agg_job job);
+    job.set_searches(2, 2);
+    job.pairing = 1'b1;
+    job.place = PlaceMixed;
+    job.latency_max = 0;
+    job.ahead = OutstandingSearches - 1;
+  endfunction
+
+  // Regions centred on zero with zero predictors, all placed alike
+  function automatic void centred(agg_job job, pattern_e pattern);
+    job.set_spread(0, 0);
+    job.centre_jitter = 0;
+    job.pattern = pattern;
+    job.predict = PredictZero;
+    job.place = PlaceSame;
+  endfunction
+
   // Random jobs of every size class
   task automatic phase_random(int count, ready_mode_e mode);
     agg_job jobs[$];
@@ -969,8 +1003,7 @@ module tb_wme_agg;
     ready_percent = urand(40, 95);
     set_cost_table($urandom_range(1));
     for (int n = 0; n < count; n++) begin
-      agg_job job;
-      job = new_job("random");
+      agg_job job = add_job(jobs, "random");
       pick_size(job, (mode == ReadyAlways) ? n : 8 + n);
       pick_searches(job);
       pick_region(job, BeatBudget);
@@ -985,7 +1018,6 @@ module tb_wme_agg;
       job.start_holdoff = ($urandom_range(3) == 0) ? urand(0, 50) : 0;
       job.settle = ($urandom_range(3) == 0);
       job.stripe_pause = ($urandom_range(7) == 0);
-      jobs.push_back(job);
     end
     run_jobs(jobs, 1'b0);
   endtask
@@ -998,24 +1030,18 @@ module tb_wme_agg;
     int shape_ry[6] = '{12, 24, 12, 17, 2, 24};
     int shape_w[6] = '{64, 80, 64, 48, 64, 64};
     int shape_h[6] = '{64, 48, 32, 64, 32, 64};
-    phase = "full search";
-    ready_mode = ReadyAlways;
-    set_cost_table(1);
+    begin_phase("full search", ReadyAlways, -1, 1);
     for (int n = 0; n < 6; n++) begin
-      agg_job job;
-      job = new_job("full search");
+      agg_job job = add_job(jobs, "full search");
       job.set_size(shape_w[n], shape_h[n]);
       job.set_searches(n == 2 ? 2 : 1, 0);
-      job.rx = shape_rx[n];
-      job.ry = shape_ry[n];
-      job.spread_x = 0;
-      job.spread_y = 0;
+      job.set_region(shape_rx[n], shape_ry[n]);
+      job.set_spread(0, 0);
       job.centre_jitter = (n == 0) ? 0 : 1;
       job.place = PlaceJitter;
       job.pattern = (n == 0) ? PatternBowl : PatternMixed;
       job.latency_max = 1;
       job.pass_spacing = PassSpacing;
-      jobs.push_back(job);
     end
     run_jobs(jobs, 1'b1);
   endtask
@@ -1023,23 +1049,17 @@ module tb_wme_agg;
   // Top-stripe regions that meet in one vector, two or three, or none
   task automatic phase_directed();
     agg_job jobs[$];
-    phase = "single, short and empty intersections";
-    ready_mode = ReadyRandom;
-    ready_percent = 80;
-    set_cost_table(0);
+    begin_phase("single, short and empty intersections", ReadyRandom, 80, 0);
     for (int n = 0; n < 4; n++) begin
-      agg_job job;
-      job = new_job("intersections");
+      agg_job job = add_job(jobs, "intersections");
       job.set_size(16 * urand(8, 9), 16 * urand(4, 6));
       job.set_searches(urand(1, 2), 0);
       job.rx = urand(n == 2 ? 1 : 0, 3);
       job.ry = urand(0, 3);
-      job.spread_x = 2;
-      job.spread_y = 2;
+      job.set_spread(2, 2);
       job.place = (n == 0) ? PlaceSingle : (n == 1) ? PlaceEmpty : (n == 2) ? PlaceShort : PlaceMixed;
       job.settle = 1'b1;
       job.stripe_pause = (n % 2 == 1);
-      jobs.push_back(job);
     end
     run_jobs(jobs, 1'b0);
   endtask
@@ -1047,21 +1067,15 @@ module tb_wme_agg;
   // One search per job with one- and two-beat passes: the same vectors a cycle apart
   task automatic phase_bypass();
     agg_job jobs[$];
-    phase = "back-to-back blocks";
-    ready_mode = ReadyAlways;
-    set_cost_table(0);
+    begin_phase("back-to-back blocks", ReadyAlways, -1, 0);
     for (int n = 0; n < 4; n++) begin
-      agg_job job;
-      job = new_job("back to back");
+      agg_job job = add_job(jobs, "back to back");
       job.set_size(256 - urand(0, 15), 64 + 16 * (n % 2));
       job.set_searches(1, 0);
-      job.rx = (n == 1) ? 1 : (n == 2) ? 2 : 0;
-      job.ry = (n == 3) ? 1 : 0;
-      job.spread_x = 1;
-      job.spread_y = 1;
+      job.set_region((n == 1) ? 1 : (n == 2) ? 2 : 0, (n == 3) ? 1 : 0);
+      job.set_spread(1, 1);
       job.place = (n == 3) ? PlaceMixed : PlaceSame;
       job.latency_max = 0;
-      jobs.push_back(job);
     end
     run_jobs(jobs, 1'b0);
   endtask
@@ -1072,12 +1086,10 @@ module tb_wme_agg;
   task automatic phase_four_searches(bit spaced);
     agg_job jobs[$];
     int starts;
-    phase = spaced ? "four searches, spaced passes" : "four searches, dense passes";
-    ready_mode = ReadyAlways;
-    set_cost_table(1);
+    begin_phase(spaced ? "four searches, spaced passes" : "four searches, dense passes",
+                ReadyAlways, -1, 1);
     for (int n = 0; n < 2; n++) begin
-      agg_job job;
-      job = new_job("four searches");
+      agg_job job = add_job(jobs, "four searches");
       job.set_size(80 - urand(0, 15), 80 - urand(0, 15));
       job.set_searches(2, 2);
       job.pairing = (n == 0);
@@ -1086,7 +1098,6 @@ module tb_wme_agg;
       job.place = PlaceMixed;
       job.latency_max = 1;
       job.pass_spacing = spaced ? PassSpacing : 0;
-      jobs.push_back(job);
     end
     starts = starts_seen;
     run_jobs(jobs, spaced);
@@ -1094,69 +1105,50 @@ module tb_wme_agg;
     $display("%s: ready_o low for %0d cycles", phase, ready_low);
   endtask
 
+  // Searches of lists A and B, pairing (drawn when negative), further references of
+  // each list, and the passes the job must plan
+  typedef struct {
+    int refs_a;
+    int refs_b;
+    int pairing;
+    int more_refs[4];
+    int walks;
+  } passes_case_t;
+
   // Jobs with further references, walked in two or more passes of up to four members.
   // Each pass starts its members' state afresh, and every record goes to the field of
   // its own search.
   task automatic phase_passes();
+    passes_case_t cases[6] = '{
+      // List 0 and list 1 of four references each: index groups 0 and 1, then 2 and 3
+      '{2, 0, 0, '{3, 3, 0, 0}, 2},
+      // A pair with pairing and two references per list: one index group a pass
+      '{2, 2, 1, '{1, 1, 1, 1}, 2},
+      // Without pairing: two passes of picture A, then one of picture B
+      '{2, 2, 0, '{3, 3, 1, 1}, 3},
+      // One list of four references in one pass
+      '{1, 0, 0, '{3, 0, 0, 0}, 1},
+      // Index groups of four, two and one searches: the first fills a pass of its own,
+      // the other two share one
+      '{2, 2, 1, '{2, 0, 1, 0}, 2},
+      '{2, 2, -1, '{3, 3, 3, 3}, 4}
+    };
     agg_job jobs[$];
-    int walks[$];
     int later_before;
-    phase = "passes of four members";
-    ready_mode = ReadyRandom;
-    ready_percent = 80;
-    set_cost_table(0);
-    for (int n = 0; n < 6; n++) begin
-      agg_job job;
-      job = new_job("passes");
+    begin_phase("passes of four members", ReadyRandom, 80, 0);
+    foreach (cases[n]) begin
+      agg_job job = add_job(jobs, "passes");
       job.set_size(96 - urand(0, 15), 80 - urand(0, 15));
-      case (n)
-        // List 0 and list 1 of four references each: index groups 0 and 1, then 2 and 3
-        0: begin
-          job.set_searches(2, 0);
-          job.set_more_refs(3, 3, 0, 0);
-          walks.push_back(2);
-        end
-        // A pair with pairing and two references per list: one index group a pass
-        1: begin
-          job.set_searches(2, 2);
-          job.pairing = 1'b1;
-          job.set_more_refs(1, 1, 1, 1);
-          walks.push_back(2);
-        end
-        // Without pairing: two passes of picture A, then one of picture B
-        2: begin
-          job.set_searches(2, 2);
-          job.set_more_refs(3, 3, 1, 1);
-          walks.push_back(3);
-        end
-        // One list of four references in one pass
-        3: begin
-          job.set_searches(1, 0);
-          job.set_more_refs(3, 0, 0, 0);
-          walks.push_back(1);
-        end
-        // Index groups of four, two and one searches: the first fills a pass of its own,
-        // the other two share one
-        4: begin
-          job.set_searches(2, 2);
-          job.pairing = 1'b1;
-          job.set_more_refs(2, 0, 1, 0);
-          walks.push_back(2);
-        end
-        default: begin
-          job.set_searches(2, 2);
-          job.pairing = $urandom_range(1);
-          job.set_more_refs(3, 3, 3, 3);
-          walks.push_back(4);
-        end
-      endcase
+      job.set_searches(cases[n].refs_a, cases[n].refs_b);
+      job.pairing = cases[n].pairing < 0 ? 1'($urandom_range(1)) : 1'(cases[n].pairing);
+      job.set_more_refs(cases[n].more_refs[0], cases[n].more_refs[1], cases[n].more_refs[2],
+                        cases[n].more_refs[3]);
       job.rx = urand(1, 4);
       job.ry = urand(0, 2);
       job.place = PlaceMixed;
       job.latency_max = urand(0, 3);
       job.gap_between = urand(0, 20);
       job.settle = (n == 3);
-      jobs.push_back(job);
     end
     later_before = cover_later_walk;
     foreach (jobs[n]) jobs[n].build();
@@ -1169,8 +1161,8 @@ module tb_wme_agg;
         check(size <= 4, $sformatf("job %0d plans a pass of %0d searches", n, size));
         if (size == 4) full++;
       end
-      check(jobs[n].walks() == walks[n], $sformatf("job %0d plans %0d passes, expected %0d", n,
-                                                   jobs[n].walks(), walks[n]));
+      check(jobs[n].walks() == cases[n].walks, $sformatf("job %0d plans %0d passes, expected %0d",
+                                                         n, jobs[n].walks(), cases[n].walks));
       if (n <= 1) check(full == 2, $sformatf("job %0d has %0d passes of four", n, full));
     end
     stream(jobs, 1'b0, -1);
@@ -1182,26 +1174,20 @@ module tb_wme_agg;
   // above the candidate limit.
   task automatic phase_on_off();
     agg_job jobs[$];
-    phase = "aggregation on and off";
-    ready_mode = ReadyRandom;
-    ready_percent = 70;
-    set_cost_table(0);
+    begin_phase("aggregation on and off", ReadyRandom, 70, 0);
     for (int n = 0; n < 6; n++) begin
-      agg_job job;
-      job = new_job((n % 2 == 0) ? "aggregate on" : "aggregate off");
+      agg_job job = add_job(jobs, (n % 2 == 0) ? "aggregate on" : "aggregate off");
       job.aggregate = (n % 2 == 0);
       if (n == 1) begin
         job.level_cplus = 1'b0;
         job.set_size(32, 16);
         job.set_searches(1, 0);
-        job.rx = 30;
-        job.ry = 20;
+        job.set_region(30, 20);
       end else if (n == 3) begin
         job.level_cplus = 1'b0;
         job.set_size(96, 40);
         job.set_searches(2, 0);
-        job.rx = 2;
-        job.ry = 1;
+        job.set_region(2, 1);
       end else begin
         job.set_size(16 * urand(3, 6), 16 * urand(3, 6));
         pick_searches(job);
@@ -1211,7 +1197,6 @@ module tb_wme_agg;
       job.place = PlaceMixed;
       job.settle = 1'b1;
       job.stripe_pause = (n == 2 || n == 3);
-      jobs.push_back(job);
     end
     run_jobs(jobs, 1'b0);
   endtask
@@ -1219,24 +1204,18 @@ module tb_wme_agg;
   // Largest costs: 64x64 SADs near 2^20 and saturated vector costs
   task automatic phase_wide_costs();
     agg_job jobs[$];
-    phase = "wide costs";
-    ready_mode = ReadyRandom;
-    ready_percent = 60;
-    set_cost_table(2);
+    begin_phase("wide costs", ReadyRandom, 60, 2);
     for (int n = 0; n < 2; n++) begin
-      agg_job job;
-      job = new_job("wide costs");
+      agg_job job = add_job(jobs, "wide costs");
       job.set_size(64, 64);
       job.set_searches(2, 0);
       job.lambda = 4095;
-      job.rx = 2;
-      job.ry = 2;
+      job.set_region(2, 2);
       job.pattern = (n == 0) ? PatternMax : PatternWide;
       job.predict = PredictAny;
       job.place = PlaceSame;
       job.base_x = 16 * urand(-400, 400);
       job.base_y = 4 * urand(-500, 500);
-      jobs.push_back(job);
     end
     run_jobs(jobs, 1'b0);
 
@@ -1246,38 +1225,24 @@ module tb_wme_agg;
     set_cost_table(3);
     jobs.delete();
     for (int n = 0; n < 4; n++) begin
-      agg_job job;
-      job = new_job("ties");
+      agg_job job = add_job(jobs, "ties");
       job.set_size(64 + 16 * (n % 2), 64 + 16 * (n / 2));
       job.set_searches(1, 1);
       job.lambda = urand(0, 4095);
       job.rx = urand(3, 5);
       job.ry = urand(2, 3);
-      job.spread_x = 0;
-      job.spread_y = 0;
-      job.centre_jitter = 0;
-      job.pattern = (n == 0) ? PatternEqual : (n == 1) ? PatternTies : PatternMirror;
-      job.predict = PredictZero;
-      job.place = PlaceSame;
-      jobs.push_back(job);
+      centred(job, (n == 0) ? PatternEqual : (n == 1) ? PatternTies : PatternMirror);
     end
     run_jobs(jobs, 1'b0);
     set_cost_table(0);
     jobs.delete();
     for (int n = 0; n < 2; n++) begin
-      agg_job job;
-      job = new_job("mirror");
+      agg_job job = add_job(jobs, "mirror");
       job.set_size(64, 64);
       job.set_searches(2, 0);
       job.rx = urand(3, 5);
       job.ry = urand(2, 3);
-      job.spread_x = 0;
-      job.spread_y = 0;
-      job.centre_jitter = 0;
-      job.pattern = PatternMirror;
-      job.predict = PredictZero;
-      job.place = PlaceSame;
-      jobs.push_back(job);
+      centred(job, PatternMirror);
     end
     run_jobs(jobs, 1'b0);
   endtask
@@ -1286,20 +1251,14 @@ module tb_wme_agg;
   task automatic phase_abort();
     agg_job jobs[$];
     int total;
-    phase = "abort";
-    ready_mode = ReadyRandom;
-    ready_percent = 30;
-    set_cost_table(0);
+    begin_phase("abort", ReadyRandom, 30, 0);
     for (int n = 0; n < 2; n++) begin
-      agg_job job;
-      job = new_job("aborted");
+      agg_job job = add_job(jobs, "aborted");
       job.set_size(128, 96);
       job.set_searches(2, 0);
-      job.rx = 2;
-      job.ry = 2;
+      job.set_region(2, 2);
       job.place = PlaceMixed;
       job.build();
-      jobs.push_back(job);
     end
     total = jobs[0].total_beats() + jobs[1].total_beats();
     stream(jobs, 1'b0, urand(total / 4, total * 3 / 4));
@@ -1308,14 +1267,12 @@ module tb_wme_agg;
     phase = "clean job after abort";
     jobs.delete();
     begin
-      agg_job job;
-      job = new_job("after abort");
+      agg_job job = add_job(jobs, "after abort");
       job.set_size(64 + urand(0, 32), 64);
       job.set_searches(2, 0);
       job.rx = urand(0, 3);
       job.ry = urand(0, 3);
       job.place = PlaceMixed;
-      jobs.push_back(job);
     end
     ready_percent = 80;
     run_jobs(jobs, 1'b0);
@@ -1331,21 +1288,17 @@ module tb_wme_agg;
     run_left = 0;
     set_cost_table(0);
     for (int n = 0; n < 2; n++) begin
-      agg_job job;
-      job = new_job("stalls");
+      agg_job job = add_job(jobs, "stalls");
       if (n == 0) begin
         job.set_size(992, 64);
         job.set_searches(2, 2);
-        job.rx = 0;
-        job.ry = 0;
+        job.set_region(0, 0);
       end else begin
         job.set_size(256, 128);
         job.set_searches(1, 0);
-        job.rx = 1;
-        job.ry = 1;
+        job.set_region(1, 1);
       end
       job.place = PlaceMixed;
-      jobs.push_back(job);
     end
     foreach (jobs[n]) jobs[n].build();
     stream(jobs, 1'b0, -1);
@@ -1361,38 +1314,29 @@ module tb_wme_agg;
   task automatic phase_ten_bit();
     agg_job jobs[$];
     int high;
-    phase = "10-bit white against black";
-    ready_mode = ReadyRandom;
-    ready_percent = 70;
-    set_cost_table(2);
+    begin_phase("10-bit white against black", ReadyRandom, 70, 2);
     high = cover_high_cost;
     for (int n = 0; n < 4; n++) begin
-      agg_job job;
-      job = new_job((n == 1) ? "8-bit white against black" : "10-bit white against black");
+      agg_job job = add_job(jobs, (n == 1) ? "8-bit white against black" :
+                                             "10-bit white against black");
       job.depth10 = (n != 1);
       job.set_size((n == 3) ? 80 : 64, (n == 3) ? 72 : 64);
       job.set_searches(2, 0);
       job.lambda = 4095;
-      job.rx = 2;
-      job.ry = 2;
+      job.set_region(2, 2);
       job.pattern = PatternWhite;
       job.predict = PredictAny;
       job.place = (n == 2) ? PlaceMixed : PlaceSame;
       job.base_x = 16 * urand(-400, 400);
       job.base_y = 4 * urand(-500, 500);
-      jobs.push_back(job);
     end
     run_jobs(jobs, 1'b0);
     check(cover_high_cost > high, "no area record with cost bits 22:21 set");
 
-    phase = "10-bit random";
-    ready_mode = ReadyRandom;
-    ready_percent = 80;
-    set_cost_table(1);
+    begin_phase("10-bit random", ReadyRandom, 80, 1);
     jobs.delete();
     for (int n = 0; n < 8; n++) begin
-      agg_job job;
-      job = new_job((n % 2 == 0) ? "random 10-bit" : "random 8-bit");
+      agg_job job = add_job(jobs, (n % 2 == 0) ? "random 10-bit" : "random 8-bit");
       job.depth10 = (n % 2 == 0);
       pick_size(job, 4 + n);
       pick_searches(job);
@@ -1402,7 +1346,6 @@ module tb_wme_agg;
       job.place = PlaceMixed;
       if (n == 2) job.pattern = PatternWide;
       if (n == 4) job.pattern = PatternMax;
-      jobs.push_back(job);
     end
     run_jobs(jobs, 1'b0);
   endtask
@@ -1424,19 +1367,13 @@ module tb_wme_agg;
         agg_job job;
         int spacing;
         jobs.delete();
-        job = new_job("short passes");
+        job = add_job(jobs, "short passes");
         job.set_size(128, 64);
-        job.set_searches(2, 2);
-        job.pairing = 1'b1;
-        job.rx = pass_rx[n];
-        job.ry = pass_ry[n];
-        job.place = PlaceMixed;
-        job.latency_max = 0;
-        job.ahead = OutstandingSearches - 1;
+        fast_pairs(job);
+        job.set_region(pass_rx[n], pass_ry[n]);
         spacing = job.beats() + predictor_reads[reads];
         job.pass_spacing = spacing;
         phase = $sformatf("short passes, L %0d, P %0d", job.beats(), predictor_reads[reads]);
-        jobs.push_back(job);
         run_jobs(jobs, 1'b0);
         $display("%s: ready_o low for %0d cycles, array held for %0d cycles in %0d passes", phase,
                  ready_low, held_low, job.passes.size());
@@ -1464,19 +1401,12 @@ module tb_wme_agg;
         int spacing;
         jobs.delete();
         for (int n = 0; n < 2; n++) begin
-          agg_job job;
-          job = new_job("smallest regions");
+          agg_job job = add_job(jobs, "smallest regions");
           job.set_size(16 * (8 + width_residue) - urand(0, 15),
                        16 * (4 + height_residue) - urand(0, 15));
-          job.set_searches(2, 2);
-          job.pairing = 1'b1;
-          job.rx = 0;
-          job.ry = 0;
-          job.place = PlaceMixed;
-          job.latency_max = 0;
-          job.ahead = OutstandingSearches - 1;
+          fast_pairs(job);
+          job.set_region(0, 0);
           job.pass_spacing = job.beats() + 1;
-          jobs.push_back(job);
         end
         spacing = jobs[0].pass_spacing;
         phase = $sformatf("smallest regions, bw %0d, bh %0d", jobs[0].bw, jobs[0].bh);

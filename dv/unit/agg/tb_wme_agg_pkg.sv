@@ -217,6 +217,16 @@ package tb_wme_agg_pkg;
       ah = (bh + 3) / 4;
     endfunction
 
+    function void set_region(int rx, int ry);
+      this.rx = rx;
+      this.ry = ry;
+    endfunction
+
+    function void set_spread(int x, int y);
+      spread_x = x;
+      spread_y = y;
+    endfunction
+
     function void set_searches(int refs_a, int refs_b);
       this.refs_a = refs_a;
       this.refs_b = refs_b;
