@@ -1005,21 +1005,41 @@ module tb_wme_wdma;
     end
   endtask
 
+  function automatic void traffic(bit on);
+    records_on = on;
+    jobs_on = on;
+  endfunction
+
+  function automatic void force_plan(pass_plan_t pass_plan, logic [NumSearches-1:0][1:0] refs,
+                                     int unsigned records_per_pass);
+    forced_plan = 1'b1;
+    forced_pass_plan = pass_plan;
+    forced_more_refs = refs;
+    forced_pass_records = records_per_pass;
+  endfunction
+
+  function automatic pass_plan_t one_pass_plan(logic [15:0] mask);
+    pass_plan_t plan = '0;
+    plan.mask[0] = mask;
+    return plan;
+  endfunction
+
+  // One job at a time, until it has a slot
+  task automatic start_single_job();
+    max_jobs = 1;
+    traffic(1'b1);
+    while (slot_state[0] == SlotFree && slot_state[1] == SlotFree && slot_state[2] == SlotFree &&
+           slot_state[3] == SlotFree)
+    @(posedge clk);
+  endtask
+
   // One job of the given plan, alone, from start to done
   task automatic run_planned_job(pass_plan_t pass_plan, logic [NumSearches-1:0][1:0] refs,
                                  int unsigned records_per_pass);
     int unsigned jobs_before;
     jobs_before = jobs_done;
-    forced_plan = 1'b1;
-    forced_pass_plan = pass_plan;
-    forced_more_refs = refs;
-    forced_pass_records = records_per_pass;
-    max_jobs = 1;
-    jobs_on = 1'b1;
-    records_on = 1'b1;
-    while (slot_state[0] == SlotFree && slot_state[1] == SlotFree && slot_state[2] == SlotFree &&
-           slot_state[3] == SlotFree)
-    @(posedge clk);
+    force_plan(pass_plan, refs, records_per_pass);
+    start_single_job();
     jobs_on = 1'b0;
     forced_plan = 1'b0;
     finish_jobs();
@@ -1076,6 +1096,39 @@ module tb_wme_wdma;
     for (int slot = 0; slot < JobSlots; slot++) slot_state[slot] = SlotFree;
   endtask
 
+  // A single completion entry
+  task automatic one_completion();
+    completion_rate = 1000;
+    completions_on = 1'b1;
+    @(posedge clk);
+    completions_on  = 1'b0;
+    completion_rate = 5;
+  endtask
+
+  task automatic wait_inputs_idle();
+    while (!idle || record_valid || area_valid) @(posedge clk);
+  endtask
+
+  function automatic void begin_abort();
+    abort <= 1'b1;
+    traffic(1'b0);
+  endfunction
+
+  task automatic wait_abort_done();
+    while (!idle || response_queue.size() > 0 || mem_rsp.b_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic end_abort();
+    abort <= 1'b0;
+    @(posedge clk);
+    forget_aborted();
+  endtask
+
+  function automatic void check_counts(string what);
+    check(idle && aw_count == w_last_count && w_last_count == b_count, what);
+  endfunction
+
   function automatic int unsigned queued_areas();
     int unsigned count;
     count = 0;
@@ -1091,8 +1144,7 @@ module tb_wme_wdma;
     passed = 0;
     failed = 0;
     cycle = 0;
-    records_on = 1'b0;
-    jobs_on = 1'b0;
+    traffic(1'b0);
     max_jobs = JobSlots;
     completions_on = 1'b0;
     completion_rate = 5;
@@ -1203,12 +1255,7 @@ module tb_wme_wdma;
     b_delay_max = 4;
     long_b_rate = 0;
     jobs_before = jobs_done;
-    max_jobs = 1;
-    jobs_on = 1'b1;
-    records_on = 1'b1;
-    while (slot_state[0] == SlotFree && slot_state[1] == SlotFree && slot_state[2] == SlotFree &&
-           slot_state[3] == SlotFree)
-    @(posedge clk);
+    start_single_job();
     forced_plan = 1'b0;
     repeat (200) @(posedge clk);
     busy_cycles = 0;
@@ -1364,45 +1411,32 @@ module tb_wme_wdma;
     aw_ready_rate = 90;
     w_ready_rate = 90;
     b_delay_max = 40;
-    records_on = 1'b1;
-    jobs_on = 1'b1;
+    traffic(1'b1);
     repeat (300) @(posedge clk);
-    records_on = 1'b0;
-    jobs_on = 1'b0;
-    while (!idle || record_valid || area_valid) @(posedge clk);
+    traffic(1'b0);
+    wait_inputs_idle();
     // A completion entry with its data stalled, then records behind it
     w_stall = 1'b1;
-    completion_rate = 1000;
-    completions_on = 1'b1;
-    @(posedge clk);
-    completions_on  = 1'b0;
-    completion_rate = 5;
+    one_completion();
     repeat (20) @(posedge clk);
-    records_on = 1'b1;
-    jobs_on = 1'b1;
+    traffic(1'b1);
     repeat (60) @(posedge clk);
     check(data_queue.size() > 0 && data_queue[0].burst.completion, "completion stalled at abort");
     check(data_queue.size() > 0, "write data stalled at abort");
-    abort <= 1'b1;
-    records_on = 1'b0;
-    jobs_on = 1'b0;
+    begin_abort();
     repeat (30) @(posedge clk);
     w_stall = 1'b0;
-    while (!idle || response_queue.size() > 0 || mem_rsp.b_valid) @(posedge clk);
-    repeat (4) @(posedge clk);
-    check(idle && aw_count == w_last_count && w_last_count == b_count, "counts agree after abort");
+    wait_abort_done();
+    check_counts("counts agree after abort");
     check(zero_strobe_beats > 0, "records sent with zero strobes");
     check(strobed_after_abort <= 1, "strobed record beats during abort");
     check(completions_done == completion_index, "completions done through the abort");
-    abort <= 1'b0;
-    @(posedge clk);
-    forget_aborted();
+    end_abort();
 
     // Abort while a record beat waits on the bus and a completion entry waits
     // behind it. The beat keeps its strobe until accepted, every later record beat
     // has a zero strobe, and the entry is withdrawn without a handshake.
-    records_on = 1'b1;
-    jobs_on = 1'b1;
+    traffic(1'b1);
     repeat (100) @(posedge clk);
     // A held last beat would leave no beat of its burst to drop, so it is let go
     // and the stall tried again on a later beat
@@ -1415,11 +1449,7 @@ module tb_wme_wdma;
       w_stall = 1'b0;
       @(posedge clk);
     end
-    completion_rate = 1000;
-    completions_on = 1'b1;
-    @(posedge clk);
-    completions_on  = 1'b0;
-    completion_rate = 5;
+    one_completion();
     repeat (10) @(posedge clk);
     check(mem_req.w_valid && mem_req.w.strb == '1 && !data_queue[0].burst.completion,
           "record beat held at abort");
@@ -1427,69 +1457,51 @@ module tb_wme_wdma;
     held_completions = completion_index;
     strobed_after_abort = 0;
     zero_strobe_beats = 0;
-    abort <= 1'b1;
-    records_on = 1'b0;
-    jobs_on = 1'b0;
+    begin_abort();
     repeat (20) @(posedge clk);
     w_stall = 1'b0;
-    while (!idle || response_queue.size() > 0 || mem_rsp.b_valid) @(posedge clk);
-    repeat (4) @(posedge clk);
-    check(idle && aw_count == w_last_count && w_last_count == b_count,
-          "counts agree after the second abort");
+    wait_abort_done();
+    check_counts("counts agree after the second abort");
     check(strobed_after_abort == 1, $sformatf(
           "%0d strobed record beats after the abort, expected the held one",
           strobed_after_abort));
     check(zero_strobe_beats > 0, "zero-strobe beats after the second abort");
     check(completion_index == held_completions && completions_done == completion_index,
           "waiting completion entry withdrawn");
-    abort <= 1'b0;
-    @(posedge clk);
-    forget_aborted();
+    end_abort();
 
     // Abort while a completion address waits for AWREADY, with records queued
     // behind it. The address is accepted during the abort, so the entry is not
     // written: both beats carry a zero strobe and no done pulse follows.
-    while (!idle || record_valid || area_valid) @(posedge clk);
+    wait_inputs_idle();
     aw_stall = 1'b1;
-    completion_rate = 1000;
-    completions_on = 1'b1;
-    @(posedge clk);
-    completions_on  = 1'b0;
-    completion_rate = 5;
-    records_on = 1'b1;
-    jobs_on = 1'b1;
+    one_completion();
+    traffic(1'b1);
     repeat (40) @(posedge clk);
     check(mem_req.aw_valid && mem_req.aw.len == 8'd1 && completion_order.size() == 1,
           "completion address held at abort");
     held_completions = completions_done;
     zero_strobe_beats = 0;
-    abort <= 1'b1;
-    records_on = 1'b0;
-    jobs_on = 1'b0;
+    begin_abort();
     repeat (100) @(posedge clk);
     check(mem_req.aw_valid && mem_req.aw.len == 8'd1, "completion address still offered");
     aw_stall = 1'b0;
-    while (!idle || response_queue.size() > 0 || mem_rsp.b_valid) @(posedge clk);
-    repeat (4) @(posedge clk);
-    check(idle && aw_count == w_last_count && w_last_count == b_count,
-          "counts agree after the third abort");
+    wait_abort_done();
+    check_counts("counts agree after the third abort");
     check(completion_order.size() == 0 && completions_dropped == 1,
           "held completion entry dropped");
     check(completions_done == held_completions, "no done pulse for the dropped entry");
     check(zero_strobe_beats == 2, $sformatf(
           "%0d zero-strobe beats, expected the two of the dropped entry", zero_strobe_beats));
-    abort <= 1'b0;
-    @(posedge clk);
-    forget_aborted();
+    end_abort();
 
     // Abort with an area record on the data channel and area records queued behind
     // it. The area burst gets its remaining beats with zero strobes, the queued area
     // records get no address, and no job is reported done.
-    while (!idle || record_valid || area_valid) @(posedge clk);
+    wait_inputs_idle();
     aggregate_rate = 100;
     area_rate = 100;
-    records_on = 1'b1;
-    jobs_on = 1'b1;
+    traffic(1'b1);
     while (!(mem_req.w_valid && data_queue.size() > 0 && data_queue[0].burst.area &&
              data_queue[0].beats == 0 && queued_areas() > 0))
     @(posedge clk);
@@ -1499,32 +1511,26 @@ module tb_wme_wdma;
           "area record on the data channel at abort");
     strobed_after_abort = 0;
     area_zero_strobe_beats = 0;
-    abort <= 1'b1;
-    records_on = 1'b0;
-    jobs_on = 1'b0;
+    begin_abort();
     @(posedge clk);
     dropped_areas = queued_areas();
     check(dropped_areas > 0, "area records queued at abort");
     repeat (20) @(posedge clk);
     w_stall = 1'b0;
-    while (!idle || response_queue.size() > 0 || mem_rsp.b_valid) @(posedge clk);
-    repeat (4) @(posedge clk);
-    check(idle && aw_count == w_last_count && w_last_count == b_count,
-          "counts agree after the area abort");
+    wait_abort_done();
+    check_counts("counts agree after the area abort");
     check(strobed_after_abort == 1, $sformatf(
           "%0d strobed beats after the area abort, expected the held one", strobed_after_abort));
     check(area_zero_strobe_beats > 0, "zero-strobe area beats after the abort");
     check(queued_areas() == dropped_areas, "queued area records dropped without an address");
-    abort <= 1'b0;
-    @(posedge clk);
-    forget_aborted();
+    end_abort();
     aggregate_rate = 50;
     area_rate = 50;
 
     // Abort before the sum writes: the addresses are stalled while the records of a
     // one-pass job fill the queue, so its two sums are still owed at the abort and
     // are dropped
-    while (!idle || record_valid || area_valid) @(posedge clk);
+    wait_inputs_idle();
     aggregate_rate = 0;
     error_rate = 0;
     begin
@@ -1532,35 +1538,24 @@ module tb_wme_wdma;
       int unsigned owed;
       sums_before = sum_aw_count;
       aw_stall = 1'b1;
-      forced_plan = 1'b1;
-      forced_pass_plan = '0;
-      forced_pass_plan.mask[0] = 16'h0033;
-      forced_more_refs = '0;
-      forced_more_refs[0] = 2'd1;
-      forced_more_refs[1] = 2'd1;
-      forced_pass_records = 6;
+      // Searches (0, 1) and (1, 1) in one pass
+      force_plan(one_pass_plan(16'h0033), 8'h05, 6);
       max_jobs = 1;
-      jobs_on = 1'b1;
-      records_on = 1'b1;
+      traffic(1'b1);
       while (pending_sums.size() == 0) @(posedge clk);
       jobs_on = 1'b0;
       forced_plan = 1'b0;
       repeat (20) @(posedge clk);
       owed = pending_sums.size();
       check(owed == 2, "abort before sums: two sum writes owed");
-      abort <= 1'b1;
-      records_on = 1'b0;
+      begin_abort();
       repeat (20) @(posedge clk);
       aw_stall = 1'b0;
-      while (!idle || response_queue.size() > 0 || mem_rsp.b_valid) @(posedge clk);
-      repeat (4) @(posedge clk);
+      wait_abort_done();
       check(sum_aw_count == sums_before, "abort before sums: no sum write address");
       check(pending_sums.size() == owed, "abort before sums: owed sums dropped");
-      check(idle && aw_count == w_last_count && w_last_count == b_count,
-            "counts agree after the abort before sums");
-      abort <= 1'b0;
-      @(posedge clk);
-      forget_aborted();
+      check_counts("counts agree after the abort before sums");
+      end_abort();
       max_jobs = JobSlots;
     end
 
@@ -1573,14 +1568,9 @@ module tb_wme_wdma;
       addr_t entries[$];
       sums_before = sum_aw_count;
       aw_ready_rate = 100;
-      forced_plan = 1'b1;
-      forced_pass_plan = '0;
-      forced_pass_plan.mask[0] = 16'h00FF;
-      forced_more_refs = 8'h55;
-      forced_pass_records = 8;
+      force_plan(one_pass_plan(16'h00FF), 8'h55, 8);
       max_jobs = 1;
-      jobs_on = 1'b1;
-      records_on = 1'b1;
+      traffic(1'b1);
       while (pending_sums.size() == 0) @(posedge clk);
       jobs_on = 1'b0;
       forced_plan = 1'b0;
@@ -1590,14 +1580,11 @@ module tb_wme_wdma;
       repeat (10) @(posedge clk);
       check(sum_aw_count - sums_before < 4, "abort during sums: sum writes left");
       zero_strobe_beats = 0;
-      abort <= 1'b1;
-      records_on = 1'b0;
+      begin_abort();
       repeat (20) @(posedge clk);
       aw_stall = 1'b0;
-      while (!idle || response_queue.size() > 0 || mem_rsp.b_valid) @(posedge clk);
-      repeat (4) @(posedge clk);
-      check(idle && aw_count == w_last_count && w_last_count == b_count,
-            "counts agree after the abort during sums");
+      wait_abort_done();
+      check_counts("counts agree after the abort during sums");
       check(sum_aw_count - sums_before < 4 && pending_sums.size() > 0,
             "abort during sums: later sum writes dropped");
       // Each entry holds its sums, checked at the response, or nothing
@@ -1605,9 +1592,7 @@ module tb_wme_wdma;
       foreach (entries[index]) if (memory.exists(word_addr(entries[index], 0))) written++;
       check(written > 0 && written < 4, $sformatf("abort during sums: %0d of 4 written",
                                                   written));
-      abort <= 1'b0;
-      @(posedge clk);
-      forget_aborted();
+      end_abort();
       max_jobs = JobSlots;
       aw_ready_rate = 90;
       error_rate = 4;
