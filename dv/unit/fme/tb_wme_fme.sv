@@ -792,16 +792,40 @@ module tb_wme_fme;
     run_searches(name, content, vectors, searches, gap_percent, ready);
   endtask
 
+  // Searches of one job; the last one closes the job unless told otherwise
+  task automatic send_searches(vectors_e vectors, int searches, content_e content,
+                               int gap_percent, bit close = 1'b1);
+    for (int s = 0; s < searches; s++) begin
+      ime_result_t r;
+      ring_map_t   map;
+      r = make_search(vectors, s == 0, close && s == searches - 1, map, content);
+      send(r, map, gap_percent);
+    end
+  endtask
+
+  // The next slot takes a copy of the current job with another lambda
+  function automatic void next_job(int lambda);
+    job_table[slot_t'(job_slot+1)] = job_table[job_slot];
+    job_slot = slot_t'(job_slot + 1);
+    ref_model.lambda = lambda;
+    job_table[job_slot].job.lambda = LambdaWidth'(ref_model.lambda);
+  endfunction
+
+  // Results every 64 cycles, and all of them
+  function automatic void check_spacing(string prefix, int count, string count_message);
+    for (int i = 2; i < handshake_cycles.size(); i++) begin
+      check(handshake_cycles[i] - handshake_cycles[i-1] == 64, $sformatf(
+            "%sresults %0d and %0d are %0d cycles apart", prefix, i - 1, i,
+            handshake_cycles[i] - handshake_cycles[i-1]));
+    end
+    check(handshake_cycles.size() == count, count_message);
+  endfunction
+
   task automatic run_searches(string name, content_e content, vectors_e vectors, int searches,
                               int gap_percent, int ready);
     current_run = name;
     ready_percent = ready;
-    for (int s = 0; s < searches; s++) begin
-      ime_result_t r;
-      ring_map_t   map;
-      r = make_search(vectors, s == 0, s == searches - 1, map, content);
-      send(r, map, gap_percent);
-    end
+    send_searches(vectors, searches, content, gap_percent);
     wait_drain(name);
   endtask
 
@@ -813,18 +837,8 @@ module tb_wme_fme;
     ready_percent = 100;
     pred_spread   = 0;
     for (int job = 0; job < 6; job++) begin
-      if (job != 0) begin
-        job_table[slot_t'(job_slot+1)] = job_table[job_slot];
-        job_slot = slot_t'(job_slot + 1);
-        ref_model.lambda = (job % 2 == 0) ? 0 : 4000 + $urandom_range(95);
-        job_table[job_slot].job.lambda = LambdaWidth'(ref_model.lambda);
-      end
-      for (int s = 0; s < 4; s++) begin
-        ime_result_t r;
-        ring_map_t   map;
-        r = make_search(VectorsNear, s == 0, s == 3, map, ContentSmooth);
-        send(r, map, 0);
-      end
+      if (job != 0) next_job((job % 2 == 0) ? 0 : 4000 + $urandom_range(95));
+      send_searches(VectorsNear, 4, ContentSmooth, 0);
     end
     wait_drain("job change");
     pred_spread = 20;
@@ -837,25 +851,10 @@ module tb_wme_fme;
     handshake_cycles.delete();
     set_content(ContentSmooth);
     fork
-      begin
-        for (int s = 0; s < searches; s++) begin
-          ime_result_t r;
-          ring_map_t   map;
-          r = make_search(VectorsNear, s == 0, s == searches - 1, map, ContentSmooth);
-          send(r, map, 0);
-        end
-      end
+      send_searches(VectorsNear, searches, ContentSmooth, 0);
     join
     wait_drain("rate");
-    for (int i = 2; i < handshake_cycles.size(); i++) begin
-      check(handshake_cycles[i] - handshake_cycles[i-1] == 64, $sformatf(
-            "results %0d and %0d are %0d cycles apart",
-            i - 1,
-            i,
-            handshake_cycles[i] - handshake_cycles[i-1]
-            ));
-    end
-    check(handshake_cycles.size() == searches, "rate: result count");
+    check_spacing("", searches, "rate: result count");
   endtask
 
   // Back to back across job changes with a new lambda each time: no drain at the
@@ -866,29 +865,11 @@ module tb_wme_fme;
     handshake_cycles.delete();
     set_content(ContentSmooth);
     for (int job = 0; job < jobs; job++) begin
-      if (job != 0) begin
-        job_table[slot_t'(job_slot+1)] = job_table[job_slot];
-        job_slot = slot_t'(job_slot + 1);
-        ref_model.lambda = (job % 2 == 0) ? $urandom_range(30) : 3000 + $urandom_range(1095);
-        job_table[job_slot].job.lambda = LambdaWidth'(ref_model.lambda);
-      end
-      for (int s = 0; s < searches; s++) begin
-        ime_result_t r;
-        ring_map_t   map;
-        r = make_search(VectorsNear, s == 0, s == searches - 1, map, ContentSmooth);
-        send(r, map, 0);
-      end
+      if (job != 0) next_job((job % 2 == 0) ? $urandom_range(30) : 3000 + $urandom_range(1095));
+      send_searches(VectorsNear, searches, ContentSmooth, 0);
     end
     wait_drain("rate across jobs");
-    for (int i = 2; i < handshake_cycles.size(); i++) begin
-      check(handshake_cycles[i] - handshake_cycles[i-1] == 64, $sformatf(
-            "across jobs, results %0d and %0d are %0d cycles apart",
-            i - 1,
-            i,
-            handshake_cycles[i] - handshake_cycles[i-1]
-            ));
-    end
-    check(handshake_cycles.size() == jobs * searches, "rate across jobs: result count");
+    check_spacing("across jobs, ", jobs * searches, "rate across jobs: result count");
   endtask
 
   // Abort in the middle of a stream, then a fresh job
@@ -897,14 +878,7 @@ module tb_wme_fme;
     set_content(ContentRandom);
     ready_percent = 50;
     fork
-      begin
-        for (int s = 0; s < 6; s++) begin
-          ime_result_t r;
-          ring_map_t   map;
-          r = make_search(VectorsNear, s == 0, 1'b0, map, ContentRandom);
-          send(r, map, 0);
-        end
-      end
+      send_searches(VectorsNear, 6, ContentRandom, 0, 1'b0);
       begin
         repeat (150 + $urandom_range(60)) @(negedge clk);
       end
@@ -957,27 +931,12 @@ module tb_wme_fme;
     set_content(content, 1'b0);
     set_content(content, 1'b1);
     for (int job = 0; job < jobs; job++) begin
-      if (job != 0) begin
-        job_table[slot_t'(job_slot+1)] = job_table[job_slot];
-        job_slot = slot_t'(job_slot + 1);
-        ref_model.lambda = $urandom_range(40);
-        job_table[job_slot].job.lambda = LambdaWidth'(ref_model.lambda);
-      end
+      if (job != 0) next_job($urandom_range(40));
       job_depth10 = first_depth10 ^ job[0];
-      for (int s = 0; s < searches; s++) begin
-        ime_result_t r;
-        ring_map_t   map;
-        r = make_search(VectorsNear, s == 0, s == searches - 1, map, content);
-        send(r, map, 0);
-      end
+      send_searches(VectorsNear, searches, content, 0);
     end
     wait_drain(name);
-    for (int i = 2; i < handshake_cycles.size(); i++) begin
-      check(handshake_cycles[i] - handshake_cycles[i-1] == 64, $sformatf(
-            "%s: results %0d and %0d are %0d cycles apart", name, i - 1, i,
-            handshake_cycles[i] - handshake_cycles[i-1]));
-    end
-    check(handshake_cycles.size() == jobs * searches, $sformatf("%s: result count", name));
+    check_spacing({name, ": "}, jobs * searches, $sformatf("%s: result count", name));
     job_depth10 = 1'b0;
   endtask
 
@@ -990,27 +949,142 @@ module tb_wme_fme;
     job_depth10 = 1'b0;
   endtask
 
+  // Filter of a run; a negative length keeps the filter already set
+  typedef struct {
+    int taps[8];
+    int shift;
+    int length;
+  } filter_t;
+
+  localparam filter_t KeepFilter = '{'{0, 0, 0, 0, 0, 0, 0, 0}, 0, -1};
+  localparam filter_t SixTap = '{'{0, 1, -5, 20, 20, -5, 1, 0}, 5, 6};
+  localparam filter_t EightTap = '{'{-1, 4, -11, 40, 40, -11, 4, -1}, 6, 8};
+  localparam filter_t Clipping = '{'{-9, 21, -52, 104, 104, -52, 21, -9}, 7, 8};
+
+  // A job and its searches. Lambda is drawn from 0 to `lambda` when `draw` is set.
+  typedef struct {
+    string name;
+    filter_t filter;
+    bit frac;
+    bit draw;
+    int lambda;
+    int range_x;
+    int range_y;
+    content_e content;
+    vectors_e vectors;
+    int searches;
+    int gap_percent;
+    int ready;
+    bit ten;
+  } fme_run_t;
+
+  typedef fme_run_t fme_run_list_t[];
+
+  task automatic run_list(fme_run_list_t runs);
+    foreach (runs[n]) begin
+      filter_t filter = runs[n].filter;
+      if (filter.length >= 0) begin
+        set_filter(filter.taps[0], filter.taps[1], filter.taps[2], filter.taps[3], filter.taps[4],
+                   filter.taps[5], filter.taps[6], filter.taps[7], filter.shift, filter.length);
+      end
+      new_job(runs[n].frac, runs[n].draw ? $urandom_range(runs[n].lambda) : runs[n].lambda,
+              runs[n].range_x, runs[n].range_y);
+      if (runs[n].ten) begin
+        run_ten(runs[n].name, runs[n].content, runs[n].vectors, runs[n].searches,
+                runs[n].gap_percent, runs[n].ready);
+      end else begin
+        run(runs[n].name, runs[n].content, runs[n].vectors, runs[n].searches,
+            runs[n].gap_percent, runs[n].ready);
+      end
+    end
+  endtask
+
+  // The lists are returned by functions rather than held in initialized variables,
+  // because an initialized variable shifts the random seeds of the processes after it.
+  // Columns: name, filter, frac, draw, lambda, range x and y, content, vectors, searches,
+  // gap and ready percents, 10-bit.
+
+  // Lengths 0 and 1 use no tap, so every half sample is zero
+  function automatic fme_run_list_t short_filter_runs();
+    return '{
+      '{"length one", '{EightTap.taps, 3, 1}, 1, 1, 30, 8, 8, ContentSmooth, VectorsNear, 8, 0,
+        100, 0},
+      '{"length zero near", '{EightTap.taps, 0, 0}, 1, 1, 30, 6, 4, ContentRandom, VectorsNear,
+        8, 0, 100, 0},
+      '{"length zero edge", KeepFilter, 1, 1, 30, 6, 4, ContentRandom, VectorsEdge, 8, 0, 100, 0}
+    };
+  endfunction
+
+  function automatic fme_run_list_t filter_runs();
+    return '{
+      // H.264 six-tap
+      '{"six-tap", SixTap, 1, 1, 30, 16, 12, ContentSmooth, VectorsNear, 10, 20, 70, 0},
+      '{"six-tap random", KeepFilter, 1, 1, 200, 24, 16, ContentRandom, VectorsNear, 6, 0, 100,
+        0},
+
+      // HEVC eight-tap half-pel
+      '{"eight-tap", EightTap, 1, 1, 30, 12, 8, ContentSmooth, VectorsNear, 10, 10, 60, 0},
+
+      // Bilinear; the taps outside the length must count as zero
+      '{"bilinear", '{'{77, -50, 33, 32, 32, 90, -128, 127}, 6, 2}, 1, 1, 30, 8, 8,
+        ContentSmooth, VectorsNear, 8, 10, 80, 0},
+
+      // Lengths above 8 keep every tap but widen the window-area margins
+      '{"length twelve", '{EightTap.taps, 6, 12}, 1, 1, 30, 12, 8, ContentSmooth, VectorsEdge,
+        8, 0, 100, 0},
+      '{"length fifteen", '{SixTap.taps, 5, 15}, 1, 1, 30, 8, 6, ContentSmooth, VectorsNear, 6,
+        0, 100, 0},
+
+      // Negative taps and clipping at both ends
+      '{"clipping", Clipping, 1, 1, 30, 10, 8, ContentContrast, VectorsNear, 8, 0, 100, 0},
+
+      // Integer bests on the window-area edge, small and large ranges
+      '{"edge small", SixTap, 1, 1, 30, 2, 1, ContentSmooth, VectorsEdge, 8, 0, 100, 0},
+      '{"edge large", EightTap, 1, 1, 30, 44, 20, ContentSmooth, VectorsEdge, 8, 0, 100, 0},
+      '{"edge zero range", KeepFilter, 1, 1, 30, 0, 0, ContentRandom, VectorsEdge, 4, 0, 100, 0},
+
+      // Flat content: every cost ties, the key decides
+      '{"flat", KeepFilter, 1, 0, 0, 8, 8, ContentFlat, VectorsNear, 6, 0, 100, 0},
+      '{"flat with vector cost", KeepFilter, 1, 0, 25, 8, 8, ContentFlat, VectorsEdge, 6, 0, 100,
+        0},
+
+      // Fractional search off
+      '{"frac off", KeepFilter, 0, 1, 100, 12, 8, ContentRandom, VectorsNear, 6, 20, 70, 0}
+    };
+  endfunction
+
+  function automatic fme_run_list_t ten_bit_runs();
+    return '{
+      // 10-bit searches with the filters above
+      '{"ten-bit eight-tap", EightTap, 1, 1, 30, 12, 8, ContentSmooth, VectorsNear, 8, 10, 70,
+        1},
+      '{"ten-bit random", KeepFilter, 1, 1, 200, 24, 16, ContentRandom, VectorsNear, 6, 0, 100,
+        1},
+      '{"ten-bit edge large", KeepFilter, 1, 1, 30, 44, 20, ContentSmooth, VectorsEdge, 6, 0,
+        100, 1},
+      '{"ten-bit clipping", Clipping, 1, 1, 30, 10, 8, ContentContrast, VectorsNear, 8, 0, 100,
+        1},
+
+      // Bars of four columns: with the reset filter the 8-bit edge 0, 0, 255, 255, 255,
+      // 255 gives 287, which must clip to 255, and 10-bit samples above 255 must stay
+      '{"eight-bit bars", SixTap, 1, 1, 30, 8, 6, ContentEdge, VectorsNear, 6, 0, 100, 0},
+      '{"ten-bit bars", KeepFilter, 1, 1, 30, 8, 6, ContentEdge, VectorsNear, 6, 0, 100, 1}
+    };
+  endfunction
+
+  // Largest taps on contrast, 10-bit
+  function automatic fme_run_list_t contrast_runs();
+    return '{
+      '{"taps of 127, contrast", '{'{127, 127, 127, 127, 127, 127, 127, 127}, 10, 8}, 1, 1, 30,
+        10, 8, ContentContrast, VectorsNear, 4, 0, 100, 1},
+      '{"taps of -128 and 127, contrast", '{'{-128, 127, -128, 127, 127, -128, 127, -128}, 9, 8},
+        1, 1, 30, 10, 8, ContentContrast, VectorsNear, 4, 0, 100, 1}
+    };
+  endfunction
+
   // 10-bit searches, the largest filter sums, and depths back to back
   task automatic run_depths();
-    // 10-bit searches with the filters above
-    set_filter(-1, 4, -11, 40, 40, -11, 4, -1, 6, 8);
-    new_job(1'b1, $urandom_range(30), 12, 8);
-    run_ten("ten-bit eight-tap", ContentSmooth, VectorsNear, 8, 10, 70);
-    new_job(1'b1, $urandom_range(200), 24, 16);
-    run_ten("ten-bit random", ContentRandom, VectorsNear, 6, 0, 100);
-    new_job(1'b1, $urandom_range(30), 44, 20);
-    run_ten("ten-bit edge large", ContentSmooth, VectorsEdge, 6, 0, 100);
-    set_filter(-9, 21, -52, 104, 104, -52, 21, -9, 7, 8);
-    new_job(1'b1, $urandom_range(30), 10, 8);
-    run_ten("ten-bit clipping", ContentContrast, VectorsNear, 8, 0, 100);
-
-    // Bars of four columns: with the reset filter the 8-bit edge 0, 0, 255, 255, 255,
-    // 255 gives 287, which must clip to 255, and 10-bit samples above 255 must stay
-    set_filter(0, 1, -5, 20, 20, -5, 1, 0, 5, 6);
-    new_job(1'b1, $urandom_range(30), 8, 6);
-    run("eight-bit bars", ContentEdge, VectorsNear, 6, 0, 100);
-    new_job(1'b1, $urandom_range(30), 8, 6);
-    run_ten("ten-bit bars", ContentEdge, VectorsNear, 6, 0, 100);
+    run_list(ten_bit_runs());
 
     // Largest taps on samples of 1023 (and 255): the exact sums reach 21 bits with
     // sign horizontally and 32 with the rounding term diagonally
@@ -1022,12 +1096,7 @@ module tb_wme_fme;
     run_extreme("taps of -128, shift 11", 1'b1, 1023, -128, 11, 3);
     run_extreme("taps of -128, shift 15", 1'b1, 1023, -128, 15, 3);
     run_extreme("eight-bit taps of 127", 1'b0, 255, 127, 8, 3);
-    set_filter(127, 127, 127, 127, 127, 127, 127, 127, 10, 8);
-    new_job(1'b1, $urandom_range(30), 10, 8);
-    run_ten("taps of 127, contrast", ContentContrast, VectorsNear, 4, 0, 100);
-    set_filter(-128, 127, -128, 127, 127, -128, 127, -128, 9, 8);
-    new_job(1'b1, $urandom_range(30), 10, 8);
-    run_ten("taps of -128 and 127, contrast", ContentContrast, VectorsNear, 4, 0, 100);
+    run_list(contrast_runs());
 
     // Depths back to back in both orders
     set_filter(0, 1, -5, 20, 20, -5, 1, 0, 5, 6);
@@ -1079,70 +1148,14 @@ module tb_wme_fme;
       $finish;
     end
 
-    // Lengths 0 and 1 use no tap, so every half sample is zero
     if ($test$plusargs("short_filter")) begin
-      set_filter(-1, 4, -11, 40, 40, -11, 4, -1, 3, 1);
-      new_job(1'b1, $urandom_range(30), 8, 8);
-      run("length one", ContentSmooth, VectorsNear, 8, 0, 100);
-      set_filter(-1, 4, -11, 40, 40, -11, 4, -1, 0, 0);
-      new_job(1'b1, $urandom_range(30), 6, 4);
-      run("length zero near", ContentRandom, VectorsNear, 8, 0, 100);
-      new_job(1'b1, $urandom_range(30), 6, 4);
-      run("length zero edge", ContentRandom, VectorsEdge, 8, 0, 100);
+      run_list(short_filter_runs());
       $display("%0d passed, %0d failed", passed, failed);
       if (failed != 0) $fatal(1, "tb_wme_fme failed");
       $finish;
     end
 
-    // H.264 six-tap
-    set_filter(0, 1, -5, 20, 20, -5, 1, 0, 5, 6);
-    new_job(1'b1, $urandom_range(30), 16, 12);
-    run("six-tap", ContentSmooth, VectorsNear, 10, 20, 70);
-    new_job(1'b1, $urandom_range(200), 24, 16);
-    run("six-tap random", ContentRandom, VectorsNear, 6, 0, 100);
-
-    // HEVC eight-tap half-pel
-    set_filter(-1, 4, -11, 40, 40, -11, 4, -1, 6, 8);
-    new_job(1'b1, $urandom_range(30), 12, 8);
-    run("eight-tap", ContentSmooth, VectorsNear, 10, 10, 60);
-
-    // Bilinear; the taps outside the length must count as zero
-    set_filter(77, -50, 33, 32, 32, 90, -128, 127, 6, 2);
-    new_job(1'b1, $urandom_range(30), 8, 8);
-    run("bilinear", ContentSmooth, VectorsNear, 8, 10, 80);
-
-    // Lengths above 8 keep every tap but widen the window-area margins
-    set_filter(-1, 4, -11, 40, 40, -11, 4, -1, 6, 12);
-    new_job(1'b1, $urandom_range(30), 12, 8);
-    run("length twelve", ContentSmooth, VectorsEdge, 8, 0, 100);
-    set_filter(0, 1, -5, 20, 20, -5, 1, 0, 5, 15);
-    new_job(1'b1, $urandom_range(30), 8, 6);
-    run("length fifteen", ContentSmooth, VectorsNear, 6, 0, 100);
-
-    // Negative taps and clipping at both ends
-    set_filter(-9, 21, -52, 104, 104, -52, 21, -9, 7, 8);
-    new_job(1'b1, $urandom_range(30), 10, 8);
-    run("clipping", ContentContrast, VectorsNear, 8, 0, 100);
-
-    // Integer bests on the window-area edge, small and large ranges
-    set_filter(0, 1, -5, 20, 20, -5, 1, 0, 5, 6);
-    new_job(1'b1, $urandom_range(30), 2, 1);
-    run("edge small", ContentSmooth, VectorsEdge, 8, 0, 100);
-    set_filter(-1, 4, -11, 40, 40, -11, 4, -1, 6, 8);
-    new_job(1'b1, $urandom_range(30), 44, 20);
-    run("edge large", ContentSmooth, VectorsEdge, 8, 0, 100);
-    new_job(1'b1, $urandom_range(30), 0, 0);
-    run("edge zero range", ContentRandom, VectorsEdge, 4, 0, 100);
-
-    // Flat content: every cost ties, the key decides
-    new_job(1'b1, 0, 8, 8);
-    run("flat", ContentFlat, VectorsNear, 6, 0, 100);
-    new_job(1'b1, 25, 8, 8);
-    run("flat with vector cost", ContentFlat, VectorsEdge, 6, 0, 100);
-
-    // Fractional search off
-    new_job(1'b0, $urandom_range(100), 12, 8);
-    run("frac off", ContentRandom, VectorsNear, 6, 20, 70);
+    run_list(filter_runs());
 
     // Job change without a drain
     new_job(1'b1, 0, 12, 8);
