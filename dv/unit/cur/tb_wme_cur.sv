@@ -236,6 +236,8 @@ module tb_wme_cur;
   } burst_t;
 
   burst_t bursts[$];
+
+  `include "wme_unit_read_memory.svh"
   bit memory_enable;
   bit memory_eager;
   int unsigned latency_min;
@@ -272,11 +274,7 @@ module tb_wme_cur;
             expected_reads.pop_front();
           end
         end
-        burst.addr = read_req.addr;
-        burst.tag  = read_req.tag;
-        burst.due  = cycle + $urandom_range(latency_min, latency_max);
-        burst.beat = 0;
-        bursts.push_back(burst);
+        queue_burst(burst, latency_min, latency_max);
       end
     end
   end
@@ -288,34 +286,17 @@ module tb_wme_cur;
     if (abort) begin
       bursts.delete();
     end else if (bursts.size() != 0 && (memory_eager || $urandom_range(0, 4) != 0)) begin
-      int unsigned eligible;
       int pick;
-      eligible = 0;
-      pick = -1;
-      for (int i = 0; i < bursts.size(); i++) if (bursts[i].due <= cycle) eligible++;
-      if (eligible != 0) begin
-        int unsigned choice;
+      pick = pick_due_burst();
+      if (pick >= 0) begin
         read_beat_t beat;
-        burst_t burst;
-        choice = $urandom_range(0, eligible - 1);
-        for (int i = 0; i < bursts.size(); i++) begin
-          if (bursts[i].due <= cycle) begin
-            if (choice == 0 && pick < 0) pick = i;
-            else if (choice != 0) choice--;
-          end
-        end
-        burst = bursts[pick];
-        beat.tag = burst.tag;
-        beat.beat = 2'(burst.beat);
-        beat.error = 1'b0;
+        beat = beat_of(bursts[pick]);
         for (int b = 0; b < 16; b++) begin
-          beat.data[8*b+:8] = mem_byte(burst.addr + 16 * burst.beat + b);
+          beat.data[8*b+:8] = mem_byte(bursts[pick].addr + 16 * bursts[pick].beat + b);
         end
         read_beat_valid <= 1'b1;
         read_beat <= beat;
-        burst.beat++;
-        if (burst.beat == 4) bursts.delete(pick);
-        else bursts[pick] = burst;
+        beat_sent(pick);
       end
     end
   end

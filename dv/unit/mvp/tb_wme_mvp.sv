@@ -482,6 +482,8 @@ module tb_wme_mvp;
   } burst_t;
 
   burst_t bursts[$];
+
+  `include "wme_unit_read_memory.svh"
   int unsigned reads_seen;
   int unsigned stripes_accepted;
   stripe_req_t fetch_stripe;
@@ -567,11 +569,7 @@ module tb_wme_mvp;
           member_reads[read_member][read_req.addr]--;
           member_reads_left[read_member]--;
         end
-        burst.addr = read_req.addr;
-        burst.tag = read_req.tag;
-        burst.due = cycle + $urandom_range(2, 80);
-        burst.beat = 0;
-        bursts.push_back(burst);
+        queue_burst(burst, 2, 80);
       end
     end
   end
@@ -583,33 +581,16 @@ module tb_wme_mvp;
     if (abort) begin
       bursts.delete();
     end else if (bursts.size() != 0 && $urandom_range(0, 5) != 0) begin
-      int unsigned eligible;
       int pick;
-      eligible = 0;
-      pick = -1;
-      for (int i = 0; i < bursts.size(); i++) if (bursts[i].due <= cycle) eligible++;
-      if (eligible != 0) begin
-        int unsigned choice;
+      pick = pick_due_burst();
+      if (pick >= 0) begin
         read_beat_t beat;
-        burst_t burst;
-        choice = $urandom_range(0, eligible - 1);
-        for (int i = 0; i < bursts.size(); i++) begin
-          if (bursts[i].due <= cycle) begin
-            if (choice == 0 && pick < 0) pick = i;
-            else if (choice != 0) choice--;
-          end
-        end
-        burst = bursts[pick];
-        beat.tag = burst.tag;
-        beat.beat = 2'(burst.beat);
-        beat.error = 1'b0;
-        beat.data = {hash64(burst.addr + 1), hash64(burst.addr + 2)};
-        if (burst.beat == 0) beat.data[31:0] = record_word(burst.addr);
+        beat = beat_of(bursts[pick]);
+        beat.data = {hash64(bursts[pick].addr + 1), hash64(bursts[pick].addr + 2)};
+        if (bursts[pick].beat == 0) beat.data[31:0] = record_word(bursts[pick].addr);
         read_beat_valid <= 1'b1;
         read_beat <= beat;
-        burst.beat++;
-        if (burst.beat == 4) bursts.delete(pick);
-        else bursts[pick] = burst;
+        beat_sent(pick);
       end
     end
   end
