@@ -1388,6 +1388,16 @@ module tb_wme_ctl;
     lite_write(RegCmplSize, csize);
   endtask
 
+  // Stop, wait for idle, resize both rings and start again from INIT
+  task automatic restart_rings(input int dsize, input int csize);
+    lite_write(RegCtrl, 0);
+    wait_idle();
+    configure_rings(dsize, csize);
+    lite_write(RegCtrl, CtrlInit);
+    init_scoreboard();
+    lite_write(RegCtrl, CtrlEnable);
+  endtask
+
   int unsigned desc_prod_shadow = 0;
   int unsigned cmpl_cons_shadow = 0;
 
@@ -2506,12 +2516,7 @@ module tb_wme_ctl;
   // -15, on either source.
   task automatic test_producer_wrap();
     for (int size = 2; size <= 7; size++) begin
-      lite_write(RegCtrl, 0);
-      wait_idle();
-      configure_rings(size, 3);
-      lite_write(RegCtrl, CtrlInit);
-      init_scoreboard();
-      lite_write(RegCtrl, CtrlEnable);
+      restart_rings(size, 3);
       for (int multiple = 1; multiple * size <= 15; multiple++) begin
         submit_expect(source_desc(60, 1, -multiple * size, 8'h80), 12,
                       $sformatf("spatial offset -%0d on a ring of %0d", multiple * size, size));
@@ -3577,19 +3582,9 @@ module tb_wme_ctl;
     test_refs_params();
     test_refs_abort();
     // A small ring exercises the wrap of table producers
-    lite_write(RegCtrl, 0);
-    wait_idle();
-    configure_rings(5, 3);
-    lite_write(RegCtrl, CtrlInit);
-    init_scoreboard();
-    lite_write(RegCtrl, CtrlEnable);
+    restart_rings(5, 3);
     test_refs_random(60);
-    lite_write(RegCtrl, 0);
-    wait_idle();
-    configure_rings(32, 16);
-    lite_write(RegCtrl, CtrlInit);
-    init_scoreboard();
-    lite_write(RegCtrl, CtrlEnable);
+    restart_rings(32, 16);
     test_refs_random(200);
     $display("plans checked %0d, of them by hand %0d", plans_checked - plans_before,
              plans_by_hand_checked);
@@ -3673,21 +3668,11 @@ module tb_wme_ctl;
     test_desc_error_when_halted();
 
     // A small ring exercises the wrap of producer indices
-    lite_write(RegCtrl, 0);
-    wait_idle();
-    configure_rings(5, 3);
-    lite_write(RegCtrl, CtrlInit);
-    init_scoreboard();
-    lite_write(RegCtrl, CtrlEnable);
+    restart_rings(5, 3);
     test_random(40);
     test_producer_wrap();
 
-    lite_write(RegCtrl, 0);
-    wait_idle();
-    configure_rings(32, 16);
-    lite_write(RegCtrl, CtrlInit);
-    init_scoreboard();
-    lite_write(RegCtrl, CtrlEnable);
+    restart_rings(32, 16);
     test_random(150);
 
     test_aggregate_rules();
