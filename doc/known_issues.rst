@@ -44,22 +44,16 @@ Targets and checks not met
 --------------------------
 
 - ``.ci/run`` does not leave room for a machine twice as slow on 2 cores, after two
-  attempts. The best figure is 75 minutes on 2 cores on fb488d1, before the runner
-  gave each test its own compile copy; on 6ddc4a5, with that change, it passed on 2
-  cores in 87 minutes (test plan, CI run time). Both are above the 50
-  minutes that would keep a machine of half the speed per core inside the 120-minute
-  limit, and release 1.3 adds 26 top-level tests on top. On the release 1.3 merge
-  (d72c1b0) on 8 cores, with layout proofs on three of them, the test, lint, elab,
-  formal and mutant targets were done within 37 minutes, but the Verilator build of
-  the ctl unit testbench for coverage had compiled one 56 MB C++ file for over 27 CPU
-  minutes by then. The testbench's cases of further references made that file grow
-  back after keeping ``field()`` a call had cut it to 20 MB. That run had the rest of the machine busy with simulations, which made the
-  same tests cost 1.3 to 1.5 times the CPU seconds of the 75-minute run on fb488d1.
-  Running the tests of one ``+test`` from a cache of their own halves the CPU time
-  of those groups, but 110 of the 219 tests on a shared compile have no such sibling
-  and pay for a fresh compile of the code they reach, and the 15 performance runs
-  alone took 2,311 CPU seconds. No 8-core run was made, so the aim of about 15 minutes
-  there is unmeasured.
+  attempts. The best figure is 75 minutes on 2 cores on fb488d1, before release 1.3.
+  On 8964378 (release 1.3 with the ctl testbench's coverage build at -O0) a fresh
+  clone with an empty HOME passed every target on 2 cores (``taskset -c 0,1``) in 100
+  minutes 4 seconds, with 7,700 CPU seconds in the test target, while layout and
+  simulations of other work used the other six cores. That is above the 50 minutes
+  that would keep a machine of half the speed per core inside the 120-minute limit,
+  and just above the 100 minutes set for release 1.3. The test target alone is 7,700
+  CPU seconds (the 15 ladder performance runs took 2,311 of 6,625 in an earlier run),
+  and ``make coverage`` runs 61 tests again in Verilator after builds of which the
+  top-level testbench's took 790 s in that run. No test was dropped to shorten it.
 - No mutant row covers the read-address register that the window memory's flop arrays
   gained last (``RegisterAddress`` of the 1R1W wrapper); the swm unit tests and the
   top-level tests run through it. A draw over the lines that 4a344de changed in the
