@@ -177,39 +177,31 @@ clips of the same ladder, and the 8-bit figures are those of version 1.1. At 10 
 the top rungs read about a quarter more, which still fits the read port on the
 paired Level C+ workload but leaves Level C and unpaired top-rung jobs port bound.
 
-`make coverage` measures 99.0% of the RTL's lines (1,225 of 1,237) and 98.1% of its
-branches (1,291 of 1,316), and every one of the test plan's 159 functional cover points
-is hit. It runs the 42 tests that reach every point that the whole list reaches; the
-other 172 run in the simulator in `make test` only (see the test plan).
-`make formal` proves the read engine's burst tracking and the bounded
-wait of each read client by k-induction at depth 4, proves that agg writes exactly
-one record per closed area and search by k-induction at depth 2 (pictures of up to 5
-by 5 blocks), and checks the window memory's slot reuse for 20 cycles (cover at
-depth 14). Of the 61 mutants of `dv/mutants`, 55 are killed by their tests, three are
-proved equivalent by eqy and one (m77, in sad) by the equivalence checker on every
-run, and two are waived. These figures are from `.ci/run` on a fresh clone of
-commit 6ddc4a5 with an empty HOME on 2 cores (`taskset -c 0,1`, where `nproc` gives
-2), which passed every target (226 tests passed and none failed, with the 7 known
-occupancy shapes reported) in 87 minutes 12 seconds, with 6,625 CPU seconds in the
-test target, while simulations of other work kept the other six cores busy at a load
-average of 15 to 30. To compare a run elsewhere with this one, `top_random_11` alone
-on the same two cores, right after it, took 31.2 CPU seconds in 15.8 s from a fresh
-compile cache and 13.8 in 7.8 s on its second run. No 8-core run was made on this
-commit; on 6 cores a fresh clone of aaab96a passed every target in 25 minutes 38
-seconds beside other work. The CI time per target is in the test plan, and the 2-core
-time is a known issue.
+`make coverage` measures 98.8% of the RTL's lines (1,328 of 1,344) and 98.2% of its
+branches (1,477 of 1,504), and every one of the test plan's 173 functional cover
+points is hit. It runs the tests that reach every point that the whole list reaches,
+and every test added since that list was chosen; the other 172 run in the simulator
+in `make test` only (see the test plan). `make formal` runs 8 jobs: it proves the
+read engine's burst tracking and the bounded wait of each read client by k-induction
+at depth 4, proves that agg writes exactly one record per closed area and search by
+k-induction at depth 2 (pictures of up to 5 by 5 blocks), checks the window memory's
+slot reuse for 20 cycles (cover at depth 14) and wdma's sum writes and completion
+order for 16 cycles. Of the mutant rows of `dv/mutants`, every one is killed by its
+test, proved equivalent or waived (m36 only); the rows and their results are in the
+mutant notes.
 
-On the release 1.3 merge (d72c1b0), `.ci/run` on a fresh clone with an empty HOME on
-8 cores, beside layout proofs on three of them, passed lint and elab, `make test`
-(252 tests passed and none failed, with the 7 occupancy shapes and the 3 measurements
-of further references reported as known, 7,209 CPU seconds), `make formal` (8 jobs,
-among them a bounded check of wdma's sum writes and completion order, 16 cycles) and
-`make mutants` (70 rows, the 14 drawn for release 1.3 among them, every one killed,
-proved equivalent or waived) within 37 minutes. At 48 minutes its coverage target was
-still compiling the Verilator build of the ctl unit testbench, so no coverage figure
-and no total time of this run is given. A coverage run of the same RTL without the
-ctl unit tests, whose build did not fit the memory left beside other work, measured
-98.7% of lines and 97.2% of branches and hit all 173 cover points (test plan).
+These figures are from `.ci/run` on a fresh clone of 25fefd0 with an empty HOME on
+8 cores, which passed every target in 23 minutes 14 seconds: `make test` ran 260
+tests with none failing and the 7 occupancy shapes of the known issues reported
+(7,002 CPU seconds), `make mutants` 70 rows and `make formal` 8 jobs. The rows m94
+to m96 were added after that run and each was run on its own (`MUTANTS=... make
+mutants`) and killed. On 2 cores (`taskset -c 0,1`) a fresh clone of 8964378, five
+tests and the sched change before it, passed every target in 100 minutes 4 seconds
+(7,700 CPU seconds in the test target) while other work kept the other six cores
+busy. That is over the 50 minutes that would leave room for a machine twice as slow
+(see the known issues). To compare a run elsewhere with these, `top_random_11` alone
+on 2 cores took 31.2 CPU seconds in 15.8 s from a fresh compile cache and 13.8 in
+7.8 s on its second run (on 6ddc4a5). The CI time per target is in the test plan.
 
 ## Layout and netlists
 
@@ -235,7 +227,8 @@ configuration and one set of port budgets (`syn/layout`). wme_fme is laid out by
 submodules, as six pieces from the same configuration and constraints, because laid
 out whole it peaked at 22.6 GB of the machine's 23.5 GB; by pieces the largest peak
 is 9.3 GB. On the RTL of release 1.3 (3562e2c) every unit was laid out again except
-wme_rdma and wme_swm, whose RTL is that of release 1.2. Every unit and piece routed
+wme_rdma and wme_swm, whose RTL is that of release 1.2, and wme_sched again on e49c763,
+which holds the stripe request behind a stripe on four windows. Every unit and piece routed
 with every net connected and no router DRC fault, and every one meets setup at the
 slow and fast corners with extracted wires, and hold at both corners too. At the
 first attempt wme_cur, wme_bip and fme's top missed hold at the fast corner by 0.7 to
