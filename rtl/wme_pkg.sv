@@ -97,6 +97,17 @@ package wme_pkg;
   localparam int unsigned FmeRegionCols = 24;
   localparam int unsigned FmeRegionRows = 4;
 
+  // Chroma term: four-tap filters of eight eighth-pel phases, CbCr pairs
+  localparam int unsigned ChromaTaps = 4;
+  localparam int unsigned ChromaPhases = 8;
+  localparam int unsigned ChromaShiftWidth = 3;
+  localparam int unsigned ChromaWeightWidth = 6;
+  localparam int unsigned ChromaBlockSize = BlockSize / 2;
+  localparam int unsigned ChromaWindowRows = 40;
+  localparam int unsigned ChromaSlotPairs = TileCols / 2;
+  localparam int unsigned ChromaRegionCols = 12;
+  localparam int unsigned ChromaRegionRows = 4;
+
   // Basic types. A sample is 10 bits at both depths: an 8-bit job's samples are
   // zero-extended, so its SADs, filters and averages are those of release 1.1.
   typedef logic [SampleWidth-1:0] pixel_t;
@@ -327,6 +338,29 @@ package wme_pkg;
 
   typedef pixel_t [ImeRegionRows-1:0][ImeRegionCols-1:0] ime_region_t;
   typedef pixel_t [FmeRegionRows-1:0][FmeRegionCols-1:0] fme_region_t;
+
+  // Chroma samples: one CbCr pair, Cb at the even byte in memory
+  typedef struct packed {
+    pixel_t cr;
+    pixel_t cb;
+  } pair_t;
+  typedef pair_t [ChromaBlockSize-1:0][ChromaBlockSize-1:0] chroma_block_t;
+
+  // Chroma copy reads, in ring coordinates of pairs and chroma rows
+  typedef struct packed {
+    window_id_t window;
+    logic chained;
+    logic [6:0] col;
+    logic [5:0] row;
+  } chroma_read_t;
+
+  typedef pair_t [ChromaRegionRows-1:0][ChromaRegionCols-1:0] chroma_region_t;
+
+  // Chroma filter registers: signed taps of offsets -1 to 2 for each phase, one shift
+  typedef struct packed {
+    logic [ChromaPhases-1:0][ChromaTaps-1:0][TapWidth-1:0] taps;
+    logic [ChromaShiftWidth-1:0] shift;
+  } chroma_filter_t;
 
   // Stripe predictor request, sched to mvp
   typedef struct packed {
