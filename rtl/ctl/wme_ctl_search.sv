@@ -347,10 +347,10 @@ module wme_ctl_search (
   start_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i |-> state_q == SearchIdle || state_q == SearchDone);
-  passes_legal :
+  // A ninth pass would wrap the pass index onto the first pass's searches
+  pass_opened_unused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == SearchOpen && left_q != '0 |-> pass_q < pass_id_t'(MaxPasses - 1) ||
-      pass_q == pass_id_t'(MaxPasses - 1));
+      state_q == SearchOpen && left_q != '0 |-> plan_q.mask[pass_q] == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
