@@ -101,8 +101,10 @@ Weaknesses
   review row 26) was never reproduced: the RTL ties the wait to the command, and the
   ``top_hang_*`` tests pass on the RTL before and after the change. No test shows
   that they would catch a wait tied to the ring.
-- Searches of one picture on the same reference never share a window, so a job whose
-  two lists name the same reference uses two windows.
+- In a job with one reference per list, searches of one picture on the same reference
+  never share a window, so such a job whose two lists name the same reference uses two
+  windows. A job with further references takes one window per distinct reference within
+  a pass, also for searches of one picture (interface specification, Windows of a pass).
 - wdma keeps at most 16 write bursts waiting for their responses, one record every
   19 cycles at 300 cycles of response latency.
 - ``make pnr UNIT=wme_fme`` lays out fme as six pieces, one after another; the
