@@ -677,7 +677,11 @@ refs_merged_b              merged B pictures packing into one pass and into two
 refs_merged_pair_eight     merged pair with pairing clear on eight pictures each
                            (eight passes), then a job whose temporal source is the
                            field of search (0, 0); its first read of that field must
-                           follow the responses of the top two rows of pass 7
+                           follow the responses of the top two rows of pass 7. The
+                           planner's assertion ``pass_opened_unused`` fails a pass
+                           opened on a pass index already planned; on a copy of the
+                           RTL whose planner steps the pass index by two, this test
+                           fails that assertion at its fifth pass
 refs_pass_counts           merged pairs with pairing clear in three to seven passes
 refs_agg_passes            the first example with aggregation: two passes on the same
                            four references, every reference twice per stripe, area
