@@ -10,7 +10,8 @@ also ask for the large partitions (32x32 up to 64x64), which are aggregated from
 the 16x16 SADs and written as area records after the block records of each search.
 Each list of a current picture names up to four references, the first in the
 descriptor and the others in a search table.
-Pictures are 8-bit luma, or 10-bit luma in two planes where a job asks for it. This document
+Pictures are 8-bit luma, or 10-bit luma in two planes where a job asks for it. A job
+can also add the pictures' chroma to the cost of its fractional refinement. This document
 defines everything that can be observed at the ports: the registers, the memory
 formats, the exact motion search result, the order of memory traffic where it matters,
 and the behaviour under errors, abort and reset. The reference model and the tests
@@ -104,7 +105,8 @@ is ``4 * msb + lsb``. Software must give a 10-bit picture ``S * (ceil(H / 4) +
 ceil(H / 16))`` units of memory. For example, with ``W = H = 64`` and ``S = 4`` the LSB
 plane starts 64 units after ``B``, and the low bits of sample (21, 37) are bits 3:2
 of byte ``(B + 64) * 64 + 2 * 256 + 64 + 16 + 4 + 1``. An 8-bit job's sample is the
-byte of its single plane.
+byte of its single plane. A picture searched with the chroma term also holds a chroma
+plane behind these planes (see Chroma planes).
 
 Record fields
 ~~~~~~~~~~~~~
@@ -124,7 +126,8 @@ Bits                            Field
 ``487 : 468``                   Bi-prediction cost
 ``488``                         Bi-prediction cost valid
 ``489``                         Fractional search was on
-``511 : 490``                   Zero
+``490``                         Chroma term was on
+``511 : 491``                   Zero
 ==============================  ==================================================
 
 Partitions are numbered p = 0 to 8: 16x16; 16x8 top and bottom; 8x16 left and
@@ -214,6 +217,8 @@ Word     Bits      Field                   Meaning
 29       31:0      ``table``               Search table of the further references
 30       2s+1:2s   ``more_refs[s]``        Further references of the list of search s,
                                            0 to 3
+30       13:8      ``chroma_weight``       Chroma weight wc, 0 to 63 (see Chroma term
+                                           in the cost)
 31       31:0      ``cookie``              Returned in the completion entry
 =======  ========  ======================  ============================================
 
@@ -256,7 +261,8 @@ Word  Bits    Field              Meaning
 
 Words 0 to 4 have the meaning and encoding of the descriptor fields of the same
 names for search s. Every job-wide field of the descriptor (modes, ranges, lambda,
-predictor enables, scales, stride and depth) applies to the table searches as well.
+predictor enables, scales, stride, depth and chroma weight) applies to the table
+searches as well.
 The block reads words 0 to 4 of each entry and ignores the rest of what it reads.
 Unlisted bits of word 4 are reserved like those of the descriptor.
 It writes words 5 and 6 of every entry of a valid job (see Table sums) and nothing
@@ -345,6 +351,10 @@ Offset  Name                   Access  Reset        Fields
 0x0A0   ``WR_LO/HI``           RO      0            Bytes written with a non-zero strobe
 0x0A8   ``BUSY_CYC_LO/HI``     RO      0            Cycles the SAD array evaluated a candidate
 0x0B0   ``STRIPE_CYC_LO/HI``   RO      0            Cycles a stripe was active
+0x0C0   ``CHROMA_TAPS[p]``     RW      Bilinear     Chroma taps of phase p, at 0x0C0 + 4p,
+                                                    p = 0 to 7. Byte k is the signed tap
+                                                    h[p][k - 1], k = 0 to 3
+0x0E0   ``CHROMA_CTRL``        RW      0x3          2:0 chroma shift sc
 0x100   ``COST_TABLE[i]``      RW      0            7:0 entry i of the vector-cost table,
                                                     at 0x100 + 4i, i = 0 to 63
 ======  =====================  ======  ===========  ============================================
@@ -359,8 +369,10 @@ counter counts cycles from the issue of the first window fill of a stripe to the
 of the last IME search of that stripe, counting overlapping stripes once.
 
 The reset value of the filter is the six-tap filter (0, 1, -5, 20, 20, -5, 1, 0) with
-shift 5 and length 6. The vector-cost table, filter and lambda of a job must not be
-changed while STATUS.BUSY is set; records of jobs in flight are undefined if they are.
+shift 5 and length 6. The chroma filter resets to the bilinear filter with shift 3
+(see Chroma filter). The vector-cost table, both filters and lambda of a job must not
+be changed while STATUS.BUSY is set; records of jobs in flight are undefined if they
+are.
 The ring registers must only be written while CTRL.ENABLE is clear and STATUS.BUSY is
 clear, except DESC_PROD and CMPL_CONS, which may be written at any time.
 
@@ -449,6 +461,7 @@ Code    Reason        Rule that fails
         level
 14      aggregate     aggregate set and a refinement region of more than 1,225 vectors,
         region        ``(2 refine_x + 1) * (2 refine_y + 1) > 1225``
+16      chroma        ``chroma_weight`` above zero and ``frac_enable`` clear
 ======  ============  ======================================================================
 
 Rule 15 stands after rule 3 because it is checked in that place, before any rule that
@@ -638,7 +651,9 @@ With ``frac_enable`` clear, each partition reports its integer best (times four)
 its cost. With it set, each partition is refined on its own in two passes. The half
 pass compares the integer best with its eight neighbours at ±2 quarter pel in x, y
 or both; the least key is the half-pel best. The quarter pass compares the half-pel
-best with its eight neighbours at ±1 quarter pel; the least key is reported.
+best with its eight neighbours at ±1 quarter pel; the least key is reported. A job
+with a chroma weight above zero adds a chroma term to the cost of both passes (see
+Chroma term in the cost).
 
 Samples at fractional positions come from the filter with taps ``c[k]``, k = -3 to 4
 (FILTER_TAPS bytes 0 to 7), length N and shift s. Here N/2 is the integer quotient,
@@ -681,8 +696,10 @@ record carries this cost with bi valid set. List-0 records and records of pictur
 with one reference have bi valid clear and a zero bi cost. With further references
 the pairs are formed per reference index (see Bi-prediction by index).
 
-With 10-bit samples a 16x16 SAD is below 2^18 and every block and bi-prediction
-cost below 2^19, so the 20-bit cost fields of the block record hold them exactly.
+With 10-bit samples a 16x16 SAD is below 2^18 and, without the chroma term, every
+block and bi-prediction cost below 2^19, so the 20-bit cost fields of the block record
+hold them exactly. The chroma term raises these bounds but keeps them below 2^20 (see
+Cost with the chroma term).
 
 Partition aggregation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1015,6 +1032,325 @@ Name                               Value            Meaning
 ``WME_REASON_FURTHER_REFERENCES``  ``15u``          Validation reason 15
 =================================  ===============  ===============================
 
+Chroma term in the cost
+-----------------------
+
+The RTL of this release does not implement the chroma term yet, and the ID register
+stays at ``0x574D0103`` until it does. This section is new in release 1.4. A block of
+release 1.3 ignores bits 13:8 of word 30, so software must keep them zero unless the
+ID register reads ``0x574D0104``.
+
+A job can add the two chroma components of its 4:2:0 pictures to the cost of the
+fractional refinement. The descriptor field ``chroma_weight`` (wc, 0 to 63, in
+sixteenths) sets the weight of the chroma SAD against the luma SAD. The integer search
+stays luma only: its candidates, its keys, the best predictor, the refinement region
+and the integer best of each partition are those of the same job with wc zero, and so
+are the area records. The term enters the half and quarter passes, so it changes the
+reported vectors and costs of the block records and the bi-prediction costs. A job with
+wc zero reads no chroma and gives exactly the reads, records, sums and completion of
+release 1.3. The term applies to every search of a job, table searches included.
+
+Chroma planes
+~~~~~~~~~~~~~
+
+Every picture that a job with wc above zero names (both current pictures and every
+reference) must also hold a chroma plane. It has ``ceil(H/2)`` rows of ``ceil(W/2)``
+CbCr pairs, interleaved with Cb at the even byte, and is stored in the tile format of
+the luma plane with the same stride ``S``. A tile therefore holds 8 pairs
+(16 bytes) by 4 chroma rows, and chroma tile column tx lies under luma tile column tx.
+The plane starts after the luma planes, at ``C = B + S * ceil(H / 4)`` for an 8-bit
+picture and at ``C = B + S * (ceil(H / 4) + ceil(H / 16))`` for a 10-bit picture
+(64-byte units). Cb of chroma sample (u, w) lies at byte::
+
+  C * 64 + (w / 4) * S * 64 + (u / 8) * 64 + (w % 4) * 16 + 2 (u % 8)
+
+and Cr at the next byte. A 10-bit picture's chroma plane holds bits 9:2 of each chroma
+sample and is followed by a chroma LSB plane at ``CL = C + S * ceil(ceil(H / 2) / 4)``.
+It holds bits 1:0 in the luma LSB format, taken over the interleaved bytes, so the low
+bits of the byte in column x (x = 2u for Cb and 2u + 1 for Cr) and row w of the chroma
+plane are bits ``2 (x % 4) + 1 : 2 (x % 4)`` of the byte at::
+
+  CL * 64 + (w / 16) * S * 64 + (x / 16) * 64 + ((w % 16) / 4) * 16 + (w % 4) * 4 + (x % 16) / 4
+
+The chroma sample is ``4 * msb + lsb``, and an 8-bit job's chroma sample is its byte.
+Software must give a picture with its chroma ``S * (ceil(H / 4) + ceil(ceil(H / 2) /
+4))`` units of memory at 8 bits and ``S * (ceil(H / 4) + ceil(H / 16) + ceil(ceil(H /
+2) / 4) + ceil(ceil(H / 2) / 16))`` units at 10 bits. The plane is ``ceil(W / 16)``
+tiles wide, so the luma rule for ``S`` covers it, and bytes past its right or bottom
+edge are never used.
+
+For example, with ``W = H = 64`` and ``S = 4`` an 8-bit picture has its chroma plane 64
+units after ``B`` and needs 96 units. Cb of chroma sample (5, 9) is byte
+``(B + 64) * 64 + 2 * 256 + 16 + 10`` and Cr the byte after it. At 10 bits the chroma
+plane starts 80 units after ``B``, so the same Cb is byte ``(B + 80) * 64 + 538``, the
+chroma LSB plane starts 112 units after ``B`` and the picture needs 120 units. The low
+bits of that Cr (column 11) are bits 7:6 of byte ``(B + 112) * 64 + 2 * 16 + 4 + 2``,
+and those of the Cb bits 5:4 of the same byte.
+
+Chroma filter
+~~~~~~~~~~~~~
+
+Chroma samples at fractional positions come from a separable four-tap filter with one
+set of taps for each of the eight eighth-pel phases and one shift sc. Cb and Cr use the
+same filter. The taps sit in ``CHROMA_TAPS[p]`` and the shift in ``CHROMA_CTRL`` (see
+Registers). They reset to the bilinear filter with shift 3, in which phase p has the
+taps (0, 8 - p, p, 0) and so the word ``(p << 16) | ((8 - p) << 8)``:
+
+=====  ==================  ==============
+p      Taps h[p][-1..2]    Reset word
+=====  ==================  ==============
+0      0, 8, 0, 0          ``0x00000800``
+1      0, 7, 1, 0          ``0x00010700``
+2      0, 6, 2, 0          ``0x00020600``
+3      0, 5, 3, 0          ``0x00030500``
+4      0, 4, 4, 0          ``0x00040400``
+5      0, 3, 5, 0          ``0x00050300``
+6      0, 2, 6, 0          ``0x00060200``
+7      0, 1, 7, 0          ``0x00070100``
+=====  ==================  ==============
+
+The sample at chroma position (x + px/8, y + py/8), for integer x and y and phases px
+and py from 0 to 7, is filtered horizontally first and then vertically, with ``I`` the
+chroma samples of one component as defined in Chroma samples of a candidate::
+
+  Craw(x, y) = sum over k = -1..2 of h[px][k] * I(x + k, y)
+  C          = clip((sum over m = -1..2 of h[py][m] * Craw(x, y + m) + r) >> 2sc)
+
+where ``r = 2^(2sc - 1)``, and r is zero when sc is zero. ``>>`` is arithmetic, the
+sums are exact and ``clip`` limits to 0 to 2^d - 1 by the depth d of the search. Phase
+0 is filtered with its own taps like every other phase, so a chroma sample at an
+integer position also passes through the filter. With the reset filter it comes out
+unchanged, because ``(64 I + 32) >> 6 = I``. With 8-bit samples ``|Craw|`` is at most
+``4 * 128 * 255 = 130,560`` (18 bits with sign) and the vertical sum with its rounding
+term stays below 2^26 (27 bits with sign). With 10-bit samples ``|Craw|`` is at most
+``4 * 128 * 1023 = 523,776`` (20 bits with sign) and the vertical sum at most
+``4 * 128 * 523,776 = 268,173,312``, which with a rounding term of at most 2^13 stays
+below 2^28 (29 bits with sign).
+
+For example, the reset filter at phase (3, 5) uses h[3] = (0, 5, 3, 0) and
+h[5] = (0, 3, 5, 0). With samples 100 and 120 in row y and 80 and 60 in row y + 1 at
+columns x and x + 1, ``Craw(x, y) = 5 * 100 + 3 * 120 = 860`` and
+``Craw(x, y + 1) = 5 * 80 + 3 * 60 = 580``, and the sample is
+``(3 * 860 + 5 * 580 + 32) >> 6 = 5512 >> 6 = 86``.
+
+Chroma samples of a candidate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A candidate's chroma vector is its luma quarter-pel vector q read in eighth-pel chroma
+units. Each partition p has a chroma partition in Cb and one in Cr, half the size of
+the luma partition in each direction, with its origin at the block's chroma origin
+(8 bx, 8 by) plus half the partition's luma offset:
+
+====  ==============  ============  ==============
+p     Luma partition  Chroma size   Chroma offset
+====  ==============  ============  ==============
+0     16x16           8x8           (0, 0)
+1     16x8 top        8x4           (0, 0)
+2     16x8 bottom     8x4           (0, 4)
+3     8x16 left       4x8           (0, 0)
+4     8x16 right      4x8           (4, 0)
+5     8x8 TL          4x4           (0, 0)
+6     8x8 TR          4x4           (4, 0)
+7     8x8 BL          4x4           (0, 4)
+8     8x8 BR          4x4           (4, 4)
+====  ==============  ============  ==============
+
+Chroma sample (u, w) of the chroma partition, in chroma coordinates from its origin
+(xc, yc), is predicted by the filter sample at integer position
+``(xc + u + (q.x >>> 3), yc + w + (q.y >>> 3))`` with phases ``px = q.x & 7`` and
+``py = q.y & 7``. An integer luma vector with an odd component is therefore a chroma
+half-sample position (phase 4), the half-pel luma candidates use phases 2 and 6 and the
+quarter-pel ones the odd phases. For example, q = (-13, 21) gives the integer offset
+(-2, 2) and the phase (3, 5) of the filter example. The current chroma sample is
+``curc(x, y) = cpic(min(x, CW - 1), min(y, CH - 1))`` with ``CW = ceil(W / 2)`` and
+``CH = ceil(H / 2)``, which repeats the last chroma column and row like the luma
+current block.
+
+The chroma window area of a block is the chroma columns ``floor(xa / 2)`` to
+``floor(xb / 2)`` and rows ``floor(ya / 2)`` to ``floor(yb / 2)``, where xa to xb and ya
+to yb are the columns and rows of the block's window area (see Search range and
+candidates). A sample that the filter needs outside this area is taken from the
+nearest sample of the area, each coordinate clamped on its own. Inside the area, a
+sample outside the chroma picture is replicated from the chroma picture's edge, as for
+luma. With ``cpic`` the chroma samples of one component and ca to cb, ra to rb the
+chroma window area::
+
+  I(x, y) = cpic(clamp(clamp(x, ca, cb), 0, CW - 1), clamp(clamp(y, ra, rb), 0, CH - 1))
+
+The rule of Fractional refinement that decides whether a fractional candidate is used
+looks at luma samples only, and every candidate gets its chroma samples by the clamp
+above, so the chroma term never removes a candidate. The integer best and the
+candidates of the half pass are those of the same job with wc zero, and the quarter
+pass uses the same candidates around its half-pel best as that job would around the
+same best. Only the costs differ, and with them the choice of the half-pel best.
+
+Cost with the chroma term
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``SAD_chroma`` the sum of ``|curc - C|`` over the Cb and the Cr samples of the
+chroma partition, the cost of a partition at quarter-pel vector q is::
+
+  cost = SAD + ((wc * SAD_chroma + 8) >> 4) + mvcost
+
+with SAD the luma SAD of the candidate and mvcost as in Cost and key. This cost
+applies to every candidate of the half and quarter passes, and to the integer best as
+the half pass compares it with its eight neighbours. The integer search and the best
+predictor keep the luma cost of Cost and key. The key orders by this cost, then by
+``|q.x| + |q.y|``, then q.y, then q.x, as before. Every reported cost includes the term: the cost fields of the block
+record, the bi-prediction cost and the sums of the completion entry and the search
+table. With wc = 16 a chroma difference weighs as much as a luma difference. For
+example, with wc = 16 and ``SAD_chroma = 37`` the term is ``(16 * 37 + 8) >> 4 = 37``,
+so a candidate with SAD 412 and vector cost 9 costs 458. With wc = 5 the same
+candidate's term is ``(5 * 37 + 8) >> 4 = 12``.
+
+The cost fields stay 20 bits. At wc = 63 and 10 bits a 16x16 SAD is at most
+``256 * 1023 = 261,888`` (below 2^18), the 16x16 chroma SAD at most
+``128 * 1023 = 130,944``, so the term is at most ``(63 * 130,944 + 8) >> 4 = 515,592``
+(below 2^19), and a vector cost is at most ``(2 * 4095 * 255 + 8) >> 4 = 130,528``
+(below 2^17). A block cost is therefore below ``2^18 + 2^19 + 2^17 = 917,504`` (at most
+908,008) and a bi-prediction cost, with two vector costs, below
+``2^18 + 2^19 + 2^18 = 2^20`` (at most 1,038,536), so both fit the 20-bit fields.
+
+Bi-prediction with chroma
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each pair of searches that Bi-prediction and Bi-prediction by index combine, the
+block also forms the chroma predictions ``Pc0`` and ``Pc1`` of the two searches: the
+8x8 Cb and 8x8 Cr samples of partition 0 at each search's reported 16x16 vector,
+filtered and clamped to that search's chroma window area as for its candidates. Their
+average ``Bc = (Pc0 + Pc1 + 1) >> 1`` is rounded as the luma average, and the
+bi-prediction cost becomes::
+
+  bi cost = SAD(cur, B) + ((wc * SADc(curc, Bc) + 8) >> 4) + mvcost0 + mvcost1
+
+where ``SADc`` sums over the 128 Cb and Cr samples of the block. Which records carry a
+bi cost does not change.
+
+Records and validation
+~~~~~~~~~~~~~~~~~~~~~~
+
+Bit 490 of every block record of a job with wc above zero is one, and zero with wc
+zero. Area records do not change. A job with wc above zero and ``frac_enable`` clear
+fails validation with reason 16 (chroma), because without the half and quarter passes
+no candidate carries the term. Rule 16 is checked last, after
+rule 14. A job that fails it with further references has read its table, because the
+table read depends on rules 1, 2, 3 and 15 only.
+
+Jobs with different weights, like jobs of different depth, may follow each other in
+any order and overlap at a job boundary. Every search uses the weight of its own job,
+and a window filled for a job reads chroma only when that job's weight is above zero.
+
+Traffic with chroma
+~~~~~~~~~~~~~~~~~~~
+
+A job with wc above zero reads the chroma tiles of every picture it searches in
+addition to the reads of Traffic rules, and a job with wc zero reads none.
+
+Each read of a current block also reads chroma tiles (bx, 2 by) and (bx, 2 by + 1),
+the second clamped to the last chroma tile row ``ceil(ceil(H / 2) / 4) - 1``, and at
+10 bits the chroma LSB tile (bx, floor(by / 2)), which covers chroma rows
+``16 floor(by / 2)`` to ``16 floor(by / 2) + 15``. A current block is therefore six
+bursts at 8 bits (four luma and two chroma) and eight at 10 bits (five and three).
+The two blocks of a Level C+ column read the same chroma LSB tile, each once.
+
+Each window fill of a stripe reads, for the same tile columns as its luma tiles, the
+chroma tiles under the stripe's luma window rows, rows ``floor((y0 + cy - Ry) / 8)`` to
+``floor((y0 + h + cy + Ry - 1) / 8)`` that lie in the chroma plane (below
+``ceil(ceil(H / 2) / 4)``). At 10 bits it also reads the chroma LSB tiles of rows
+``floor((y0 + cy - Ry) / 32)`` to ``floor((y0 + h + cy + Ry - 1) / 32)`` below
+``ceil(ceil(H / 2) / 16)``. For example, a Level C+ stripe at y0 = 32 with cy = 4 and
+Ry = 16 has window rows 20 to 83, which are luma tile rows 5 to 20, chroma tile rows
+2 to 10, luma LSB rows 1 to 5 and chroma LSB rows 0 to 2.
+
+Chroma tiles obey the read-once rule of the luma tiles. Each is read once per
+stripe, pass and window, so in Level C+ a reference's chroma tile is read once per
+stripe, with pairing once per stripe for the pair, and in a job of several passes once
+per stripe of every pass that names the reference. A current block's chroma tiles are
+read once per pass that has a search of the picture, with its luma tiles. Chroma
+bursts of references count in RD_REF and those of current pictures in RD_CUR.
+
+Throughput with chroma
+~~~~~~~~~~~~~~~~~~~~~~
+
+The chroma term adds no cycle to a search, but a search then needs more bytes than the
+read port may deliver. The figures below were computed with the traffic rules for the
+top-rung pair jobs of the measured results (320 by 720 pictures, ±16 by ±16, Level C+
+with pairing, 13,820 searches in five jobs). The reference bytes computed this way
+equal the RD_REF counts of ``top_perf_top_41`` and ``top_perf_top10_313``, and the
+other reads (source records and descriptors) are the bytes those runs read at the port
+less the luma bytes. The term itself has not been run, because the RTL does not
+implement it yet.
+
+=====================================  =============  =============
+Bytes and cycles per search            8 bits         10 bits
+=====================================  =============  =============
+Luma bytes                             505.6          636.0
+Chroma bytes                           256.8          360.3
+Other reads                            111.5          111.5
+All reads                              873.9          1,107.8
+Bytes a cycle at 64 cycles a search    13.7           17.3
+Cycles a search at 13.1 bytes a cycle  66.7           84.6
+Cycles a search at 16 bytes a cycle    54.6           69.2
+=====================================  =============  =============
+
+Chroma adds 51% to the luma picture bytes at 8 bits and 57% at 10 bits. At 8 bits the
+top rungs need 13.7 bytes a cycle against the 13.1 that 64 bursts deliver at 300 cycles
+of latency, so they are bound by the burst count at about 66.7 cycles a search. At 10
+bits they need 17.3 bytes a cycle, more than the 16 bytes a cycle that the 128-bit read
+data bus carries at all, so a search takes at least 69.2 cycles whatever the burst
+count, and about 84.6 at 64 bursts. The 960x540 rung, at 326 cycles a search, needs
+about 3 bytes a cycle with chroma and stays unbound.
+
+The ladder of the measured results (60 pictures a second, GOP-8) then needs at least the
+loads below at 64 bursts. They are the measured loads of release 1.3 plus the extra
+cycles of the three top rungs at 66.7 and 84.6 cycles a search. The chroma term on the
+960x540 rung adds nothing.
+
+===========================================  ==========  ==========
+Rungs with the chroma term                   8 bits      10 bits
+===========================================  ==========  ==========
+None (release 1.3, measured)                 81.8%       82.2%
+960x540 and 1280x720                         82.1%       83.9%
+Every rung but 3840x2160                     82.6%       87.8%
+Every rung                                   84.6%       103.2%
+===========================================  ==========  ==========
+
+So at 8 bits software can use the term on every rung in real time, although at 84.6%
+the bound is so close to the 85% load target of the luma ladder that a measured load
+may pass it. At 10 bits the ladder with chroma on every rung cannot run at 60 pictures
+a second. There the term fits in real time on every rung but 3840x2160, and within
+85% only on 960x540 and 1280x720. As a rule of thumb, a search of a job with the term
+takes at least as many cycles as its bytes read divided by 13.1 at 64 bursts, and
+divided by 16 with any burst count.
+
+Chroma version and register header
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A block that implements this section reads ``0x574D0104`` in its ID register. The
+register header keeps ``WME_ID_VALUE`` at ``0x574D0103`` until the RTL does, and gives
+the names below.
+
+====================================  ==============================  ======================================
+Name                                  Value                           Meaning
+====================================  ==============================  ======================================
+``WME_ID_CHROMA``                     ``0x574D0104u``                 ID of a block with the chroma term
+``WME_DESC_W_CHROMA``                 ``30u``                         Descriptor word of ``chroma_weight``
+``WME_DESC_CHROMA_WEIGHT_SHIFT``      ``8u``
+``WME_DESC_CHROMA_WEIGHT_MASK``       ``0x3Fu << 8``
+``WME_CHROMA_WEIGHT_MAX``             ``63u``
+``WME_CHROMA_TAPS(p)``                ``0x0C0u + 4u * p``             Taps of phase p
+``WME_CHROMA_PHASES``                 ``8u``
+``WME_CHROMA_TAPS_RESET(p)``          ``(p << 16) | ((8 - p) << 8)``  Bilinear taps of phase p
+``WME_CHROMA_CTRL``                   ``0x0E0u``
+``WME_CHROMA_CTRL_RESET``             ``0x3u``
+``WME_CHROMA_SHIFT_MASK``             ``0x7u``                        Shift sc in ``CHROMA_CTRL``
+``WME_CHROMA_PLANE_OFFSET(s, h, d)``  ``C - B``                       Chroma plane of a picture of stride s
+                                                                      and height h, d = 1 at 10 bits
+``WME_CHROMA_LSB_OFFSET(s, h)``       ``CL - C``                      Chroma LSB plane behind it
+``WME_RECORD_CHROMA_BIT``             ``490u``                        Chroma term was on
+``WME_REASON_CHROMA``                 ``16u``                         Validation reason 16
+====================================  ==============================  ======================================
+
 Traffic rules
 -------------
 
@@ -1037,7 +1373,10 @@ LSB tiles of rows ``floor((y0 + cy - Ry) / 16)`` to
 not start on a multiple of 16 reads a partly used LSB tile at its top or bottom. Each
 read of a current block also reads LSB tile (bx, by) once, so a 10-bit block is five
 bursts. LSB bursts of references and current pictures are counted in RD_REF and RD_CUR
-like the MSB bursts. An 8-bit job reads no LSB tile.
+like the MSB bursts. An 8-bit job reads no LSB tile. A job with a chroma weight above
+zero also reads chroma tiles with every window fill and current block, counted in
+RD_REF and RD_CUR and read once by the rules of the luma tiles (see Traffic with
+chroma).
 
 A source record is read at most once per stripe and search. Descriptors are read as
 two bursts each. A search table of E entries is read once per fetch of its job as
@@ -1048,8 +1387,9 @@ descriptor have returned and before the first burst of the next descriptor.
 Errors
 ------
 
-A SLVERR or DECERR response on a picture or source read, LSB bursts included, marks
-the job with read error; on a block or area record write or a sum write, write error.
+A SLVERR or DECERR response on a picture or source read, LSB and chroma bursts
+included, marks the job with read error; on a block or area record write or a sum
+write, write error.
 A job with read error still writes all its block and area records and its sum writes.
 The job still runs to its end with the data that arrived, and later jobs are
 unaffected. An error on a descriptor or search table read or on a completion write is
@@ -1069,22 +1409,22 @@ Abort
 
 Writing CTRL.ABORT sets STATUS.ABORTING and clears ENABLE. The block stops fetching
 descriptors and issuing reads and searches, drops the work of every job that has no
-completion entry yet, and discards read data that returns. Queued block and area
-records and sum writes whose write address has not been issued are dropped, and so are
-area results still being aggregated and passes not yet walked. A record or sum write
-whose write address was accepted gets all its data beats. A beat first presented after
-the abort began carries WSTRB zero, and a beat already presented keeps its data and
-strobes until it is accepted, as AXI requires. A completion entry whose address was
-accepted is completed normally and moves CMPL_PROD if its response is OKAY. An entry
-whose address was not accepted when the abort began is not written: if its address is
-already presented, the burst completes with WSTRB zero and CMPL_PROD does not move.
-Its job runs again from DESC_CONS. When every read and write burst has its last beat
-and response, the abort ends: ABORTING clears, ABORT_DONE is set, the job table is
-empty, and DESC_CONS names the first job without a completion entry. Setting ENABLE
-then resumes fetch from DESC_CONS. Records of aborted jobs are undefined, and their
-table sums are as Abort with passes states. To drop the jobs that were not completed
-instead, software sets DESC_PROD back to DESC_CONS after ABORT_DONE and before it sets
-ENABLE, and may then rewrite those entries.
+completion entry yet, and discards read data that returns, chroma bursts included.
+Queued block and area records and sum writes whose write address has not been issued
+are dropped, and so are area results still being aggregated and passes not yet walked.
+A record or sum write whose write address was accepted gets all its data beats. A beat
+first presented after the abort began carries WSTRB zero, and a beat already presented
+keeps its data and strobes until it is accepted, as AXI requires. A completion entry
+whose address was accepted is completed normally and moves CMPL_PROD if its response
+is OKAY. An entry whose address was not accepted when the abort began is not written:
+if its address is already presented, the burst completes with WSTRB zero and CMPL_PROD
+does not move. Its job runs again from DESC_CONS. When every read and write burst has
+its last beat and response, the abort ends: ABORTING clears, ABORT_DONE is set, the
+job table is empty, and DESC_CONS names the first job without a completion entry.
+Setting ENABLE then resumes fetch from DESC_CONS. Records of aborted jobs are
+undefined, and their table sums are as Abort with passes states. To drop the jobs that
+were not completed instead, software sets DESC_PROD back to DESC_CONS after ABORT_DONE
+and before it sets ENABLE, and may then rewrite those entries.
 
 Requests that meet
 ------------------
@@ -1094,6 +1434,9 @@ Requests that meet
   takes effect and ENABLE clears.
 * DESC_PROD and CMPL_CONS written while the block uses them: the new value is seen in
   the next cycle.
+* CHROMA_TAPS or CHROMA_CTRL written while STATUS.BUSY is set: as for the luma filter
+  registers, the records of jobs in flight are undefined. Written while it is clear,
+  they apply to every later job.
 * A source field read and the producer's record writes: ordered by the write
   responses as in Job order.
 * Two jobs writing the same record field: the records of the job that starts later
