@@ -48,6 +48,12 @@ package wme_model_pkg;
   localparam int AreaListLength = 4;
   localparam int AggregateMaxCandidates = 1225;
 
+  // Chroma term
+  localparam int ChromaPhases = 8;
+  localparam int ChromaTaps = 4;
+  localparam int ChromaWeightMax = 63;
+  localparam int ReasonChroma = 16;
+
   // Arithmetic helpers
   function automatic longint floor_div(longint a, longint b);
     longint q;
@@ -184,6 +190,7 @@ package wme_model_pkg;
     bit [31:0] temporal[4];
     bit [31:0] search_table;
     int more_refs[4];
+    int chroma_weight;
     bit [31:0] cookie;
 
     function new();
@@ -244,6 +251,7 @@ package wme_model_pkg;
         temporal[s] = w[25+s];
       end
       for (int s = 0; s < 4; s++) more_refs[s] = int'(w[30][2*s+:2]);
+      chroma_weight = int'(w[30][13:8]);
       cur_a = w[11];
       cur_b = w[12];
       search_table = w[29];
@@ -291,6 +299,7 @@ package wme_model_pkg;
         w[25+s] = temporal[s];
       end
       for (int s = 0; s < 4; s++) w[30][2*s+:2] = more_refs[s][1:0];
+      w[30][13:8] = chroma_weight[5:0];
       w[11] = cur_a;
       w[12] = cur_b;
       w[29] = search_table;
@@ -322,6 +331,10 @@ package wme_model_pkg;
       for (int j = 1; j < i; j++) for (int t = 0; t < 4; t++) if (j <= more_refs[t]) e++;
       for (int t = 0; t < s; t++) if (i <= more_refs[t]) e++;
       return e;
+    endfunction
+
+    function bit chroma_on();
+      return chroma_weight != 0;
     endfunction
 
     function bit spatial_on();
@@ -526,6 +539,147 @@ package wme_model_pkg;
     endfunction
   endclass
 
+  // Chroma plane after the luma planes, in 64-byte units
+  function automatic bit [31:0] chroma_plane(bit [31:0] base, int stride, int h, bit depth10);
+    bit [31:0] plane;
+    plane = base + 32'(stride) * 32'((h + 3) / 4);
+    if (depth10) plane += 32'(stride) * 32'((h + 15) / 16);
+    return plane;
+  endfunction
+
+  // LSB plane of a 10-bit picture's chroma, after its chroma plane
+  function automatic bit [31:0] chroma_lsb_plane(bit [31:0] base, int stride, int h);
+    return chroma_plane(base, stride, h, 1) + 32'(stride) * 32'(((h + 1) / 2 + 3) / 4);
+  endfunction
+
+  // Byte of component c (0 Cb, 1 Cr) of chroma pair (u, y)
+  function automatic maddr_t chroma_byte(bit [31:0] base, int stride, int h, bit depth10, int c,
+                                         int u, int y);
+    return msb_byte(chroma_plane(base, stride, h, depth10), stride, 2 * u + c, y);
+  endfunction
+
+  // Byte holding the low bits of component c of chroma pair (u, y). The chroma LSB
+  // plane follows its chroma plane as the luma LSB plane follows the luma plane, so
+  // lsb_byte finds it from the chroma plane and the chroma height.
+  function automatic maddr_t chroma_lsb_byte(bit [31:0] base, int stride, int h, int c, int u,
+                                             int y);
+    return lsb_byte(chroma_plane(base, stride, h, 1), stride, (h + 1) / 2, 2 * u + c, y);
+  endfunction
+
+  // Units of memory a picture needs, with its chroma planes
+  function automatic longint picture_units(int stride, int h, bit depth10, bit chroma);
+    longint rows;
+    longint chroma_rows;
+    rows = (h + 3) / 4;
+    chroma_rows = chroma ? ((h + 1) / 2 + 3) / 4 : 0;
+    if (depth10) begin
+      rows += (h + 15) / 16;
+      if (chroma) chroma_rows += ((h + 1) / 2 + 15) / 16;
+    end
+    return longint'(stride) * (rows + chroma_rows);
+  endfunction
+
+  // Chroma of a reference or current picture: Cb and Cr planes of ceil(W/2) by
+  // ceil(H/2) samples, and the chroma filter
+  class wme_chroma;
+    int width;
+    int height;
+    int depth;
+    shortint unsigned pix[];
+    int taps[ChromaPhases][ChromaTaps];
+    int shift;
+    // Chroma window area of the block being searched
+    longint area_x0;
+    longint area_x1;
+    longint area_y0;
+    longint area_y1;
+    int memo[longint];
+
+    function new();
+      depth = 8;
+    endfunction
+
+    function void load(wme_mem mem, bit [31:0] base, int stride, int w, int h, bit depth10 = 0);
+      int msb;
+      int lsb;
+      width = (w + 1) / 2;
+      height = (h + 1) / 2;
+      depth = depth10 ? 10 : 8;
+      pix = new[2 * width * height];
+      for (int c = 0; c < 2; c++)
+      for (int y = 0; y < height; y++)
+      for (int u = 0; u < width; u++) begin
+        msb = int'(mem.read8(chroma_byte(base, stride, h, depth10, c, u, y)));
+        if (depth10) begin
+          lsb = int'(mem.read8(chroma_lsb_byte(base, stride, h, c, u, y)) >> (2 * ((2 * u + c) % 4))
+              ) & 3;
+          pix[(c*height+y)*width+u] = shortint'(4 * msb + lsb);
+        end else begin
+          pix[(c*height+y)*width+u] = shortint'(msb);
+        end
+      end
+      area_x0 = 0;
+      area_x1 = width - 1;
+      area_y0 = 0;
+      area_y1 = height - 1;
+      memo.delete();
+    endfunction
+
+    function int pel(int c, longint u, longint y);
+      return int'(pix[(c*height+y)*width+u]);
+    endfunction
+
+    // Current sample, repeating the last column and row
+    function int cur_at(int c, longint u, longint y);
+      return pel(c, min2(u, width - 1), min2(y, height - 1));
+    endfunction
+
+    // Clamp into the window area first, then replicate the picture's edge
+    function int at(int c, longint u, longint y);
+      return pel(c, clamp(clamp(u, area_x0, area_x1), 0, width - 1),
+                 clamp(clamp(y, area_y0, area_y1), 0, height - 1));
+    endfunction
+
+    function void set_area(longint x0, longint x1, longint y0, longint y1);
+      if (x0 == area_x0 && x1 == area_x1 && y0 == area_y0 && y1 == area_y1) return;
+      area_x0 = x0;
+      area_x1 = x1;
+      area_y0 = y0;
+      area_y1 = y1;
+      memo.delete();
+    endfunction
+
+    function longint craw(int c, int px, longint u, longint y);
+      longint sum;
+      sum = 0;
+      for (int k = -1; k <= 2; k++) sum += longint'(taps[px][k+1]) * at(c, u + k, y);
+      return sum;
+    endfunction
+
+    // Sample at eighth-pel position (a, b) of component c
+    function int sample (int c, longint a, longint b);
+      longint key;
+      longint u;
+      longint y;
+      longint sum;
+      int px;
+      int py;
+      int value;
+      key = (((a + (longint'(1) << 22)) << 25) + ((b + (longint'(1) << 22)) << 1)) + c;
+      if (memo.exists(key)) return memo[key];
+      u = a >>> 3;
+      y = b >>> 3;
+      px = int'(a & 7);
+      py = int'(b & 7);
+      sum = 0;
+      for (int m = -1; m <= 2; m++) sum += longint'(taps[py][m+1]) * craw(c, px, u, y + m);
+      if (shift > 0) sum = (sum + (longint'(1) << (2 * shift - 1))) >>> (2 * shift);
+      value = int'(clamp(sum, 0, (longint'(1) << depth) - 1));
+      memo[key] = value;
+      return value;
+    endfunction
+  endclass
+
   // Result of one search of a job
   class wme_search_result;
     bit present;
@@ -617,6 +771,9 @@ package wme_model_pkg;
     longint unsigned pred_bytes_min;
     longint unsigned write_bytes;
     longint unsigned table_bytes;
+    // Chroma tiles of the reference and current bytes above, counted in them as well
+    longint unsigned chroma_ref_bytes;
+    longint unsigned chroma_cur_bytes;
     int producers[$];
 
     // Table searches are created with the table, so that a job without one creates
@@ -677,6 +834,8 @@ package wme_model_pkg;
     int taps[8];
     int filter_shift;
     int filter_length;
+    int chroma_taps[ChromaPhases][ChromaTaps];
+    int chroma_shift;
     maddr_t desc_base;
     int desc_size;
     wme_job_result results[int];
@@ -694,6 +853,7 @@ package wme_model_pkg;
       mem = new();
       for (int i = 0; i < 64; i++) cost_table[i] = 0;
       set_filter('{0, 1, -5, 20, 20, -5, 1, 0}, 5, 6);
+      reset_chroma_filter();
       desc_size = 2;
     endfunction
 
@@ -712,6 +872,29 @@ package wme_model_pkg;
 
     function bit [31:0] filter_ctrl_word();
       return {24'd0, filter_length[3:0], filter_shift[3:0]};
+    endfunction
+
+    // Chroma filter: taps h[p][k] of offsets k = -1 to 2 at index k + 1
+    function void set_chroma_filter(int t[ChromaPhases][ChromaTaps], int s);
+      chroma_taps  = t;
+      chroma_shift = s;
+    endfunction
+
+    // Reset value, the bilinear filter (0, 8 - p, p, 0) with shift 3
+    function void reset_chroma_filter();
+      for (int p = 0; p < ChromaPhases; p++) chroma_taps[p] = '{0, 8 - p, p, 0};
+      chroma_shift = 3;
+    endfunction
+
+    // Register images: CHROMA_TAPS[p] and CHROMA_CTRL
+    function bit [31:0] chroma_taps_word(int p);
+      bit [31:0] w;
+      for (int k = 0; k < ChromaTaps; k++) w[8*k+:8] = chroma_taps[p][k][7:0];
+      return w;
+    endfunction
+
+    function bit [31:0] chroma_ctrl_word();
+      return {29'd0, chroma_shift[2:0]};
     endfunction
 
     function int ring(int index);
@@ -846,6 +1029,7 @@ package wme_model_pkg;
       if (pending) return -1;
       if (d.aggregate && !d.level_cplus) return 13;
       if (d.aggregate && d.region_vectors() > AggregateMaxCandidates) return 14;
+      if (d.chroma_on() && !d.frac_enable) return ReasonChroma;
       return 0;
     endfunction
 
@@ -1158,6 +1342,37 @@ package wme_model_pkg;
       return first >= lo && last <= hi;
     endfunction
 
+    // Weighted chroma term of the cost
+    function longint chroma_term(wme_desc d, longint sad);
+      return (longint'(d.chroma_weight) * sad + 8) >> 4;
+    endfunction
+
+    // Chroma window area of block (bx, by): the chroma samples under its luma window area
+    function void set_chroma_area(wme_chroma plane, wme_desc d, int bx, int by, longint cx,
+                                  longint cy);
+      plane.set_area(floor_div(16 * bx + cx - d.range_x, 2),
+                     floor_div(16 * bx + cx + d.range_x + 15, 2),
+                     floor_div(16 * by + cy - d.range_y, 2),
+                     floor_div(16 * by + cy + d.range_y + 15, 2));
+    endfunction
+
+    // Chroma SAD of partition p at quarter-pel vector q, read in eighth pel
+    function longint chroma_sad(wme_chroma cur, wme_chroma ref_plane, int bx, int by, int p,
+                                longint qx, longint qy);
+      longint sum;
+      sum = 0;
+      for (int c = 0; c < 2; c++)
+      for (int w = PartW[p] / 2; w < (PartW[p] + PartHeight[p]) / 2; w++)
+      for (int u = PartU[p] / 2; u < (PartU[p] + PartWidth[p]) / 2; u++)
+      sum += abs64(
+          cur.cur_at(
+              c, 8 * bx + u, 8 * by + w
+          ) - ref_plane.sample(
+              c, 8 * longint'(8 * bx + u) + qx, 8 * longint'(8 * by + w) + qy)
+      );
+      return sum;
+    endfunction
+
     // Search of one block, returning its record. With keep given, the region and its
     // 16x16 SADs are stored there for aggregation.
     function bit [511:0] search_block(wme_desc d, wme_plane cur, wme_plane ref_plane, int bx,
@@ -1165,7 +1380,9 @@ package wme_model_pkg;
                                   longint px,
                                   longint py,
                                   wme_search_result keep = null,
-                                  int block = 0);
+                                  int block = 0,
+                                  wme_chroma cur_chroma = null,
+                                  wme_chroma ref_chroma = null);
       bit [511:0] rec;
       int x0;
       int y0;
@@ -1257,9 +1474,15 @@ package wme_model_pkg;
         end
       end
 
-      // Half and quarter passes
+      // Half and quarter passes. With chroma on, the integer best's cost takes its
+      // chroma term before the half pass compares it.
       if (d.frac_enable) begin
+        if (ref_chroma != null) set_chroma_area(ref_chroma, d, bx, by, cx, cy);
         for (int p = 0; p < 9; p++) begin
+          if (ref_chroma != null)
+            best_cost[p] += chroma_term(
+                d, chroma_sad(cur_chroma, ref_chroma, bx, by, p, best_x[p], best_y[p])
+            );
           for (int pass = 0; pass < 2; pass++) begin
             step = (pass == 0) ? 2 : 1;
             start_x = best_x[p];
@@ -1275,6 +1498,10 @@ package wme_model_pkg;
                 continue;
               cost = frac_sad(cur, ref_plane, x0, y0, p, cq_x, cq_y) +
                   mvcost(d.lambda, cq_x, cq_y, px, py);
+              if (ref_chroma != null)
+                cost += chroma_term(
+                    d, chroma_sad(cur_chroma, ref_chroma, bx, by, p, cq_x, cq_y)
+                );
               if (key_less(cost, cq_x, cq_y, best_cost[p], best_x[p], best_y[p])) begin
                 best_cost[p] = cost;
                 best_x[p] = cq_x;
@@ -1292,6 +1519,7 @@ package wme_model_pkg;
         rec[288+20*p+:20] = best_cost[p][19:0];
       end
       rec[489] = d.frac_enable;
+      rec[490] = d.chroma_on();
       return rec;
     endfunction
 
@@ -1659,6 +1887,12 @@ package wme_model_pkg;
       wme_plane cur[2];
       wme_plane planes[bit [31:0]];
       wme_plane refs[Searches];
+      wme_chroma cur_chroma[2];
+      wme_chroma chroma_planes[bit [31:0]];
+      wme_chroma ref_chroma[Searches];
+      bit chroma;
+      int chroma_pred[8][8];
+      longint chroma_bisad;
       int bw;
       int bh;
       int rows_per_stripe;
@@ -1688,6 +1922,7 @@ package wme_model_pkg;
       longint row_first;
       longint row_last;
       longint bytes;
+      longint chroma_bytes;
       int block;
       int picture;
       bit [511:0] rec;
@@ -1701,6 +1936,7 @@ package wme_model_pkg;
       longint bicost;
 
       d = r.desc;
+      chroma = d.chroma_on();
       bw = d.blocks_x();
       bh = d.blocks_y();
       r.bw = bw;
@@ -1733,6 +1969,19 @@ package wme_model_pkg;
           planes[r.ref_addr(j)] = refs[j];
         end
         refs[j] = planes[r.ref_addr(j)];
+
+        // Chroma planes only for a job with the term, so that a luma job creates no
+        // object it did not create before
+        if (chroma) begin
+          if (!d.further() || !chroma_planes.exists(r.ref_addr(j))) begin
+            ref_chroma[j] = new();
+            ref_chroma[j].taps = chroma_taps;
+            ref_chroma[j].shift = chroma_shift;
+            ref_chroma[j].load(mem, r.ref_addr(j), d.stride, d.width, d.height, d.depth10);
+            chroma_planes[r.ref_addr(j)] = ref_chroma[j];
+          end
+          ref_chroma[j] = chroma_planes[r.ref_addr(j)];
+        end
         pred_x[j] = new[bw * bh];
         pred_y[j] = new[bw * bh];
       end
@@ -1742,6 +1991,11 @@ package wme_model_pkg;
         if (pic == 1 && !d.pair) continue;
         cur[pic] = new();
         cur[pic].load(mem, pic == 0 ? d.cur_a : d.cur_b, d.stride, d.width, d.height, d.depth10);
+        if (chroma) begin
+          cur_chroma[pic] = new();
+          cur_chroma[pic].load(mem, pic == 0 ? d.cur_a : d.cur_b, d.stride, d.width, d.height,
+                               d.depth10);
+        end
       end
 
       // Primary predictors read before any record of this job is written
@@ -1758,9 +2012,16 @@ package wme_model_pkg;
       rows_per_stripe = d.level_cplus ? 2 : 1;
       foreach (r.passes[p]) begin
 
-        // Tile addresses are clamped, so every block reads four, and a 10-bit block one more
-        for (int pic = 0; pic < 2; pic++)
-        if (r.passes[p].pictures[pic]) r.passes[p].cur_bytes += (d.depth10 ? 5 : 4) * 64 * bw * bh;
+        // Tile addresses are clamped, so every block reads four, and a 10-bit block one more.
+        // Chroma adds two tiles, and at 10 bits their LSB tile.
+        for (int pic = 0; pic < 2; pic++) begin
+          if (!r.passes[p].pictures[pic]) continue;
+          r.passes[p].cur_bytes += (d.depth10 ? 5 : 4) * 64 * bw * bh;
+          if (chroma) begin
+            r.passes[p].cur_bytes += (d.depth10 ? 3 : 2) * 64 * bw * bh;
+            r.chroma_cur_bytes += (d.depth10 ? 3 : 2) * 64 * bw * bh;
+          end
+        end
         r.cur_bytes += r.passes[p].cur_bytes;
 
         for (int row = 0; row < bh; row += rows_per_stripe) begin
@@ -1813,6 +2074,19 @@ package wme_model_pkg;
             if (d.depth10)
               bytes += tile_bytes(d.width, d.height, col_lo, col_hi, floor_div(row_first, 16),
                                   floor_div(row_last, 16), 16);
+
+            // Chroma rows under the window's luma rows, in the same tile columns
+            if (chroma) begin
+              chroma_bytes = tile_bytes(2 * ((d.width + 1) / 2), (d.height + 1) / 2, col_lo,
+                                        col_hi, floor_div(floor_div(row_first, 2), 4),
+                                        floor_div(floor_div(row_last, 2), 4));
+              if (d.depth10)
+                chroma_bytes += tile_bytes(2 * ((d.width + 1) / 2), (d.height + 1) / 2, col_lo,
+                                           col_hi, floor_div(floor_div(row_first, 2), 16),
+                                           floor_div(floor_div(row_last, 2), 16), 16);
+              bytes += chroma_bytes;
+              r.chroma_ref_bytes += chroma_bytes;
+            end
             r.passes[p].windows[w].ref_bytes += bytes;
             r.passes[p].ref_bytes += bytes;
             r.ref_bytes += bytes;
@@ -1864,7 +2138,9 @@ package wme_model_pkg;
                   pred_x[k][block],
                   pred_y[k][block],
                   d.aggregate ? r.search[k] : null,
-                  block
+                  block,
+                  cur_chroma[picture],
+                  ref_chroma[k]
               );
               r.search[k].rec[block] = rec;
             end
@@ -1892,6 +2168,31 @@ package wme_model_pkg;
               );
               bicost = bisad + mvcost(d.lambda, q0x, q0y, pred_x[k0][block], pred_y[k0][block]) +
                   mvcost(d.lambda, q1x, q1y, pred_x[k][block], pred_y[k][block]);
+
+              // Chroma of the average of the two 16x16 chroma predictions, each from its
+              // own window area
+              if (chroma) begin
+                chroma_bisad = 0;
+                for (int c = 0; c < 2; c++) begin
+                  set_chroma_area(ref_chroma[k0], d, bx, by, cx[k0], cy[k0]);
+                  for (int w = 0; w < 8; w++)
+                  for (int u = 0; u < 8; u++)
+                  chroma_pred[w][u] = ref_chroma[k0].sample(
+                      c, 8 * longint'(8 * bx + u) + q0x, 8 * longint'(8 * by + w) + q0y
+                  );
+                  set_chroma_area(ref_chroma[k], d, bx, by, cx[k], cy[k]);
+                  for (int w = 0; w < 8; w++)
+                  for (int u = 0; u < 8; u++)
+                  chroma_bisad += abs64(
+                      cur_chroma[picture].cur_at(
+                          c, 8 * bx + u, 8 * by + w
+                      ) - ((chroma_pred[w][u] + ref_chroma[k].sample(
+                          c, 8 * longint'(8 * bx + u) + q1x, 8 * longint'(8 * by + w) + q1y
+                      ) + 1) >> 1)
+                  );
+                end
+                bicost += chroma_term(d, chroma_bisad);
+              end
               r.search[k].rec[block][468+:20] = bicost[19:0];
               r.search[k].rec[block][488] = 1'b1;
               r.search[k].bi_sum = min2(r.search[k].bi_sum + bicost, 64'hFFFF_FFFF);
