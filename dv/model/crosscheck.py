@@ -3,8 +3,8 @@
 
 Generates crosscheck_expected.txt: the block and area records of small jobs whose
 pictures are defined by formulas, computed straight from the interface specification,
-and for jobs with further references also their passes, windows, centres, traffic and
-sums.
+for jobs with further references also their passes, windows, centres, traffic and
+sums, and for jobs with the chroma term their records, sums and traffic.
 """
 import functools
 import os
@@ -598,6 +598,293 @@ def multi_jobs(table):
     ]
 
 
+
+# Chroma term in the cost
+
+BILINEAR = [[0, 8 - p, p, 0] for p in range(8)]
+# Eighth-pel four-tap filter of the common codecs, normalized to 64 per pass
+CODEC4 = [[0, 64, 0, 0], [-2, 58, 10, -2], [-4, 54, 16, -2], [-6, 46, 28, -4],
+          [-4, 36, 36, -4], [-4, 28, 46, -6], [-2, 16, 54, -4], [-2, 10, 58, -2]]
+# Sharp taps whose phase 0 is no identity, with an unnormalized sum of 80
+SHARP = [[-12, 100, -12, 4], [-16, 90, 14, -8], [-20, 76, 32, -8], [-20, 60, 48, -8],
+         [-14, 54, 54, -14], [-8, 48, 60, -20], [-8, 32, 76, -20], [-8, 14, 90, -16]]
+
+
+def chroma_formula(kind, c, x, y):
+    return (x * 41 + y * 67 + c * 97 + ((x * y + 3 * c + kind) % 7) * 19 + 61 * kind) & 255
+
+
+def chroma_formula10(kind, c, x, y):
+    return (x * 173 + y * 311 + c * 421 + ((x * y + 5 * c + kind) % 13) * 37 + 211 * kind) & 1023
+
+
+class ChromaJob(Job):
+    """A single-picture job with the chroma term.
+
+    Scenes: 0 texture at 8 bits, 1 texture at 10 bits, 2 flat at 8 bits (every
+    candidate costs the same), 3 a current picture moved past the search range at 8
+    bits, 4 one moved 44 rows down at 10 bits.
+    """
+
+    def __init__(self, w, h, scene, wc, taps, shift, rx, ry, srx, sry, lam, refs, vector,
+                 cplus=0, merged=0, table=None):
+        lam_table = table if table is not None else [(i * 3) & 255 for i in range(64)]
+        h264 = [0, 1, -5, 20, 20, -5, 1, 0]
+        super().__init__(w, h, cplus, 1, refs, h264, 5, 6, rx, ry, srx, sry, lam, lam_table,
+                         0x83, vector, scene="wrap" if scene in (1, 4) else None)
+        self.kind_scene, self.wc, self.ctaps, self.cshift = scene, wc, taps, shift
+        self.merged, self.vector = merged, vector
+        self.depth10 = scene in (1, 4)
+        self.cw, self.ch = (w + 1) // 2, (h + 1) // 2
+        self.ctop = 1023 if self.depth10 else 255
+        self.chroma_clipped = set()
+        self.area_clamps = 0
+        self.edge_best = 0
+
+    def ref(self, kind, x, y):
+        x, y = clampv(x, 0, self.w - 1), clampv(y, 0, self.h - 1)
+        if self.kind_scene == 2:
+            return 90
+        return super().ref(kind, x, y)
+
+    def cur(self, x, y):
+        x, y = min(x, self.w - 1), min(y, self.h - 1)
+        if self.kind_scene == 2:
+            return 100
+        if self.kind_scene == 3:
+            return ref_formula(0, min(x + 7, self.w - 1), min(y + 5, self.h - 1))
+        if self.kind_scene == 4:
+            return ref_formula10(0, min(x + 1, self.w - 1), max(y - 44, 0))
+        return super().cur(x, y)
+
+    # Chroma planes, component c 0 for Cb and 1 for Cr
+    def cref_pic(self, kind, c, x, y):
+        if self.kind_scene == 2:
+            return 100 + 3 * kind + c
+        if self.depth10:
+            return chroma_formula10(kind, c, x, y)
+        return chroma_formula(kind, c, x, y)
+
+    def ccur(self, c, x, y):
+        x, y = min(x, self.cw - 1), min(y, self.ch - 1)
+        if self.kind_scene == 2:
+            return 120 + c
+        if self.kind_scene == 3:
+            return chroma_formula(0, c, min(x + 4, self.cw - 1), min(y + 3, self.ch - 1))
+        if self.kind_scene == 4:
+            return chroma_formula10(0, c, x, max(y - 22, 0))
+        if self.depth10:
+            return (chroma_formula10(0, c, min(x + 1, self.cw - 1), max(y - 1, 0)) +
+                    ((x ^ y ^ c) & 7)) & 1023
+        return (chroma_formula(0, c, min(x + 1, self.cw - 1), y) + ((x + y + c) & 3)) & 255
+
+    def cint(self, kind, c, x, y, area):
+        """Integer chroma sample: nearest sample of the window area, then the picture."""
+        x0, x1, y0, y1 = area
+        ax = clampv(clampv(x, x0, x1), 0, self.cw - 1)
+        ay = clampv(clampv(y, y0, y1), 0, self.ch - 1)
+        # Counted only where the area gives another sample than the picture's edge would
+        if (ax, ay) != (clampv(x, 0, self.cw - 1), clampv(y, 0, self.ch - 1)):
+            self.area_clamps += 1
+        return self.cref_pic(kind, c, ax, ay)
+
+    @functools.lru_cache(maxsize=None)
+    def csample(self, kind, c, a, b, area):
+        """Chroma sample at eighth-pel position (a, b)."""
+        x, px, y, py = a >> 3, a & 7, b >> 3, b & 7
+        rows = [sum(self.ctaps[px][k + 1] * self.cint(kind, c, x + k, y + m, area)
+                    for k in range(-1, 3)) for m in range(-1, 3)]
+        v = sum(self.ctaps[py][m + 1] * rows[m + 1] for m in range(-1, 3))
+        if self.cshift:
+            v = (v + (1 << (2 * self.cshift - 1))) >> (2 * self.cshift)
+        if v < 0:
+            self.chroma_clipped.add("low")
+        if v > self.ctop:
+            self.chroma_clipped.add("high")
+        return clampv(v, 0, self.ctop)
+
+    def carea(self, X0, Y0, cx, cy):
+        return ((X0 + cx - self.rx) // 2, (X0 + cx + self.rx + 15) // 2,
+                (Y0 + cy - self.ry) // 2, (Y0 + cy + self.ry + 15) // 2)
+
+    def csad(self, kind, X0, Y0, part, q, area):
+        u0, w0, pw, ph = PARTS[part]
+        total = 0
+        for c in range(2):
+            for w in range(w0 // 2, (w0 + ph) // 2):
+                for u in range(u0 // 2, (u0 + pw) // 2):
+                    x, y = X0 // 2 + u, Y0 // 2 + w
+                    total += abs(self.ccur(c, x, y) -
+                                 self.csample(kind, c, 8 * x + q[0], 8 * y + q[1], area))
+        return total
+
+    def term(self, sad):
+        return (self.wc * sad + 8) >> 4
+
+
+def chroma_search(job, kind, X0, Y0, cx, cy, P):
+    """Nine partition results of one block with the chroma term."""
+    xlo, xhi, ylo, yhi = cx - job.rx, cx + job.rx, cy - job.ry, cy + job.ry
+    area = job.carea(X0, Y0, cx, cy)
+    cands = predictor_candidates(job, cx, cy, P)
+    left, top = region(job, kind, X0, Y0, cx, cy, P)
+    cands += [(x, y) for y in range(top, top + 2 * job.sry + 1)
+              for x in range(left, left + 2 * job.srx + 1)]
+    result = []
+    for part in range(9):
+        # Integer best on luma alone
+        best = None
+        for v in cands:
+            q = (4 * v[0], 4 * v[1])
+            c = sad_at(job, kind, X0, Y0, part, q) + job.mvcost(q, P)
+            if best is None or job.key(c, q) < best[0]:
+                best = (job.key(c, q), q, c)
+        # Its cost as the half pass compares it
+        before = job.area_clamps
+        c = best[2] + job.term(job.csad(kind, X0, Y0, part, best[1], area))
+        if job.area_clamps != before:
+            job.edge_best += 1
+        best = (job.key(c, best[1]), best[1], c)
+        for step in (2, 1):
+            centre = best[1]
+            for dy in (-step, 0, step):
+                for dx in (-step, 0, step):
+                    if dx == 0 and dy == 0:
+                        continue
+                    q = (centre[0] + dx, centre[1] + dy)
+                    if not inside(job, q[0], X0 + PARTS[part][0], PARTS[part][2],
+                                  X0 + xlo, X0 + xhi + 15):
+                        continue
+                    if not inside(job, q[1], Y0 + PARTS[part][1], PARTS[part][3],
+                                  Y0 + ylo, Y0 + yhi + 15):
+                        continue
+                    c = sad_at(job, kind, X0, Y0, part, q) + job.mvcost(q, P) + \
+                        job.term(job.csad(kind, X0, Y0, part, q, area))
+                    if job.key(c, q) < best[0]:
+                        best = (job.key(c, q), q, c)
+        result.append((best[1], best[2]))
+    return result
+
+
+def tiles_in(cols, rows, width_tiles, height_tiles):
+    return sum(1 for c in cols for t in rows if 0 <= c < width_tiles and 0 <= t < height_tiles)
+
+
+def chroma_run(job):
+    """Records, sums and traffic of a chroma job."""
+    bw, bh = (job.w + 15) // 16, (job.h + 15) // 16
+    P = (scale_t(job.vector[0], 1, 1), scale_t(job.vector[1], 1, 1))
+    rows = 2 if job.cplus else 1
+    records = {}
+    luma_ref = chroma_ref = 0
+    for r0 in range(0, bh, rows):
+        nrows = min(rows, bh - r0)
+        n, hgt, y0 = bw * nrows, 16 * nrows, 16 * r0
+        R = (1 << 24) // n
+        ax, ay = (n * P[0] * R) >> 24, (n * P[1] * R) >> 24
+        cx = clampv(16 * ((ax + 32) >> 6), 16 * ceil_div(-job.rx - 15, 16),
+                    16 * floor_div(job.w - 1 - 16 * (bw - 1) + job.rx, 16))
+        cy = clampv(4 * ((ay + 8) >> 4), 4 * ceil_div(-(y0 + hgt + job.ry - 1), 4),
+                    4 * floor_div(job.h - 1 - y0 + job.ry, 4))
+        # One window per search; its chroma rows are those under its luma rows
+        cols = range(cx // 16 - ceil_div(job.rx, 16), bw + cx // 16 + ceil_div(job.rx, 16))
+        first, last = y0 + cy - job.ry, y0 + hgt + cy + job.ry - 1
+        for _ in range(job.refs):
+            luma_ref += 64 * tiles_in(cols, range(first // 4, last // 4 + 1), bw,
+                                      (job.h + 3) // 4)
+            chroma_ref += 64 * tiles_in(cols, range(first // 2 // 4, last // 2 // 4 + 1), bw,
+                                        (job.ch + 3) // 4)
+            if job.depth10:
+                luma_ref += 64 * tiles_in(cols, range(first // 16, last // 16 + 1), bw,
+                                          (job.h + 15) // 16)
+                chroma_ref += 64 * tiles_in(cols, range(first // 2 // 16, last // 2 // 16 + 1),
+                                            bw, (job.ch + 15) // 16)
+        for by in range(r0, r0 + nrows):
+            for bx in range(bw):
+                X0, Y0 = 16 * bx, 16 * by
+                recs = [chroma_search(job, kind, X0, Y0, cx, cy, P) for kind in range(job.refs)]
+                bi = None
+                if job.refs == 2:
+                    q0, q1 = recs[0][0][0], recs[1][0][0]
+                    sad = 0
+                    for w in range(16):
+                        for u in range(16):
+                            p0 = job.sample(0, 4 * (X0 + u) + q0[0], 4 * (Y0 + w) + q0[1])
+                            p1 = job.sample(1, 4 * (X0 + u) + q1[0], 4 * (Y0 + w) + q1[1])
+                            sad += abs(job.cur(X0 + u, Y0 + w) - ((p0 + p1 + 1) >> 1))
+                    area = job.carea(X0, Y0, cx, cy)
+                    csad = 0
+                    for c in range(2):
+                        for w in range(8):
+                            for u in range(8):
+                                x, y = X0 // 2 + u, Y0 // 2 + w
+                                p0 = job.csample(0, c, 8 * x + q0[0], 8 * y + q0[1], area)
+                                p1 = job.csample(1, c, 8 * x + q1[0], 8 * y + q1[1], area)
+                                csad += abs(job.ccur(c, x, y) - ((p0 + p1 + 1) >> 1))
+                    bi = sad + job.term(csad) + job.mvcost(q0, P) + job.mvcost(q1, P)
+                for kind in range(job.refs):
+                    records[(kind, by * bw + bx)] = (recs[kind], bi if kind == 1 else None)
+    luma_cur = (5 if job.depth10 else 4) * 64 * bw * bh
+    chroma_cur = (3 if job.depth10 else 2) * 64 * bw * bh
+    traffic = (luma_ref + chroma_ref, luma_cur + chroma_cur, chroma_ref, chroma_cur)
+    return records, bw * bh, traffic
+
+
+def chroma_jobs():
+    """The chroma jobs of the self-test, numbered from 0 in their own ring."""
+    return [
+        # Weight 16 at 8 bits with the reset filter
+        ChromaJob(40, 24, 0, 16, BILINEAR, 3, 6, 4, 2, 2, 20, 1, (9, -5)),
+        # Weight 63 at 10 bits, the codec filter clipped at 0 and 1023, bi-prediction
+        ChromaJob(48, 40, 1, 63, CODEC4, 6, 8, 4, 3, 2, 11, 2, (-14, 10), cplus=1),
+        # Weight 63 at 8 bits, sharp taps clipped at 0 and 255, odd width and height
+        # and the whole range searched
+        ChromaJob(41, 27, 0, 63, SHARP, 6, 5, 3, 5, 3, 4, 1, (6, 10)),
+        # Weight 16 at 10 bits, Ry 23 over the whole range, so windows start on odd
+        # luma rows, and motion past the range puts the integer best on the window's
+        # top edge inside the picture
+        ChromaJob(32, 80, 4, 16, SHARP, 6, 2, 23, 1, 23, 6, 1, (0, -64)),
+        # Current picture moved past the range: integer bests at the window's edge
+        ChromaJob(48, 32, 3, 63, CODEC4, 6, 3, 2, 3, 2, 8, 1, (0, 0)),
+        # Merged window, range x above 48
+        ChromaJob(64, 32, 0, 16, CODEC4, 6, 56, 4, 2, 2, 10, 1, (-150, 8), merged=1),
+        # Two references at 8 bits with bi-prediction
+        ChromaJob(40, 24, 0, 63, BILINEAR, 3, 6, 4, 2, 2, 20, 2, (9, -5)),
+        # Flat pictures and lambda zero: every candidate of the range costs the same
+        ChromaJob(32, 32, 2, 16, BILINEAR, 3, 4, 4, 4, 4, 0, 2, (64, -32)),
+    ]
+
+
+def chroma_lines():
+    top = (1 << 32) - 1
+    jobs = chroma_jobs()
+    lines = []
+    for j, job in enumerate(jobs):
+        records, blocks, traffic = chroma_run(job)
+        fields = [job.w, job.h, int(job.depth10), job.kind_scene, job.wc, job.rx, job.ry,
+                  job.srx, job.sry, job.lam, job.refs, job.cplus, job.merged,
+                  job.vector[0], job.vector[1], job.cshift] + [t for p in job.ctaps for t in p]
+        lines.append(f"chroma_job {j} " + " ".join(str(f) for f in fields))
+        sums = [0, 0, 0]
+        for b in range(blocks):
+            for kind in range(job.refs):
+                rec, bi = records[(kind, b)]
+                text = " ".join(f"{q[0]} {q[1]} {c}" for q, c in rec)
+                lines.append(f"chroma_record {j} {b} {kind} {text} "
+                             f"{bi if bi is not None else -1}")
+                sums[kind] = min(sums[kind] + rec[0][1], top)
+                if bi is not None:
+                    sums[2] = min(sums[2] + bi, top)
+        lines.append(f"chroma_sums {j} " + " ".join(str(x) for x in sums))
+        lines.append(f"chroma_traffic {j} " + " ".join(str(x) for x in traffic))
+    # The jobs must reach the cases they were chosen for
+    assert jobs[1].chroma_clipped == {"low", "high"}, jobs[1].chroma_clipped
+    assert jobs[2].chroma_clipped == {"low", "high"}, jobs[2].chroma_clipped
+    assert (jobs[2].w % 2, jobs[2].h % 2) == (1, 1)
+    assert jobs[3].edge_best > 0 and jobs[4].edge_best > 0, (jobs[3].edge_best,
+                                                             jobs[4].edge_best)
+    return lines
+
 def main():
     table = [(i * 3) & 255 for i in range(64)]
     h264 = [0, 1, -5, 20, 20, -5, 1, 0]
@@ -636,7 +923,14 @@ def main():
              "# job job width height Rx Ry rx ry lambda level_cplus frac_enable pair pairing",
              "#   merged aggregate",
              "# search job search picture dist_cur dist_src table entry (-1 for none), then",
-             "#   the temporal vector of each block"]
+             "#   the temporal vector of each block",
+             "# chroma_job job width height depth10 scene chroma_weight Rx Ry rx ry lambda",
+             "#   refs level_cplus merged temporal vector x y, chroma shift, then the 32",
+             "#   chroma taps by phase",
+             "# chroma_record job block list vx vy cost per partition, then bi cost or -1",
+             "# chroma_sums job cost_sum[0] cost_sum[1] bi_sum_a",
+             "# chroma_traffic job reference bytes, current bytes, and the chroma part of",
+             "#   each"]
     areas = {}
     for j, job in enumerate(jobs):
         out, blocks, regions, preds = run(job)
@@ -669,6 +963,7 @@ def main():
                       14: [[0, 1], [2, 3]], 15: [[0], [1], [0, 1]]}, shapes
     assert "pass 13 0 2 0 1 3 3 0 2 7 2 1 3 1 6" in lines
     assert "centre 13 0 0 0 0" in lines and "centre 13 0 1 -16 -4" in lines
+    lines += chroma_lines()
     path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "crosscheck_expected.txt")
     with open(path, "w") as f:
         f.write("\n".join(lines) + "\n")

@@ -1903,6 +1903,7 @@ module tb_wme_model;
       void'($sscanf(line, "%s", word));
       kinds[word]++;
       if (word == "job" || word == "search") continue;
+      if (word.len() > 7 && word.substr(0, 6) == "chroma_") continue;
       if (word == "pass" || word == "traffic" || word == "centre" || word == "sums" ||
           word == "table") begin
         line_values(line.substr(word.len(), line.len() - 1), fields);
@@ -2017,6 +2018,481 @@ module tb_wme_model;
     check("crosscheck 10-bit cur bytes", model.results[7].cur_bytes, 5 * 64 * 16);
   endtask
 
+  // Chroma planes: Cb and Cr pairs in the luma tile format after the luma planes, and at
+  // 10 bits their own LSB plane after them
+  function automatic bit [31:0] chroma_base(bit [31:0] base, int stride, int h, bit depth10);
+    return base + 32'(stride) * 32'((h + 3) / 4 + (depth10 ? (h + 15) / 16 : 0));
+  endfunction
+
+  function automatic maddr_t chroma_addr(bit [31:0] base, int stride, int h, bit depth10, int c,
+                                         int u, int y);
+    return pixel_addr(chroma_base(base, stride, h, depth10), stride, 2 * u + c, y);
+  endfunction
+
+  function automatic maddr_t chroma_low_addr(bit [31:0] base, int stride, int h, int c, int u,
+                                             int y);
+    maddr_t plane;
+    int column;
+    column = 2 * u + c;
+    plane = (maddr_t'(chroma_base(base, stride, h, 1)) + maddr_t'(stride) * maddr_t'(
+        ((h + 1) / 2 + 3) / 4)) << 6;
+    return plane + maddr_t'((y / 16) * stride * 64 + (column / 16) * 64 + ((y % 16) / 4) * 16 +
+                            (y % 4) * 4 + (column % 16) / 4);
+  endfunction
+
+  function automatic void write_chroma(bit [31:0] base, int stride, int h, bit depth10, int c,
+                                       int u, int y, int value);
+    byte unsigned low;
+    maddr_t where;
+    if (!depth10) begin
+      model.mem.write8(chroma_addr(base, stride, h, 0, c, u, y), byte'(value));
+      return;
+    end
+    model.mem.write8(chroma_addr(base, stride, h, 1, c, u, y), byte'(value >> 2));
+    where = chroma_low_addr(base, stride, h, c, u, y);
+    low = model.mem.read8(where);
+    low[2*((2*u+c)%4)+:2] = 2'(value);
+    model.mem.write8(where, low);
+  endfunction
+
+  // Tile bytes past the chroma picture's right and bottom edges, which no search may use
+  function automatic void write_chroma_margin(bit [31:0] base, int stride, int w, int h,
+                                              bit depth10);
+    int pairs;
+    int rows;
+    pairs = (w + 1) / 2;
+    rows = (h + 1) / 2;
+    for (int y = 0; y < 4 * ((rows + 3) / 4); y++)
+    for (int u = 0; u < 8 * ((w + 15) / 16); u++)
+    if (u >= pairs || y >= rows)
+      for (int c = 0; c < 2; c++)
+        write_chroma(base, stride, h, depth10, c, u, y, depth10 ? 1021 : 253);
+  endfunction
+
+  // Chroma texture of crosscheck.py
+  function automatic int chroma_formula(int kind, int c, int x, int y);
+    return (x * 41 + y * 67 + c * 97 + ((x * y + 3 * c + kind) % 7) * 19 + 61 * kind) & 255;
+  endfunction
+
+  function automatic int chroma_formula10(int kind, int c, int x, int y);
+    return (x * 173 + y * 311 + c * 421 + ((x * y + 5 * c + kind) % 13) * 37 + 211 * kind) & 1023;
+  endfunction
+
+  function automatic int min_int(int a, int b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic int max_int(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  // Scenes of the chroma jobs of crosscheck.py: luma of reference kind (-1 for the
+  // current picture), then chroma
+  function automatic int scene_luma(int scene, int kind, int w, int h, int x, int y);
+    case (scene)
+      0: begin
+        if (kind >= 0) return ref_formula(kind, x, y);
+        return (ref_formula(0, min_int(x + 2, w - 1), max_int(y - 1, 0)) + ((x ^ y) & 3)) & 255;
+      end
+      1: begin
+        if (kind >= 0) return ref_formula10(kind, x, y);
+        return cur_scene10(0, w, x, y);
+      end
+      2: return kind >= 0 ? 90 : 100;
+      3: begin
+        if (kind >= 0) return ref_formula(kind, x, y);
+        return ref_formula(0, min_int(x + 7, w - 1), min_int(y + 5, h - 1));
+      end
+      default: begin
+        if (kind >= 0) return ref_formula10(kind, x, y);
+        return ref_formula10(0, min_int(x + 1, w - 1), max_int(y - 44, 0));
+      end
+    endcase
+  endfunction
+
+  function automatic int scene_chroma(int scene, int kind, int c, int cw, int ch, int x, int y);
+    case (scene)
+      0: begin
+        if (kind >= 0) return chroma_formula(kind, c, x, y);
+        return (chroma_formula(0, c, min_int(x + 1, cw - 1), y) + ((x + y + c) & 3)) & 255;
+      end
+      1: begin
+        if (kind >= 0) return chroma_formula10(kind, c, x, y);
+        return (chroma_formula10(0, c, min_int(x + 1, cw - 1), max_int(y - 1, 0)) +
+                ((x ^ y ^ c) & 7)) & 1023;
+      end
+      2: return kind >= 0 ? 100 + 3 * kind + c : 120 + c;
+      3: begin
+        if (kind >= 0) return chroma_formula(kind, c, x, y);
+        return chroma_formula(0, c, min_int(x + 4, cw - 1), min_int(y + 3, ch - 1));
+      end
+      default: begin
+        if (kind >= 0) return chroma_formula10(kind, c, x, y);
+        return chroma_formula10(0, c, x, max_int(y - 22, 0));
+      end
+    endcase
+  endfunction
+
+  // Picture with its chroma: kind -1 is the current picture
+  function automatic void write_scene(bit [31:0] base, int scene, int kind, int w, int h);
+    bit depth10;
+    int stride;
+    int cw;
+    int ch;
+    depth10 = scene == 1 || scene == 4;
+    stride = (w + 15) / 16;
+    cw = (w + 1) / 2;
+    ch = (h + 1) / 2;
+    for (int y = 0; y < h; y++)
+    for (int x = 0; x < w; x++)
+    if (depth10) write_sample10(base, stride, h, x, y, scene_luma(scene, kind, w, h, x, y));
+    else
+      model.mem.write8(pixel_addr(base, stride, x, y), byte'(scene_luma(scene, kind, w, h, x, y)));
+    write_chroma_margin(base, stride, w, h, depth10);
+    for (int c = 0; c < 2; c++)
+    for (int y = 0; y < ch; y++)
+    for (int u = 0; u < cw; u++)
+    write_chroma(base, stride, h, depth10, c, u, y, scene_chroma(
+                 scene, kind, c, cw, ch, u, y));
+  endfunction
+
+  // Chroma jobs of crosscheck.py in a ring of their own, each with its chroma filter
+  task automatic case_crosscheck_chroma();
+    int fd;
+    string line;
+    string word;
+    int values[$];
+    int fields[$];
+    int taps[ChromaPhases][ChromaTaps];
+    int shift[int];
+    int scene;
+    int j;
+    int records;
+    int expected_records;
+    int kinds[string];
+    bit [31:0] base;
+    bit [511:0] rec;
+    bit [255:0] entry;
+    string tag;
+    wme_desc d[int];
+    int filter[int][$];
+    wme_job_result r;
+    fresh_model();
+    for (int i = 0; i < 64; i++) model.cost_table[i] = 8'((i * 3) & 255);
+    fd = $fopen("dv/model/crosscheck_expected.txt", "r");
+    if (fd == 0) begin
+      check("chroma crosscheck file", 0, 1);
+      return;
+    end
+    while ($fgets(line, fd) > 0) begin
+      void'($sscanf(line, "%s", word));
+      if (word != "chroma_job") continue;
+      line_values(line.substr(word.len(), line.len() - 1), values);
+      if (values.size() != 17 + 32) begin
+        check("chroma job line length", values.size(), 17 + 32);
+        continue;
+      end
+      j = values[0];
+      scene = values[4];
+      base = 32'h20000 + 32'h800 * j;
+      d[j] = base_desc(values[1], values[2]);
+      d[j].depth10 = values[3][0];
+      d[j].chroma_weight = values[5];
+      d[j].range_x = values[6];
+      d[j].range_y = values[7];
+      d[j].refine_x = values[8];
+      d[j].refine_y = values[9];
+      d[j].lambda = values[10];
+      d[j].refs_a = values[11];
+      d[j].level_cplus = values[12][0];
+      d[j].merged = values[13][0];
+      d[j].frac_enable = 1;
+      d[j].pred_enable = 8'h83;
+      d[j].cur_a = base;
+      d[j].ref_pic[0] = base + 32'h200;
+      d[j].ref_pic[1] = base + 32'h400;
+      d[j].temporal[0] = base + 32'h600;
+      d[j].temporal[1] = base + 32'h600;
+      d[j].record[0] = 32'h40000 + 32'h100 * j;
+      d[j].record[1] = 32'h40080 + 32'h100 * j;
+      d[j].cookie = 32'hC0DE0C00 + 32'(j);
+      write_scene(d[j].cur_a, scene, -1, d[j].width, d[j].height);
+      for (int k = 0; k < d[j].refs_a; k++)
+        write_scene(d[j].ref_pic[k], scene, k, d[j].width, d[j].height);
+      for (int b = 0; b < d[j].blocks_x() * d[j].blocks_y(); b++)
+        write_vector(d[j].temporal[0], b, values[14], values[15]);
+      shift[j] = values[16];
+      filter[j] = values[17:48];
+      put_desc(j, d[j]);
+    end
+
+    // One job at a time, so that each runs with its own filter
+    foreach (d[i]) begin
+      for (int p = 0; p < ChromaPhases; p++)
+        for (int k = 0; k < ChromaTaps; k++) taps[p][k] = filter[i][4*p+k];
+      model.set_chroma_filter(taps, shift[i]);
+      model.run(i, 1);
+      check($sformatf("chroma crosscheck job %0d reason", i), model.results[i].reason, 0);
+    end
+    check("chroma crosscheck jobs", d.num(), 8);
+
+    $rewind(fd);
+    records = 0;
+    while ($fgets(line, fd) > 0) begin
+      void'($sscanf(line, "%s", word));
+      if (word.len() < 8 || word.substr(0, 6) != "chroma_" || word == "chroma_job") continue;
+      kinds[word]++;
+      line_values(line.substr(word.len(), line.len() - 1), fields);
+      if (!model.results.exists(fields[0])) begin
+        check({"chroma crosscheck job of ", word}, fields[0], -1);
+        continue;
+      end
+      r = model.results[fields[0]];
+      tag = $sformatf("chroma crosscheck job %0d", fields[0]);
+      case (word)
+        "chroma_record": begin
+          if (fields.size() != 31) begin
+            check({tag, " record line length"}, fields.size(), 31);
+            continue;
+          end
+          records++;
+          rec = r.search[fields[2]].rec[fields[1]];
+          tag = $sformatf("%s block %0d search %0d", tag, fields[1], fields[2]);
+          for (int p = 0; p < 9; p++)
+            check_partition(tag, rec, p, fields[3+3*p], fields[4+3*p], fields[5+3*p]);
+          check({tag, " bi valid"}, rec[488], fields[30] >= 0);
+          if (fields[30] >= 0) check({tag, " bi cost"}, rec[468+:20], fields[30]);
+          check({tag, " frac bit"}, rec[489], 1);
+          check({tag, " chroma bit"}, rec[490], 1);
+          check({tag, " upper zero"}, rec[511:491], 0);
+          check({tag, " in memory"}, model.mem.read512(r.record_addr(fields[2], fields[1])) == rec,
+                1);
+        end
+        "chroma_sums": begin
+          entry = r.completion();
+          check({tag, " status"}, entry[23:16], StatusValid);
+          check({tag, " cost sum 0"}, entry[64+:32], fields[1]);
+          check({tag, " cost sum 1"}, entry[96+:32], fields[2]);
+          check({tag, " bi sum"}, entry[192+:32], fields[3]);
+        end
+        "chroma_traffic": begin
+          check({tag, " reference bytes"}, r.ref_bytes, fields[1]);
+          check({tag, " current bytes"}, r.cur_bytes, fields[2]);
+          check({tag, " chroma reference bytes"}, r.chroma_ref_bytes, fields[3]);
+          check({tag, " chroma current bytes"}, r.chroma_cur_bytes, fields[4]);
+        end
+        default: check({tag, " line kind ", word}, 0, 1);
+      endcase
+    end
+    $fclose(fd);
+    expected_records = 0;
+    foreach (d[i]) expected_records += d[i].refs_a * d[i].blocks_x() * d[i].blocks_y();
+    check("chroma crosscheck records", records, expected_records);
+    check("chroma crosscheck record count", expected_records, 74);
+    check("chroma crosscheck sums lines", kinds["chroma_sums"], 8);
+    check("chroma crosscheck traffic lines", kinds["chroma_traffic"], 8);
+  endtask
+
+  // Bilinear chroma sample at phase (3, 5): rows 5 I(x, y) + 3 I(x + 1, y), then
+  // 3 Craw(y) + 5 Craw(y + 1), rounded by 32 and shifted by 6
+  task automatic case_chroma_sample();
+    wme_chroma plane;
+    int cb[4] = '{10, 50, 90, 200};
+    int cr[4] = '{7, 0, 255, 3};
+    int taps[ChromaPhases][ChromaTaps];
+    fresh_model();
+    for (int k = 0; k < 4; k++) begin
+      write_chroma(32'h2000, 2, 32, 0, 0, 5 + k % 2, 7 + k / 2, cb[k]);
+      write_chroma(32'h2000, 2, 32, 0, 1, 5 + k % 2, 7 + k / 2, cr[k]);
+    end
+    plane = new();
+    plane.taps = model.chroma_taps;
+    plane.shift = model.chroma_shift;
+    plane.load(model.mem, 32'h2000, 2, 32, 32);
+    check("chroma sample Cb integer", plane.at(0, 6, 8), 200);
+    check("chroma sample Cr integer", plane.at(1, 5, 8), 255);
+    // Cb: Craw 200 and 1050, (600 + 5250 + 32) >> 6 = 91
+    check("chroma sample Cb (3, 5)", plane.sample(0, 8 * 5 + 3, 8 * 7 + 5), 91);
+    // Cr: Craw 35 and 1284, (105 + 6420 + 32) >> 6 = 102
+    check("chroma sample Cr (3, 5)", plane.sample(1, 8 * 5 + 3, 8 * 7 + 5), 102);
+    // Phase 0 of the bilinear filter gives the sample back, 64 times over
+    check("chroma sample phase 0", plane.sample(0, 8 * 6, 8 * 7), 50);
+
+    // Shift 0 adds no rounding: taps (0, 1, 1, 0) sum the four samples
+    for (int p = 0; p < ChromaPhases; p++) taps[p] = '{0, 1, 1, 0};
+    plane.taps = taps;
+    plane.shift = 0;
+    plane.memo.delete();
+    check("chroma sample shift 0", plane.sample(0, 8 * 5 + 3, 8 * 7 + 5), 255);
+    check("chroma sample shift 0 sum", plane.sample(1, 8 * 5 + 1, 8 * 6 + 1), 7);
+    // The clip comes once, after the vertical sum: phase 2 negates, so at (2, 2) the
+    // negative row sum -I(6, 8) turns back into 200, while phase 3 keeps its row and the
+    // vertical phase 2 then gives -90, clipped to zero
+    for (int p = 0; p < ChromaPhases; p++) taps[p] = '{0, -1, 0, 0};
+    taps[2] = '{0, 0, -1, 0};
+    taps[3] = '{0, 1, 0, 0};
+    plane.taps = taps;
+    plane.memo.delete();
+    check("chroma sample negative row", plane.sample(0, 8 * 5 + 2, 8 * 7 + 2), 200);
+    check("chroma sample clip low", plane.sample(0, 8 * 5 + 3, 8 * 7 + 2), 0);
+
+    // The register images of the reset filter
+    check("chroma taps word 0", model.chroma_taps_word(0), 32'h00000800);
+    check("chroma taps word 1", model.chroma_taps_word(1), 32'h00010700);
+    check("chroma taps word 7", model.chroma_taps_word(7), 32'h00070100);
+    check("chroma ctrl word", model.chroma_ctrl_word(), 3);
+  endtask
+
+  // Chroma term of one job: flat luma, flat chroma reference, and one current Cb sample
+  // 37 above it inside the bottom-right 8x8, so every candidate has chroma SAD 37 on the
+  // partitions that hold the sample
+  task automatic case_chroma_term(int weight);
+    int term;
+    bit [8:0] holds = 9'b1_0001_0101;
+    wme_desc d;
+    wme_job_result r;
+    fresh_model();
+    for (int i = 0; i < 64; i++) model.cost_table[i] = 0;
+    write_flat(32'h1000, 1, 16, 16, 60);
+    write_flat(32'h2000, 1, 16, 16, 60);
+    for (int c = 0; c < 2; c++)
+      for (int y = 0; y < 8; y++)
+        for (int u = 0; u < 8; u++) begin
+          write_chroma(32'h1000, 1, 16, 0, c, u, y, 100);
+          write_chroma(32'h2000, 1, 16, 0, c, u, y, 100);
+        end
+    write_chroma(32'h1000, 1, 16, 0, 0, 6, 6, 137);
+    d = base_desc(16, 16);
+    d.frac_enable = 1;
+    d.chroma_weight = weight;
+    r = run_one(d);
+    // (16 * 37 + 8) >> 4 = 37 and (63 * 37 + 8) >> 4 = 146
+    term = weight == 16 ? 37 : 146;
+    check($sformatf("chroma term %0d function", weight), model.chroma_term(d, 37), term);
+    check($sformatf("chroma term %0d reason", weight), r.reason, 0);
+    for (int p = 0; p < 9; p++)
+      check_partition($sformatf("chroma term %0d", weight), r.search[0].rec[0], p, 0, 0,
+                      holds[p] ? term : 0);
+    check($sformatf("chroma term %0d bit 490", weight), r.search[0].rec[0][490], 1);
+    check($sformatf("chroma term %0d sum", weight), r.completion() [64+:32], term);
+    // Six luma and chroma tiles per stripe, one block of six tiles
+    check($sformatf("chroma term %0d ref bytes", weight), r.ref_bytes, 6 * 64);
+    check($sformatf("chroma term %0d chroma ref bytes", weight), r.chroma_ref_bytes, 2 * 64);
+    check($sformatf("chroma term %0d cur bytes", weight), r.cur_bytes, 6 * 64);
+  endtask
+
+  // Reason 16 comes last: a chroma weight without fractional search
+  task automatic case_chroma_validation();
+    wme_desc d[4];
+    int reasons[4] = '{16, 0, 14, 0};
+    fresh_model();
+    for (int i = 0; i < 4; i++) begin
+      d[i] = base_desc(64, 32);
+      d[i].chroma_weight = 1 + 20 * i;
+      d[i].record[0] = 32'h4000 + 32'h40 * i;
+    end
+    d[1].frac_enable = 1;
+    // Rule 14 fails as well, and comes first
+    d[2].aggregate = 1;
+    d[2].level_cplus = 1;
+    d[2].range_x = 25;
+    d[2].range_y = 12;
+    d[2].refine_x = 25;
+    d[2].refine_y = 12;
+    d[3].chroma_weight = 0;
+    for (int i = 0; i < 4; i++) put_desc(i, d[i]);
+    model.run(0, 4);
+    for (int i = 0; i < 4; i++) begin
+      check($sformatf("chroma validation %0d reason", i), model.results[i].reason, reasons[i]);
+      check($sformatf("chroma validation %0d status", i), model.results[i].status,
+            reasons[i] == 0 ? 1 : 3);
+    end
+    check("chroma validation weight field", model.results[0].words[30][13:8], 1);
+    check("chroma validation writes nothing", model.results[0].write_bytes, 32);
+  endtask
+
+  // Chroma addresses: W = H = 64 and S = 4, Cr of pair (13, 21) is byte column 27
+  task automatic case_chroma_layout();
+    wme_chroma plane;
+    maddr_t where;
+    fresh_model();
+    // 8 bits: C = B + 4 * 16
+    where = (maddr_t'(32'h1000 + 64) << 6) + 5 * 256 + 64 + 16 + 11;
+    check("chroma layout plane", chroma_plane(32'h1000, 4, 64, 0), 32'h1000 + 64);
+    check("chroma layout byte", chroma_byte(32'h1000, 4, 64, 0, 1, 13, 21), where);
+    check("chroma layout testbench byte", chroma_addr(32'h1000, 4, 64, 0, 1, 13, 21), where);
+    check("chroma layout units", picture_units(4, 64, 0, 1), 4 * (16 + 8));
+    // 10 bits: C = B + 4 * (16 + 4) and CL = C + 4 * 8, bits 7:6 of the LSB byte
+    where = (maddr_t'(32'h1000 + 80) << 6) + 5 * 256 + 64 + 16 + 11;
+    check("chroma layout plane 10", chroma_plane(32'h1000, 4, 64, 1), 32'h1000 + 80);
+    check("chroma layout byte 10", chroma_byte(32'h1000, 4, 64, 1, 1, 13, 21), where);
+    where = (maddr_t'(32'h1000 + 112) << 6) + 256 + 64 + 16 + 4 + 2;
+    check("chroma layout LSB plane", chroma_lsb_plane(32'h1000, 4, 64), 32'h1000 + 112);
+    check("chroma layout LSB byte", chroma_lsb_byte(32'h1000, 4, 64, 1, 13, 21), where);
+    check("chroma layout testbench LSB byte", chroma_low_addr(32'h1000, 4, 64, 1, 13, 21), where);
+    check("chroma layout units 10", picture_units(4, 64, 1, 1), 4 * (16 + 4 + 8 + 2));
+    check("chroma layout units luma", picture_units(4, 64, 1, 0), 4 * (16 + 4));
+    write_chroma(32'h1000, 4, 64, 1, 1, 13, 21, 711);
+    check("chroma layout LSB bits", model.mem.read8(where), 8'b1100_0000);
+    plane = new();
+    plane.load(model.mem, 32'h1000, 4, 64, 64, 1);
+    check("chroma layout sample", plane.at(1, 13, 21), 711);
+    check("chroma layout Cb beside", plane.at(0, 13, 21), 0);
+    check("chroma layout replicated", plane.at(1, 13, 40), 0);
+    check("chroma layout size", plane.width * 1000 + plane.height, 32032);
+  endtask
+
+  // Weight zero: the same records, sums and bytes as the job that never names chroma,
+  // whatever the chroma planes hold
+  task automatic case_chroma_off();
+    wme_desc d;
+    wme_job_result plain;
+    wme_job_result zero;
+    wme_job_result on;
+    fresh_model();
+    make_texture(48, 32);
+    write_texture(32'h2000, 3, 48, 32);
+    write_texture(32'h3000, 3, 48, 32);
+    for (int y = 0; y < 32; y++)
+      for (int x = 0; x < 48; x++)
+        model.mem.write8(pixel_addr(32'h1000, 3, x, y), byte'(tex(48, 32, x + 1, y - 2)));
+    d = base_desc(48, 32);
+    d.stride = 3;
+    d.refs_a = 2;
+    d.frac_enable = 1;
+    d.range_x = 6;
+    d.range_y = 4;
+    d.refine_x = 3;
+    d.refine_y = 2;
+    plain = run_one(d);
+    for (int c = 0; c < 2; c++)
+      for (int y = 0; y < 16; y++)
+        for (int u = 0; u < 24; u++) begin
+          write_chroma(32'h1000, 3, 32, 0, c, u, y, (37 * u + 11 * y + 50 * c) & 255);
+          write_chroma(32'h2000, 3, 32, 0, c, u, y, (23 * u + 71 * y) & 255);
+          write_chroma(32'h3000, 3, 32, 0, c, u, y, (5 * u * y) & 255);
+        end
+    d.chroma_weight = 0;
+    zero = run_one(d);
+    for (int k = 0; k < 2; k++)
+      for (int b = 0; b < 6; b++)
+        check($sformatf("chroma off search %0d block %0d", k, b),
+              zero.search[k].rec[b] == plain.search[k].rec[b], 1);
+    check("chroma off bit 490", zero.search[1].rec[5][490], 0);
+    check("chroma off sums", zero.completion() == plain.completion(), 1);
+    check("chroma off ref bytes", zero.ref_bytes, plain.ref_bytes);
+    check("chroma off cur bytes", zero.cur_bytes, plain.cur_bytes);
+    check("chroma off chroma bytes", zero.chroma_ref_bytes + zero.chroma_cur_bytes, 0);
+    check("chroma off write bytes", zero.write_bytes, plain.write_bytes);
+    // With a weight every cost can only grow, and the traffic takes the chroma tiles
+    d.chroma_weight = 9;
+    on = run_one(d);
+    check("chroma on bit 490", on.search[1].rec[5][490], 1);
+    check("chroma on sum", on.completion() [64+:32] > plain.completion() [64+:32], 1);
+    check("chroma on cur bytes", on.cur_bytes, plain.cur_bytes * 6 / 4);
+    check("chroma on ref bytes", on.ref_bytes, plain.ref_bytes + on.chroma_ref_bytes);
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -2063,6 +2539,13 @@ module tb_wme_model;
     case_late_error();
     case_same_field();
     case_short_filter();
+    case_chroma_sample();
+    case_chroma_term(16);
+    case_chroma_term(63);
+    case_chroma_validation();
+    case_chroma_layout();
+    case_chroma_off();
+    case_crosscheck_chroma();
     case_random_rings(300);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
