@@ -37,6 +37,19 @@ thread's random numbers, so the stimulus of the existing tests does not move.
 The top-level tests of further references are listed in Four references per list
 below. They fail on the RTL of this release, which does not implement them.
 
+The chroma term (Chroma term in the cost in the interface specification) is modelled
+in the same search code. A job with a chroma weight reads the Cb and Cr planes of each
+picture after its luma planes, the chroma LSB plane included at 10 bits. Each block's
+current chroma is replicated at the chroma picture's edges, and every reference chroma
+sample is clamped into the block's chroma window area before the picture's edge
+replication. The four-tap filter of each eighth-pel phase is applied horizontally and
+then vertically with exact sums, one rounding and one clip. The integer best, the half
+and quarter candidates and the bi-prediction average all take the weighted chroma SAD,
+and the chroma tiles of the windows and current blocks are counted in the reference and
+current bytes. The chroma filter sits in the model beside the luma filter, with the
+bilinear filter as its reset value. A job with weight zero runs the release 1.3 code
+and creates no further object, so the stimulus of the existing tests stays as it was.
+
 The Python script ``crosscheck.py`` next to the model is a second, independent
 implementation. It computes small jobs straight from the specification and writes
 its results to ``crosscheck_expected.txt``, which the self-test compares field by
@@ -48,6 +61,19 @@ in which three searches share one window, the one-pass example again with
 these the self-test also compares the pass plan and windows, the centre of every
 stripe, the bytes of every pass, the completion sums, the sum writes and the table
 words around them.
+
+Eight further jobs of the cross-check have the chroma term, each with its own chroma
+filter and a ring of its own in the self-test. They cover weights 16 and 63 at both
+depths, the bilinear filter and two programmed four-tap filters that reach both clip
+limits (one whose phase 0 is not the identity), odd width and height, integer bests on
+the edge of the window area where the clamped chroma samples differ from the picture's
+edge, Ry 23 searched over the whole range (windows that start on odd luma rows), a
+merged window at Rx 56, bi-prediction at 8 and 10 bits, and flat pictures with lambda
+zero on which every candidate of the range costs the same. The script asserts that
+its jobs reach the clips and the clamped samples. The self-test writes their chroma
+planes with its own address rule, fills the tile bytes past the chroma picture's edges
+with a value no search may use, and compares every record, the completion sums and
+the reference and current bytes with their chroma parts.
 
 The model has its own self-test (``tb_wme_model``) with cases worked out by hand:
 
@@ -90,6 +116,17 @@ Shared centre                       (0, 0) and (-16, 4) for the examples with th
 Examples of Traffic with passes     the pass plans and windows of the specification's
                                     tables, 7 window reads for the pair with pairing
                                     and 8 without, each current block read twice or once
+Bilinear chroma sample at phase     91 and 102 from four samples each; shift 0 sums
+(3, 5)                              without rounding; one clip after the vertical sum;
+                                    the register images of the reset filter
+Chroma term of one job              chroma SAD 37 gives 37 at weight 16 and 146 at 63 on
+                                    the partitions that hold the sample, bit 490 set,
+                                    6 reference and 6 current tiles
+Reason 16                           weight without fractional search; rule 14 first
+Chroma addresses                    plane, byte, LSB byte and bits of Cr pair (13, 21)
+                                    of a 64x64 picture, memory of 96 and 120 units
+Weight zero                         records, sums and bytes of the job without chroma,
+                                    whatever the chroma planes hold
 ==================================  ====================================================
 
 Testbench
