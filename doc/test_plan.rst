@@ -116,15 +116,21 @@ Shared centre                       (0, 0) and (-16, 4) for the examples with th
 Examples of Traffic with passes     the pass plans and windows of the specification's
                                     tables, 7 window reads for the pair with pairing
                                     and 8 without, each current block read twice or once
-Bilinear chroma sample at phase     91 and 102 from four samples each; shift 0 sums
-(3, 5)                              without rounding; one clip after the vertical sum;
-                                    the register images of the reset filter
-Chroma term of one job              chroma SAD 37 gives 37 at weight 16 and 146 at 63 on
-                                    the partitions that hold the sample, bit 490 set,
-                                    6 reference and 6 current tiles
-Reason 16                           weight without fractional search; rule 14 first
-Chroma addresses                    plane, byte, LSB byte and bits of Cr pair (13, 21)
-                                    of a 64x64 picture, memory of 96 and 120 units
+Bilinear chroma sample at phase     the specification's 86 reached by q = (-13, 21), and
+(3, 5)                              91 and 102; shift 0 sums without rounding; one clip
+                                    after the vertical sum; the 10-bit Craw of
+                                    -523,776 and both clips; the reset register images
+Chroma term of one job              chroma SAD 37 gives 37 at weight 16, 146 at 63 and
+                                    12 at 5 on the partitions that hold the sample,
+                                    bit 490 set, 6 reference and 6 current tiles
+Reason 16                           weight without fractional search; rule 14 first;
+                                    the table read before rule 16 fails
+Chroma addresses                    the specification's example, Cb and Cr of chroma
+                                    sample (5, 9) with their low bits, and Cr of pair
+                                    (13, 21) in the next tile column; 96 and 120 units
+Chroma window reads                 the specification's stripe at y0 = 32 (chroma tile
+                                    rows 2 to 10, chroma LSB rows 0 to 2) and the two
+                                    stripes around it, eight bursts per current block
 Weight zero                         records, sums and bytes of the job without chroma,
                                     whatever the chroma planes hold
 ==================================  ====================================================

@@ -2299,11 +2299,13 @@ module tb_wme_model;
     wme_chroma plane;
     int cb[4] = '{10, 50, 90, 200};
     int cr[4] = '{7, 0, 255, 3};
+    int example[4] = '{100, 120, 80, 60};
     int taps[ChromaPhases][ChromaTaps];
     fresh_model();
     for (int k = 0; k < 4; k++) begin
       write_chroma(32'h2000, 2, 32, 0, 0, 5 + k % 2, 7 + k / 2, cb[k]);
       write_chroma(32'h2000, 2, 32, 0, 1, 5 + k % 2, 7 + k / 2, cr[k]);
+      write_chroma(32'h2000, 2, 32, 0, 0, 11 + k % 2, 12 + k / 2, example[k]);
     end
     plane = new();
     plane.taps = model.chroma_taps;
@@ -2311,6 +2313,9 @@ module tb_wme_model;
     plane.load(model.mem, 32'h2000, 2, 32, 32);
     check("chroma sample Cb integer", plane.at(0, 6, 8), 200);
     check("chroma sample Cr integer", plane.at(1, 5, 8), 255);
+    // The example of the specification: Craw 860 and 580, 5512 >> 6 = 86, reached from
+    // chroma sample (13, 10) by q = (-13, 21), integer offset (-2, 2) and phase (3, 5)
+    check("chroma sample example", plane.sample(0, 8 * 13 - 13, 8 * 10 + 21), 86);
     // Cb: Craw 200 and 1050, (600 + 5250 + 32) >> 6 = 91
     check("chroma sample Cb (3, 5)", plane.sample(0, 8 * 5 + 3, 8 * 7 + 5), 91);
     // Cr: Craw 35 and 1284, (105 + 6420 + 32) >> 6 = 102
@@ -2335,6 +2340,24 @@ module tb_wme_model;
     plane.memo.delete();
     check("chroma sample negative row", plane.sample(0, 8 * 5 + 2, 8 * 7 + 2), 200);
     check("chroma sample clip low", plane.sample(0, 8 * 5 + 3, 8 * 7 + 2), 0);
+
+    // The largest 10-bit sums: taps of -128 on samples of 1023 give Craw -523,776 and a
+    // vertical sum of 268,173,312, plus 2^13 at shift 7
+    write_flat10(32'h3000, 1, 16, 16, 0);
+    for (int c = 0; c < 2; c++)
+      for (int y = 0; y < 8; y++)
+        for (int u = 0; u < 8; u++) write_chroma(32'h3000, 1, 16, 1, c, u, y, 1023);
+    for (int p = 0; p < ChromaPhases; p++) taps[p] = '{-128, -128, -128, -128};
+    plane.taps = taps;
+    plane.shift = 7;
+    plane.load(model.mem, 32'h3000, 1, 16, 16, 1);
+    check("chroma sample 10-bit Craw", plane.craw(1, 5, 3, 3), -523776);
+    // (268,173,312 + 8192) >> 14 = 16368, clipped to 1023
+    check("chroma sample 10-bit clip", plane.sample(1, 8 * 3 + 5, 8 * 3 + 2), 1023);
+    taps[2] = '{127, 127, 127, 127};
+    plane.taps = taps;
+    plane.memo.delete();
+    check("chroma sample 10-bit clip low", plane.sample(1, 8 * 3 + 5, 8 * 3 + 2), 0);
 
     // The register images of the reset filter
     check("chroma taps word 0", model.chroma_taps_word(0), 32'h00000800);
@@ -2369,6 +2392,9 @@ module tb_wme_model;
     // (16 * 37 + 8) >> 4 = 37 and (63 * 37 + 8) >> 4 = 146
     term = weight == 16 ? 37 : 146;
     check($sformatf("chroma term %0d function", weight), model.chroma_term(d, 37), term);
+    // (5 * 37 + 8) >> 4 = 12
+    d.chroma_weight = 5;
+    check($sformatf("chroma term %0d at weight 5", weight), model.chroma_term(d, 37), 12);
     check($sformatf("chroma term %0d reason", weight), r.reason, 0);
     for (int p = 0; p < 9; p++)
       check_partition($sformatf("chroma term %0d", weight), r.search[0].rec[0], p, 0, 0,
@@ -2383,10 +2409,10 @@ module tb_wme_model;
 
   // Reason 16 comes last: a chroma weight without fractional search
   task automatic case_chroma_validation();
-    wme_desc d[4];
-    int reasons[4] = '{16, 0, 14, 0};
+    wme_desc d[5];
+    int reasons[5] = '{16, 0, 14, 0, 16};
     fresh_model();
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 5; i++) begin
       d[i] = base_desc(64, 32);
       d[i].chroma_weight = 1 + 20 * i;
       d[i].record[0] = 32'h4000 + 32'h40 * i;
@@ -2400,22 +2426,42 @@ module tb_wme_model;
     d[2].refine_x = 25;
     d[2].refine_y = 12;
     d[3].chroma_weight = 0;
-    for (int i = 0; i < 4; i++) put_desc(i, d[i]);
-    model.run(0, 4);
-    for (int i = 0; i < 4; i++) begin
+    // With further references the table is read before rule 16 fails
+    d[4].more_refs[0] = 1;
+    d[4].search_table = 32'h9000;
+    put_entry(32'h9000, 0, table_search(32'h2100, 32'h4800));
+    for (int i = 0; i < 5; i++) put_desc(i, d[i]);
+    model.run(0, 5);
+    for (int i = 0; i < 5; i++) begin
       check($sformatf("chroma validation %0d reason", i), model.results[i].reason, reasons[i]);
       check($sformatf("chroma validation %0d status", i), model.results[i].status,
             reasons[i] == 0 ? 1 : 3);
     end
     check("chroma validation weight field", model.results[0].words[30][13:8], 1);
     check("chroma validation writes nothing", model.results[0].write_bytes, 32);
+    check("chroma validation table read", model.results[4].table_read, 1);
+    check("chroma validation table bytes", model.results[4].table_bytes, 64);
+    check("chroma validation no sums", model.results[4].sum_writes.size(), 0);
   endtask
 
-  // Chroma addresses: W = H = 64 and S = 4, Cr of pair (13, 21) is byte column 27
+  // Chroma addresses: W = H = 64 and S = 4. The example of the specification is chroma
+  // sample (5, 9), and Cr of pair (13, 21), byte column 27, crosses a tile column.
   task automatic case_chroma_layout();
     wme_chroma plane;
     maddr_t where;
     fresh_model();
+    where = (maddr_t'(32'h1000 + 64) << 6) + 2 * 256 + 16 + 10;
+    check("chroma example Cb", chroma_byte(32'h1000, 4, 64, 0, 0, 5, 9), where);
+    check("chroma example Cr", chroma_byte(32'h1000, 4, 64, 0, 1, 5, 9), where + 1);
+    where = (maddr_t'(32'h1000 + 80) << 6) + 538;
+    check("chroma example Cb 10", chroma_byte(32'h1000, 4, 64, 1, 0, 5, 9), where);
+    where = (maddr_t'(32'h1000 + 112) << 6) + 2 * 16 + 4 + 2;
+    check("chroma example Cr LSB", chroma_lsb_byte(32'h1000, 4, 64, 1, 5, 9), where);
+    check("chroma example Cb LSB", chroma_lsb_byte(32'h1000, 4, 64, 0, 5, 9), where);
+    write_chroma(32'h1000, 4, 64, 1, 1, 5, 9, 2);
+    write_chroma(32'h1000, 4, 64, 1, 0, 5, 9, 1);
+    check("chroma example LSB bits", model.mem.read8(where), 8'b1001_0000);
+
     // 8 bits: C = B + 4 * 16
     where = (maddr_t'(32'h1000 + 64) << 6) + 5 * 256 + 64 + 16 + 11;
     check("chroma layout plane", chroma_plane(32'h1000, 4, 64, 0), 32'h1000 + 64);
@@ -2440,6 +2486,38 @@ module tb_wme_model;
     check("chroma layout Cb beside", plane.at(0, 13, 21), 0);
     check("chroma layout replicated", plane.at(1, 13, 40), 0);
     check("chroma layout size", plane.width * 1000 + plane.height, 32032);
+    check("chroma example sample Cr", plane.at(1, 5, 9), 2);
+    check("chroma example sample Cb", plane.at(0, 5, 9), 1);
+  endtask
+
+  // Window reads of the specification's example: a 10-bit Level C+ job, one tile column,
+  // cy = 4 and Ry = 16 in every stripe. The stripe at y0 = 32 reads window rows 20 to
+  // 83: luma tile rows 5 to 20, chroma tile rows 2 to 10, luma LSB rows 1 to 5 and chroma
+  // LSB rows 0 to 2. The stripes at y0 = 0 and 64 read rows -12 to 51 and 52 to 115,
+  // which give 13, 7, 4 and 2 tiles and 11, 6, 3 and 2 within the 96-row picture.
+  task automatic case_chroma_traffic();
+    wme_desc d;
+    wme_job_result r;
+    fresh_model();
+    for (int b = 0; b < 6; b++) write_vector(32'h5000, b, 0, 16);
+    d = base_desc(16, 96);
+    d.depth10 = 1;
+    d.level_cplus = 1;
+    d.frac_enable = 1;
+    d.chroma_weight = 16;
+    d.pred_enable = 8'h80;
+    d.range_x = 0;
+    d.range_y = 16;
+    d.refine_x = 0;
+    d.refine_y = 2;
+    r = run_one(d);
+    check("chroma traffic reason", r.reason, 0);
+    for (int row = 0; row < 6; row += 2) check("chroma traffic centre", r.search[0].cy[row], 4);
+    check("chroma traffic reference", r.ref_bytes, 64 * ((13 + 4 + 7 + 2) + (16 + 5 + 9 + 3) +
+                                                         (11 + 3 + 6 + 2)));
+    check("chroma traffic chroma reference", r.chroma_ref_bytes, 64 * (9 + 12 + 8));
+    check("chroma traffic current", r.cur_bytes, 6 * 8 * 64);
+    check("chroma traffic chroma current", r.chroma_cur_bytes, 6 * 3 * 64);
   endtask
 
   // Weight zero: the same records, sums and bytes as the job that never names chroma,
@@ -2544,6 +2622,7 @@ module tb_wme_model;
     case_chroma_term(63);
     case_chroma_validation();
     case_chroma_layout();
+    case_chroma_traffic();
     case_chroma_off();
     case_crosscheck_chroma();
     case_random_rings(300);
