@@ -68,8 +68,9 @@ depths, the bilinear filter and two programmed four-tap filters that reach both 
 limits (one whose phase 0 is not the identity), odd width and height, integer bests on
 the edge of the window area where the clamped chroma samples differ from the picture's
 edge, Ry 23 searched over the whole range (windows that start on odd luma rows), a
-merged window at Rx 56, bi-prediction at 8 and 10 bits, and flat pictures with lambda
-zero on which every candidate of the range costs the same. The script asserts that
+merged window at Rx 56, bi-prediction at 8 and 10 bits of two lists with windows of
+their own (each chroma prediction clamped to its own window area), and flat pictures
+with lambda zero on which every candidate of the range costs the same. The script asserts that
 its jobs reach the clips and the clamped samples. The self-test writes their chroma
 planes with its own address rule, fills the tile bytes past the chroma picture's edges
 with a value no search may use, and compares every record, the completion sums and

@@ -627,13 +627,14 @@ class ChromaJob(Job):
     """
 
     def __init__(self, w, h, scene, wc, taps, shift, rx, ry, srx, sry, lam, refs, vector,
-                 cplus=0, merged=0, table=None):
+                 cplus=0, merged=0, table=None, vector1=None):
         lam_table = table if table is not None else [(i * 3) & 255 for i in range(64)]
         h264 = [0, 1, -5, 20, 20, -5, 1, 0]
         super().__init__(w, h, cplus, 1, refs, h264, 5, 6, rx, ry, srx, sry, lam, lam_table,
                          0x83, vector, scene="wrap" if scene in (1, 4) else None)
         self.kind_scene, self.wc, self.ctaps, self.cshift = scene, wc, taps, shift
-        self.merged, self.vector = merged, vector
+        self.merged = merged
+        self.vectors = [vector, vector if vector1 is None else vector1]
         self.depth10 = scene in (1, 4)
         self.cw, self.ch = (w + 1) // 2, (h + 1) // 2
         self.ctop = 1023 if self.depth10 else 255
@@ -773,7 +774,8 @@ def tiles_in(cols, rows, width_tiles, height_tiles):
 def chroma_run(job):
     """Records, sums and traffic of a chroma job."""
     bw, bh = (job.w + 15) // 16, (job.h + 15) // 16
-    P = (scale_t(job.vector[0], 1, 1), scale_t(job.vector[1], 1, 1))
+    # Each list has a temporal vector of its own, and so its own centre and window
+    P = [(scale_t(v[0], 1, 1), scale_t(v[1], 1, 1)) for v in job.vectors[:job.refs]]
     rows = 2 if job.cplus else 1
     records = {}
     luma_ref = chroma_ref = 0
@@ -781,15 +783,17 @@ def chroma_run(job):
         nrows = min(rows, bh - r0)
         n, hgt, y0 = bw * nrows, 16 * nrows, 16 * r0
         R = (1 << 24) // n
-        ax, ay = (n * P[0] * R) >> 24, (n * P[1] * R) >> 24
-        cx = clampv(16 * ((ax + 32) >> 6), 16 * ceil_div(-job.rx - 15, 16),
-                    16 * floor_div(job.w - 1 - 16 * (bw - 1) + job.rx, 16))
-        cy = clampv(4 * ((ay + 8) >> 4), 4 * ceil_div(-(y0 + hgt + job.ry - 1), 4),
-                    4 * floor_div(job.h - 1 - y0 + job.ry, 4))
-        # One window per search; its chroma rows are those under its luma rows
-        cols = range(cx // 16 - ceil_div(job.rx, 16), bw + cx // 16 + ceil_div(job.rx, 16))
-        first, last = y0 + cy - job.ry, y0 + hgt + cy + job.ry - 1
-        for _ in range(job.refs):
+        centres = []
+        for kind in range(job.refs):
+            ax, ay = (n * P[kind][0] * R) >> 24, (n * P[kind][1] * R) >> 24
+            cx = clampv(16 * ((ax + 32) >> 6), 16 * ceil_div(-job.rx - 15, 16),
+                        16 * floor_div(job.w - 1 - 16 * (bw - 1) + job.rx, 16))
+            cy = clampv(4 * ((ay + 8) >> 4), 4 * ceil_div(-(y0 + hgt + job.ry - 1), 4),
+                        4 * floor_div(job.h - 1 - y0 + job.ry, 4))
+            centres.append((cx, cy))
+            # The window's chroma rows are those under its luma rows
+            cols = range(cx // 16 - ceil_div(job.rx, 16), bw + cx // 16 + ceil_div(job.rx, 16))
+            first, last = y0 + cy - job.ry, y0 + hgt + cy + job.ry - 1
             luma_ref += 64 * tiles_in(cols, range(first // 4, last // 4 + 1), bw,
                                       (job.h + 3) // 4)
             chroma_ref += 64 * tiles_in(cols, range(first // 2 // 4, last // 2 // 4 + 1), bw,
@@ -802,7 +806,8 @@ def chroma_run(job):
         for by in range(r0, r0 + nrows):
             for bx in range(bw):
                 X0, Y0 = 16 * bx, 16 * by
-                recs = [chroma_search(job, kind, X0, Y0, cx, cy, P) for kind in range(job.refs)]
+                recs = [chroma_search(job, kind, X0, Y0, *centres[kind], P[kind])
+                        for kind in range(job.refs)]
                 bi = None
                 if job.refs == 2:
                     q0, q1 = recs[0][0][0], recs[1][0][0]
@@ -812,16 +817,18 @@ def chroma_run(job):
                             p0 = job.sample(0, 4 * (X0 + u) + q0[0], 4 * (Y0 + w) + q0[1])
                             p1 = job.sample(1, 4 * (X0 + u) + q1[0], 4 * (Y0 + w) + q1[1])
                             sad += abs(job.cur(X0 + u, Y0 + w) - ((p0 + p1 + 1) >> 1))
-                    area = job.carea(X0, Y0, cx, cy)
+                    # Each prediction clamped to its own search's window area
+                    area0 = job.carea(X0, Y0, *centres[0])
+                    area1 = job.carea(X0, Y0, *centres[1])
                     csad = 0
                     for c in range(2):
                         for w in range(8):
                             for u in range(8):
                                 x, y = X0 // 2 + u, Y0 // 2 + w
-                                p0 = job.csample(0, c, 8 * x + q0[0], 8 * y + q0[1], area)
-                                p1 = job.csample(1, c, 8 * x + q1[0], 8 * y + q1[1], area)
+                                p0 = job.csample(0, c, 8 * x + q0[0], 8 * y + q0[1], area0)
+                                p1 = job.csample(1, c, 8 * x + q1[0], 8 * y + q1[1], area1)
                                 csad += abs(job.ccur(c, x, y) - ((p0 + p1 + 1) >> 1))
-                    bi = sad + job.term(csad) + job.mvcost(q0, P) + job.mvcost(q1, P)
+                    bi = sad + job.term(csad) + job.mvcost(q0, P[0]) + job.mvcost(q1, P[1])
                 for kind in range(job.refs):
                     records[(kind, by * bw + bx)] = (recs[kind], bi if kind == 1 else None)
     luma_cur = (5 if job.depth10 else 4) * 64 * bw * bh
@@ -835,8 +842,10 @@ def chroma_jobs():
     return [
         # Weight 16 at 8 bits with the reset filter
         ChromaJob(40, 24, 0, 16, BILINEAR, 3, 6, 4, 2, 2, 20, 1, (9, -5)),
-        # Weight 63 at 10 bits, the codec filter clipped at 0 and 1023, bi-prediction
-        ChromaJob(48, 40, 1, 63, CODEC4, 6, 8, 4, 3, 2, 11, 2, (-14, 10), cplus=1),
+        # Weight 63 at 10 bits, the codec filter clipped at 0 and 1023, bi-prediction of
+        # two searches on windows of their own
+        ChromaJob(48, 40, 1, 63, CODEC4, 6, 8, 4, 3, 2, 11, 2, (-14, 10), cplus=1,
+                  vector1=(40, -22)),
         # Weight 63 at 8 bits, sharp taps clipped at 0 and 255, odd width and height
         # and the whole range searched
         ChromaJob(41, 27, 0, 63, SHARP, 6, 5, 3, 5, 3, 4, 1, (6, 10)),
@@ -848,8 +857,9 @@ def chroma_jobs():
         ChromaJob(48, 32, 3, 63, CODEC4, 6, 3, 2, 3, 2, 8, 1, (0, 0)),
         # Merged window, range x above 48
         ChromaJob(64, 32, 0, 16, CODEC4, 6, 56, 4, 2, 2, 10, 1, (-150, 8), merged=1),
-        # Two references at 8 bits with bi-prediction
-        ChromaJob(40, 24, 0, 63, BILINEAR, 3, 6, 4, 2, 2, 20, 2, (9, -5)),
+        # Two references at 8 bits with bi-prediction, list 1 on a window 16 columns
+        # and 8 rows away
+        ChromaJob(40, 24, 0, 63, BILINEAR, 3, 6, 4, 2, 2, 20, 2, (9, -5), vector1=(-70, 30)),
         # Flat pictures and lambda zero: every candidate of the range costs the same
         ChromaJob(32, 32, 2, 16, BILINEAR, 3, 4, 4, 4, 4, 0, 2, (64, -32)),
     ]
@@ -863,7 +873,8 @@ def chroma_lines():
         records, blocks, traffic = chroma_run(job)
         fields = [job.w, job.h, int(job.depth10), job.kind_scene, job.wc, job.rx, job.ry,
                   job.srx, job.sry, job.lam, job.refs, job.cplus, job.merged,
-                  job.vector[0], job.vector[1], job.cshift] + [t for p in job.ctaps for t in p]
+                  job.vectors[0][0], job.vectors[0][1], job.vectors[1][0], job.vectors[1][1],
+                  job.cshift] + [t for p in job.ctaps for t in p]
         lines.append(f"chroma_job {j} " + " ".join(str(f) for f in fields))
         sums = [0, 0, 0]
         for b in range(blocks):
@@ -925,8 +936,8 @@ def main():
              "# search job search picture dist_cur dist_src table entry (-1 for none), then",
              "#   the temporal vector of each block",
              "# chroma_job job width height depth10 scene chroma_weight Rx Ry rx ry lambda",
-             "#   refs level_cplus merged temporal vector x y, chroma shift, then the 32",
-             "#   chroma taps by phase",
+             "#   refs level_cplus merged temporal vectors x y of lists 0 and 1, chroma",
+             "#   shift, then the 32 chroma taps by phase",
              "# chroma_record job block list vx vy cost per partition, then bi cost or -1",
              "# chroma_sums job cost_sum[0] cost_sum[1] bi_sum_a",
              "# chroma_traffic job reference bytes, current bytes, and the chroma part of",

@@ -2188,8 +2188,8 @@ module tb_wme_model;
       void'($sscanf(line, "%s", word));
       if (word != "chroma_job") continue;
       line_values(line.substr(word.len(), line.len() - 1), values);
-      if (values.size() != 17 + 32) begin
-        check("chroma job line length", values.size(), 17 + 32);
+      if (values.size() != 19 + 32) begin
+        check("chroma job line length", values.size(), 19 + 32);
         continue;
       end
       j = values[0];
@@ -2212,17 +2212,19 @@ module tb_wme_model;
       d[j].ref_pic[0] = base + 32'h200;
       d[j].ref_pic[1] = base + 32'h400;
       d[j].temporal[0] = base + 32'h600;
-      d[j].temporal[1] = base + 32'h600;
+      d[j].temporal[1] = base + 32'h640;
       d[j].record[0] = 32'h40000 + 32'h100 * j;
       d[j].record[1] = 32'h40080 + 32'h100 * j;
       d[j].cookie = 32'hC0DE0C00 + 32'(j);
       write_scene(d[j].cur_a, scene, -1, d[j].width, d[j].height);
       for (int k = 0; k < d[j].refs_a; k++)
         write_scene(d[j].ref_pic[k], scene, k, d[j].width, d[j].height);
-      for (int b = 0; b < d[j].blocks_x() * d[j].blocks_y(); b++)
+      for (int b = 0; b < d[j].blocks_x() * d[j].blocks_y(); b++) begin
         write_vector(d[j].temporal[0], b, values[14], values[15]);
-      shift[j] = values[16];
-      filter[j] = values[17:48];
+        write_vector(d[j].temporal[1], b, values[16], values[17]);
+      end
+      shift[j] = values[18];
+      filter[j] = values[19:50];
       put_desc(j, d[j]);
     end
 
