@@ -63,18 +63,21 @@ stripe, the bytes of every pass, the completion sums, the sum writes and the tab
 words around them.
 
 Eight further jobs of the cross-check have the chroma term, each with its own chroma
-filter and a ring of its own in the self-test. They cover weights 16 and 63 at both
+filter, in a ring of their own in the self-test. They cover weights 16 and 63 at both
 depths, the bilinear filter and two programmed four-tap filters that reach both clip
 limits (one whose phase 0 is not the identity), odd width and height, integer bests on
 the edge of the window area where the clamped chroma samples differ from the picture's
 edge, Ry 23 searched over the whole range (windows that start on odd luma rows), a
 merged window at Rx 56, bi-prediction at 8 and 10 bits of two lists with windows of
 their own (each chroma prediction clamped to its own window area), and flat pictures
-with lambda zero on which every candidate of the range costs the same. The script asserts that
-its jobs reach the clips and the clamped samples. The self-test writes their chroma
-planes with its own address rule, fills the tile bytes past the chroma picture's edges
-with a value no search may use, and compares every record, the completion sums and
-the reference and current bytes with their chroma parts.
+with lambda zero on which every candidate of the range costs the same. A ninth chroma
+job is a pair with pairing and a further reference, whose two shared windows have
+centres that neither of their searches has alone. The script asserts that its jobs
+reach the clips, the clamped samples and the shared centres. The self-test writes
+their chroma planes with its own address rule, fills the tile bytes past the chroma
+picture's edges with a value no search may use, and compares every record, the
+completion sums, the table sums, the centres and the reference and current bytes with
+their chroma parts.
 
 The model has its own self-test (``tb_wme_model``) with cases worked out by hand:
 

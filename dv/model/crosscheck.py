@@ -674,6 +674,9 @@ class ChromaJob(Job):
             return chroma_formula(0, c, min(x + 4, self.cw - 1), min(y + 3, self.ch - 1))
         if self.kind_scene == 4:
             return chroma_formula10(0, c, x, max(y - 22, 0))
+        if self.picture == 1:
+            return (chroma_formula(0, c, max(x - 1, 0), min(y + 1, self.ch - 1)) +
+                    ((x + 2 * y + c) & 3)) & 255
         if self.depth10:
             return (chroma_formula10(0, c, min(x + 1, self.cw - 1), max(y - 1, 0)) +
                     ((x ^ y ^ c) & 7)) & 1023
@@ -837,6 +840,148 @@ def chroma_run(job):
     return records, bw * bh, traffic
 
 
+class ChromaMulti(Multi):
+    """A job with further references and the chroma term, 8-bit pictures of scene 0."""
+
+    def __init__(self, w, h, cplus, rx, ry, srx, sry, lam, lists, wc, taps, shift, pair=False,
+                 pairing=False):
+        super().__init__(w, h, cplus, 1, rx, ry, srx, sry, lam, None, lists, pair=pair,
+                         pairing=pairing)
+        self.pics = []
+        for picture in range(2):
+            pic = ChromaJob(w, h, 0, wc, taps, shift, rx, ry, srx, sry, lam, 1, (0, 0),
+                            cplus=cplus)
+            pic.picture = picture
+            self.pics.append(pic)
+        self.wc, self.taps, self.shift = wc, taps, shift
+
+
+def chroma_multi_run(job):
+    """Records, centres and per-pass traffic of a chroma job with further references."""
+    rows = 2 if job.cplus else 1
+    ch = (job.h + 1) // 2
+    records, centres, traffic = {}, {}, []
+    passes = plan(job)
+    for groups in passes:
+        searches = [si for _, group in groups for si in group]
+        windows = windows_of(job, searches)
+        pictures = sorted({si[0] // 2 for si in searches})
+        ref_bytes = 0
+        for r0 in range(0, job.bh, rows):
+            nrows = min(rows, job.bh - r0)
+            y0, hgt = 16 * r0, 16 * nrows
+            centre = {}
+            for window in windows:
+                own = [clamped_centre(job, si, r0, nrows) for si in window]
+                n = len(window)
+                cx = 16 * (sum(c[0] for c in own) // (16 * n))
+                cy = 4 * (sum(c[1] for c in own) // (4 * n))
+                for si in window:
+                    centre[si] = (cx, cy)
+                cols = range(cx // 16 - ceil_div(job.rx, 16),
+                             job.bw + cx // 16 + ceil_div(job.rx, 16))
+                first, last = y0 + cy - job.ry, y0 + hgt + cy + job.ry - 1
+                ref_bytes += 64 * tiles_in(cols, range(first // 4, last // 4 + 1), job.bw,
+                                           (job.h + 3) // 4)
+                ref_bytes += 64 * tiles_in(cols, range(first // 8, last // 8 + 1), job.bw,
+                                           (ch + 3) // 4)
+            for si in searches:
+                centres[(si, r0)] = centre[si]
+            for by in range(r0, r0 + nrows):
+                for bx in range(job.bw):
+                    X0, Y0 = 16 * bx, 16 * by
+                    for si in searches:
+                        pic = job.pics[si[0] // 2]
+                        records[(si, bx, by)] = [
+                            chroma_search(pic, job.kind(si), X0, Y0, *centre[si],
+                                          job.predictor(si, bx, by)), None]
+                    for s0, i in searches:
+                        if s0 % 2 or (s0 + 1, i) not in searches:
+                            continue
+                        pic = job.pics[s0 // 2]
+                        l0, l1 = (s0, i), (s0 + 1, i)
+                        q0 = records[(l0, bx, by)][0][0][0]
+                        q1 = records[(l1, bx, by)][0][0][0]
+                        sad = 0
+                        for w in range(16):
+                            for u in range(16):
+                                p0 = pic.sample(job.kind(l0), 4 * (X0 + u) + q0[0],
+                                                4 * (Y0 + w) + q0[1])
+                                p1 = pic.sample(job.kind(l1), 4 * (X0 + u) + q1[0],
+                                                4 * (Y0 + w) + q1[1])
+                                sad += abs(pic.cur(X0 + u, Y0 + w) - ((p0 + p1 + 1) >> 1))
+                        area0 = pic.carea(X0, Y0, *centre[l0])
+                        area1 = pic.carea(X0, Y0, *centre[l1])
+                        csad = 0
+                        for c in range(2):
+                            for w in range(8):
+                                for u in range(8):
+                                    x, y = X0 // 2 + u, Y0 // 2 + w
+                                    p0 = pic.csample(job.kind(l0), c, 8 * x + q0[0],
+                                                     8 * y + q0[1], area0)
+                                    p1 = pic.csample(job.kind(l1), c, 8 * x + q1[0],
+                                                     8 * y + q1[1], area1)
+                                    csad += abs(pic.ccur(c, x, y) - ((p0 + p1 + 1) >> 1))
+                        records[(l1, bx, by)][1] = sad + pic.term(csad) + \
+                            pic.mvcost(q0, job.predictor(l0, bx, by)) + \
+                            pic.mvcost(q1, job.predictor(l1, bx, by))
+        traffic.append((ref_bytes, 6 * 64 * job.bw * job.bh * len(pictures)))
+    return passes, records, centres, traffic
+
+
+def chroma_multi_lines(table):
+    """A pair with pairing and a further reference, with the chroma term."""
+    top = (1 << 32) - 1
+    # Clamped centres (16, 8) and (32, 0) share (16, 4) on picture 0, and (0, 4) and
+    # (0, -4) share (0, 0) on picture 1
+    job = ChromaMulti(48, 32, 1, 20, 4, 2, 1, 12,
+                      {0: [(0, (64, 32), 1, 1), (2, (-20, 6), 1, 1)],
+                       1: [(1, (-30, 14), 1, 1)],
+                       2: [(0, (128, 0), 1, 1)],
+                       3: [(1, (6, -10), 1, 1)]},
+                      24, CODEC4, 6, pair=True, pairing=True)
+    for pic in job.pics:
+        pic.table = table
+    passes, records, centres, traffic = chroma_multi_run(job)
+    lines = [f"chroma_multi_job 0 {job.w} {job.h} {job.rx} {job.ry} {job.pics[0].srx} "
+             f"{job.pics[0].sry} {job.pics[0].lam} {job.cplus} {int(job.pair)} "
+             f"{int(job.pairing)} {job.wc} {job.shift} " +
+             " ".join(str(t) for p in job.taps for t in p)]
+    for s, i in job.searches():
+        kind, vec, dist_cur, dist_src = job.lists[s][i]
+        entry = job.entries().index((s, i)) if i > 0 else -1
+        lines.append(f"chroma_multi_search 0 {4 * i + s} {kind} {entry} {vec[0]} {vec[1]}")
+    for p, groups in enumerate(passes):
+        searches = [si for _, group in groups for si in group]
+        lines.append(f"chroma_multi_pass 0 {p} {len(windows_of(job, searches))} "
+                     f"{traffic[p][0]} {traffic[p][1]}")
+    cost_sum, bi_sum = {}, {}
+    for s, i in job.searches():
+        k = 4 * i + s
+        cost_sum[(s, i)], bi_sum[(s, i)] = 0, 0
+        for by in range(job.bh):
+            for bx in range(job.bw):
+                rec, bi = records[((s, i), bx, by)]
+                text = " ".join(f"{q[0]} {q[1]} {c}" for q, c in rec)
+                lines.append(f"chroma_multi_record 0 {by * job.bw + bx} {k} {text} "
+                             f"{bi if bi is not None else -1}")
+                cost_sum[(s, i)] = min(cost_sum[(s, i)] + rec[0][1], top)
+                bi_sum[(s, i)] = min(bi_sum[(s, i)] + (bi or 0), top)
+        for r0 in range(0, job.bh, 2 if job.cplus else 1):
+            lines.append(f"chroma_multi_centre 0 {k} {r0} {centres[((s, i), r0)][0]} "
+                         f"{centres[((s, i), r0)][1]}")
+    sums = [cost_sum.get((s, 0), 0) for s in range(4)] + \
+        [bi_sum.get((1, 0), 0), bi_sum.get((3, 0), 0)]
+    lines.append("chroma_multi_sums 0 " + " ".join(str(x) for x in sums))
+    for e, si in enumerate(job.entries()):
+        lines.append(f"chroma_multi_table 0 {e} {cost_sum[si]} {bi_sum[si]}")
+    # One pass of three windows, two of them shared by a search of each picture
+    assert [len(w) for w in windows_of(job, job.searches())] == [2, 2, 1]
+    assert len(passes) == 1
+    assert centres[((0, 0), 0)] == (16, 4) and centres[((1, 0), 0)] == (0, 0), centres
+    return lines
+
+
 def chroma_jobs():
     """The chroma jobs of the self-test, numbered from 0 in their own ring."""
     return [
@@ -941,7 +1086,14 @@ def main():
              "# chroma_record job block list vx vy cost per partition, then bi cost or -1",
              "# chroma_sums job cost_sum[0] cost_sum[1] bi_sum_a",
              "# chroma_traffic job reference bytes, current bytes, and the chroma part of",
-             "#   each"]
+             "#   each",
+             "# chroma_multi_job job width height Rx Ry rx ry lambda level_cplus pair",
+             "#   pairing chroma_weight chroma shift, then the 32 chroma taps by phase",
+             "# chroma_multi_search job search picture table entry (-1 for none) and its",
+             "#   temporal vector",
+             "# chroma_multi_pass job pass windows reference bytes current bytes",
+             "# chroma_multi_record, _centre, _sums and _table as record, centre, sums and",
+             "#   table"]
     areas = {}
     for j, job in enumerate(jobs):
         out, blocks, regions, preds = run(job)
@@ -975,6 +1127,7 @@ def main():
     assert "pass 13 0 2 0 1 3 3 0 2 7 2 1 3 1 6" in lines
     assert "centre 13 0 0 0 0" in lines and "centre 13 0 1 -16 -4" in lines
     lines += chroma_lines()
+    lines += chroma_multi_lines(table)
     path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "crosscheck_expected.txt")
     with open(path, "w") as f:
         f.write("\n".join(lines) + "\n")

@@ -2092,6 +2092,10 @@ module tb_wme_model;
     case (scene)
       0: begin
         if (kind >= 0) return ref_formula(kind, x, y);
+        // Picture B of a pair is kind -2
+        if (kind == -2)
+          return (ref_formula(0, max_int(x - 1, 0), min_int(y + 1, h - 1)) + ((x + 2 * y) & 3)) &
+              255;
         return (ref_formula(0, min_int(x + 2, w - 1), max_int(y - 1, 0)) + ((x ^ y) & 3)) & 255;
       end
       1: begin
@@ -2114,6 +2118,9 @@ module tb_wme_model;
     case (scene)
       0: begin
         if (kind >= 0) return chroma_formula(kind, c, x, y);
+        if (kind == -2)
+          return (chroma_formula(0, c, max_int(x - 1, 0), min_int(y + 1, ch - 1)) +
+                  ((x + 2 * y + c) & 3)) & 255;
         return (chroma_formula(0, c, min_int(x + 1, cw - 1), y) + ((x + y + c) & 3)) & 255;
       end
       1: begin
@@ -2243,6 +2250,7 @@ module tb_wme_model;
     while ($fgets(line, fd) > 0) begin
       void'($sscanf(line, "%s", word));
       if (word.len() < 8 || word.substr(0, 6) != "chroma_" || word == "chroma_job") continue;
+      if (word.len() > 13 && word.substr(0, 12) == "chroma_multi_") continue;
       kinds[word]++;
       line_values(line.substr(word.len(), line.len() - 1), fields);
       if (!model.results.exists(fields[0])) begin
@@ -2293,6 +2301,168 @@ module tb_wme_model;
     check("chroma crosscheck record count", expected_records, 74);
     check("chroma crosscheck sums lines", kinds["chroma_sums"], 8);
     check("chroma crosscheck traffic lines", kinds["chroma_traffic"], 8);
+  endtask
+
+  // The chroma job of crosscheck.py with further references: a pair with pairing whose
+  // shared windows have centres of their own
+  task automatic case_crosscheck_chroma_multi();
+    int fd;
+    string line;
+    string word;
+    int values[$];
+    int taps[ChromaPhases][ChromaTaps];
+    int k;
+    int s;
+    int found;
+    int records;
+    int kinds[string];
+    bit [31:0] pictures;
+    bit [31:0] temporal;
+    bit [31:0] words[5];
+    bit [511:0] rec;
+    bit [255:0] entry_bits;
+    string tag;
+    wme_desc d;
+    wme_table_entry entry;
+    wme_job_result r;
+    fresh_model();
+    for (int i = 0; i < 64; i++) model.cost_table[i] = 8'((i * 3) & 255);
+    pictures = 32'h30000;
+    temporal = 32'h38000;
+    fd = $fopen("dv/model/crosscheck_expected.txt", "r");
+    if (fd == 0) begin
+      check("chroma multi file", 0, 1);
+      return;
+    end
+    d = null;
+    while ($fgets(line, fd) > 0) begin
+      void'($sscanf(line, "%s", word));
+      if (word == "chroma_multi_job") begin
+        line_values(line.substr(word.len(), line.len() - 1), values);
+        if (values.size() != 13 + 32) begin
+          check("chroma multi job line length", values.size(), 13 + 32);
+          break;
+        end
+        d = base_desc(values[1], values[2]);
+        d.range_x = values[3];
+        d.range_y = values[4];
+        d.refine_x = values[5];
+        d.refine_y = values[6];
+        d.lambda = values[7];
+        d.level_cplus = values[8][0];
+        d.pair = values[9][0];
+        d.pairing = values[10][0];
+        d.chroma_weight = values[11];
+        d.frac_enable = 1;
+        d.pred_enable = 8'h83;
+        d.refs_a = 0;
+        d.refs_b = 0;
+        d.cur_a = pictures;
+        d.cur_b = pictures + 32'h200;
+        d.search_table = 32'h3F000;
+        d.cookie = 32'hC0DE0D00;
+        for (int p = 0; p < ChromaPhases; p++)
+          for (int t = 0; t < ChromaTaps; t++) taps[p][t] = values[13+4*p+t];
+        model.set_chroma_filter(taps, values[12]);
+        write_scene(d.cur_a, 0, -1, d.width, d.height);
+        write_scene(d.cur_b, 0, -2, d.width, d.height);
+        for (int kind = 0; kind < 3; kind++)
+          write_scene(pictures + 32'h400 + 32'h200 * kind, 0, kind, d.width, d.height);
+      end else if (word == "chroma_multi_search" && d != null) begin
+        line_values(line.substr(word.len(), line.len() - 1), values);
+        k = values[1];
+        s = k % 4;
+        for (int b = 0; b < d.blocks_x() * d.blocks_y(); b++)
+          write_vector(temporal + 32'h10 * k, b, values[4], values[5]);
+        if (k < 4) begin
+          if (s < 2) d.refs_a = s + 1;
+          else d.refs_b = s - 1;
+          d.ref_pic[s] = pictures + 32'h400 + 32'h200 * values[2];
+          d.record[s] = 32'h3C000 + 32'h40 * k;
+          d.temporal[s] = temporal + 32'h10 * k;
+        end else begin
+          d.more_refs[s] = k / 4;
+          entry = new();
+          entry.ref_pic = pictures + 32'h400 + 32'h200 * values[2];
+          entry.record = 32'h3C000 + 32'h40 * k;
+          entry.temporal = temporal + 32'h10 * k;
+          put_entry(d.search_table, values[3], entry);
+        end
+      end
+    end
+    if (d == null) begin
+      check("chroma multi job line", 0, 1);
+      $fclose(fd);
+      return;
+    end
+    r = run_one(d);
+    check("chroma multi reason", r.reason, 0);
+    check("chroma multi passes", r.passes.size(), 1);
+
+    $rewind(fd);
+    records = 0;
+    while ($fgets(line, fd) > 0) begin
+      void'($sscanf(line, "%s", word));
+      if (word.len() < 14 || word.substr(0, 12) != "chroma_multi_") continue;
+      kinds[word]++;
+      line_values(line.substr(word.len(), line.len() - 1), values);
+      tag = "chroma multi";
+      case (word)
+        "chroma_multi_job", "chroma_multi_search": ;
+        "chroma_multi_pass": begin
+          if (values[1] >= r.passes.size()) continue;
+          check({tag, " windows"}, r.passes[values[1]].windows.size(), values[2]);
+          check({tag, " reference bytes"}, r.passes[values[1]].ref_bytes, values[3]);
+          check({tag, " current bytes"}, r.passes[values[1]].cur_bytes, values[4]);
+        end
+        "chroma_multi_record": begin
+          if (values.size() != 31) begin
+            check({tag, " record line length"}, values.size(), 31);
+            continue;
+          end
+          records++;
+          rec = r.search[values[2]].rec[values[1]];
+          tag = $sformatf("%s block %0d search %0d", tag, values[1], values[2]);
+          for (int p = 0; p < 9; p++)
+            check_partition(tag, rec, p, values[3+3*p], values[4+3*p], values[5+3*p]);
+          check({tag, " bi valid"}, rec[488], values[30] >= 0);
+          if (values[30] >= 0) check({tag, " bi cost"}, rec[468+:20], values[30]);
+          check({tag, " chroma bit"}, rec[490], 1);
+          check({tag, " in memory"}, model.mem.read512(r.record_addr(values[2], values[1])) == rec,
+                1);
+        end
+        "chroma_multi_centre": begin
+          check($sformatf("%s search %0d cx", tag, values[1]), r.search[values[1]].cx[values[2]],
+                values[3]);
+          check($sformatf("%s search %0d cy", tag, values[1]), r.search[values[1]].cy[values[2]],
+                values[4]);
+        end
+        "chroma_multi_sums": begin
+          entry_bits = r.completion();
+          for (int i = 0; i < 6; i++)
+            check($sformatf("%s completion word %0d", tag, i + 2), entry_bits[64+32*i+:32],
+                  values[1+i]);
+        end
+        "chroma_multi_table": begin
+          found = 0;
+          foreach (r.sum_writes[i]) begin
+            if (r.sum_writes[i].entry != values[1]) continue;
+            found++;
+            check({tag, " table cost sum"}, r.sum_writes[i].data[32+:32], values[2]);
+            check({tag, " table bi sum"}, r.sum_writes[i].data[64+:32], values[3]);
+          end
+          check({tag, " table sum writes"}, found, 1);
+        end
+        default: check({tag, " line kind ", word}, 0, 1);
+      endcase
+    end
+    $fclose(fd);
+    check("chroma multi records", records, 5 * d.blocks_x() * d.blocks_y());
+    check("chroma multi record lines", records, 30);
+    check("chroma multi centre lines", kinds["chroma_multi_centre"], 5);
+    check("chroma multi table lines", kinds["chroma_multi_table"], 1);
+    check("chroma multi sums lines", kinds["chroma_multi_sums"], 1);
+    check("chroma multi pass lines", kinds["chroma_multi_pass"], 1);
   endtask
 
   // Bilinear chroma sample at phase (3, 5): rows 5 I(x, y) + 3 I(x + 1, y), then
@@ -2627,6 +2797,7 @@ module tb_wme_model;
     case_chroma_traffic();
     case_chroma_off();
     case_crosscheck_chroma();
+    case_crosscheck_chroma_multi();
     case_random_rings(300);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
