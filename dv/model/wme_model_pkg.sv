@@ -51,7 +51,6 @@ package wme_model_pkg;
   // Chroma term
   localparam int ChromaPhases = 8;
   localparam int ChromaTaps = 4;
-  localparam int ChromaWeightMax = 63;
   localparam int ReasonChroma = 16;
 
   // Arithmetic helpers
