@@ -127,6 +127,9 @@ Bilinear chroma sample at phase     the specification's 86 reached by q = (-13, 
 Chroma term of one job              chroma SAD 37 gives 37 at weight 16, 146 at 63 and
                                     12 at 5 on the partitions that hold the sample,
                                     bit 490 set, 6 reference and 6 current tiles
+Largest chroma costs                908,008 for a 16x16, 324,898 for an 8x8 and
+                                    1,038,536 for the bi-prediction at 10 bits and
+                                    weight 63, the bounds of the specification
 Reason 16                           weight without fractional search; rule 14 first;
                                     the table read before rule 16 fails
 Chroma addresses                    the specification's example, Cb and Cr of chroma

@@ -2579,6 +2579,39 @@ module tb_wme_model;
     check($sformatf("chroma term %0d cur bytes", weight), r.cur_bytes, 6 * 64);
   endtask
 
+  // The largest costs of the specification: 10 bits, weight 63, current 1023 against
+  // references of 0 and the largest vector cost on every candidate. A 16x16 costs
+  // 261,888 + 515,592 + 130,528 = 908,008 and the bi-prediction 1,038,536; an 8x8
+  // costs 65,472 + ((63 * 32,736 + 8) >> 4) + 130,528 = 324,898.
+  task automatic case_chroma_largest_cost();
+    wme_desc d;
+    wme_job_result r;
+    fresh_model();
+    for (int i = 0; i < 64; i++) model.cost_table[i] = 8'd255;
+    write_flat10(32'h1000, 1, 16, 16, 1023);
+    write_flat10(32'h2000, 1, 16, 16, 0);
+    write_flat10(32'h3000, 1, 16, 16, 0);
+    for (int c = 0; c < 2; c++)
+      for (int y = 0; y < 8; y++)
+        for (int u = 0; u < 8; u++) begin
+          write_chroma(32'h1000, 1, 16, 1, c, u, y, 1023);
+          write_chroma(32'h2000, 1, 16, 1, c, u, y, 0);
+          write_chroma(32'h3000, 1, 16, 1, c, u, y, 0);
+        end
+    d = base_desc(16, 16);
+    d.refs_a = 2;
+    d.depth10 = 1;
+    d.frac_enable = 1;
+    d.chroma_weight = 63;
+    d.lambda = 4095;
+    r = run_one(d);
+    check("largest cost reason", r.reason, 0);
+    check_partition("largest cost", r.search[0].rec[0], 0, 0, 0, 908008);
+    check_partition("largest cost", r.search[1].rec[0], 8, 0, 0, 324898);
+    check("largest bi cost", r.search[1].rec[0][468+:20], 1038536);
+    check("largest cost sum", r.completion() [64+:32], 908008);
+  endtask
+
   // Reason 16 comes last: a chroma weight without fractional search
   task automatic case_chroma_validation();
     wme_desc d[5];
@@ -2793,6 +2826,7 @@ module tb_wme_model;
     case_chroma_term(16);
     case_chroma_term(63);
     case_chroma_validation();
+    case_chroma_largest_cost();
     case_chroma_layout();
     case_chroma_traffic();
     case_chroma_off();
