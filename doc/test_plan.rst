@@ -37,6 +37,19 @@ thread's random numbers, so the stimulus of the existing tests does not move.
 The top-level tests of further references are listed in Four references per list
 below. They fail on the RTL of this release, which does not implement them.
 
+The chroma term (Chroma term in the cost in the interface specification) is modelled
+in the same search code. A job with a chroma weight reads the Cb and Cr planes of each
+picture after its luma planes, the chroma LSB plane included at 10 bits. Each block's
+current chroma is replicated at the chroma picture's edges, and every reference chroma
+sample is clamped into the block's chroma window area before the picture's edge
+replication. The four-tap filter of each eighth-pel phase is applied horizontally and
+then vertically with exact sums, one rounding and one clip. The integer best, the half
+and quarter candidates and the bi-prediction average all take the weighted chroma SAD,
+and the chroma tiles of the windows and current blocks are counted in the reference and
+current bytes. The chroma filter sits in the model beside the luma filter, with the
+bilinear filter as its reset value. A job with weight zero runs the release 1.3 code
+and creates no further object, so the stimulus of the existing tests stays as it was.
+
 The Python script ``crosscheck.py`` next to the model is a second, independent
 implementation. It computes small jobs straight from the specification and writes
 its results to ``crosscheck_expected.txt``, which the self-test compares field by
@@ -48,6 +61,23 @@ in which three searches share one window, the one-pass example again with
 these the self-test also compares the pass plan and windows, the centre of every
 stripe, the bytes of every pass, the completion sums, the sum writes and the table
 words around them.
+
+Eight further jobs of the cross-check have the chroma term, each with its own chroma
+filter, in a ring of their own in the self-test. They cover weights 16 and 63 at both
+depths, the bilinear filter and two programmed four-tap filters that reach both clip
+limits (one whose phase 0 is not the identity), odd width and height, integer bests on
+the edge of the window area where the clamped chroma samples differ from the picture's
+edge, Ry 23 searched over the whole range (windows that start on odd luma rows), a
+merged window at Rx 56, bi-prediction at 8 and 10 bits of two lists with windows of
+their own (each chroma prediction clamped to its own window area), and flat pictures
+with lambda zero on which every candidate of the range costs the same. A ninth chroma
+job is a pair with pairing and a further reference, whose two shared windows have
+centres that neither of their searches has alone. The script asserts that its jobs
+reach the clips, the clamped samples and the shared centres. The self-test writes
+their chroma planes with its own address rule, fills the tile bytes past the chroma
+picture's edges with a value no search may use, and compares every record, the
+completion sums, the table sums, the centres and the reference and current bytes with
+their chroma parts.
 
 The model has its own self-test (``tb_wme_model``) with cases worked out by hand:
 
@@ -90,6 +120,26 @@ Shared centre                       (0, 0) and (-16, 4) for the examples with th
 Examples of Traffic with passes     the pass plans and windows of the specification's
                                     tables, 7 window reads for the pair with pairing
                                     and 8 without, each current block read twice or once
+Bilinear chroma sample at phase     the specification's 86 reached by q = (-13, 21), and
+(3, 5)                              91 and 102; shift 0 sums without rounding; one clip
+                                    after the vertical sum; the 10-bit Craw of
+                                    -523,776 and both clips; the reset register images
+Chroma term of one job              chroma SAD 37 gives 37 at weight 16, 146 at 63 and
+                                    12 at 5 on the partitions that hold the sample,
+                                    bit 490 set, 6 reference and 6 current tiles
+Largest chroma costs                908,008 for a 16x16, 324,898 for an 8x8 and
+                                    1,038,536 for the bi-prediction at 10 bits and
+                                    weight 63, the bounds of the specification
+Reason 16                           weight without fractional search; rule 14 first;
+                                    the table read before rule 16 fails
+Chroma addresses                    the specification's example, Cb and Cr of chroma
+                                    sample (5, 9) with their low bits, and Cr of pair
+                                    (13, 21) in the next tile column; 96 and 120 units
+Chroma window reads                 the specification's stripe at y0 = 32 (chroma tile
+                                    rows 2 to 10, chroma LSB rows 0 to 2) and the two
+                                    stripes around it, eight bursts per current block
+Weight zero                         records, sums and bytes of the job without chroma,
+                                    whatever the chroma planes hold
 ==================================  ====================================================
 
 Testbench
