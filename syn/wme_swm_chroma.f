@@ -1,0 +1,2 @@
+-f rtl/common/files.f
+-f rtl/swm/chroma.f
