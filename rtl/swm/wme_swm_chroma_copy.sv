@@ -53,7 +53,8 @@ module wme_swm_chroma_copy (
   word_t [RowBanks-1:0][ColBanks-1:0] bank_data;
   chroma_low_row_t [RowBanks-1:0][LowBanks-1:0] low_data;
 
-  row_bank_t phase_q;
+  logic [ChromaRegionRows-1:0][RowBanks-1:0] row_select;
+  logic [ChromaRegionRows-1:0][RowBanks-1:0] row_select_q;
   logic [1:0] word_phase_q;
   logic [1:0] pair_phase_q;
   logic [1:0] slot_phase_q;
@@ -165,13 +166,25 @@ module wme_swm_chroma_copy (
     end
   end
 
+  // Row bank of each region row, one-hot, so that the rotation cycle starts at a mux
+  always_comb begin
+    row_select = '0;
+    for (int row = 0; row < ChromaRegionRows; row++) begin
+      for (int bank = 0; bank < RowBanks; bank++) begin
+        if (read_phase == row_bank_t'((bank + RowBanks - row) % RowBanks)) begin
+          row_select[row][bank] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (read_valid_i) begin
-      phase_q <= read_phase;
+      row_select_q <= row_select;
       word_phase_q <= read_i.col[3:2];
       pair_phase_q <= read_i.col[1:0];
       slot_phase_q <= read_i.col[4:3];
-      low_pair_q <= read_i.col[2:0];
+      low_pair_q   <= read_i.col[2:0];
     end
   end
 
@@ -180,16 +193,14 @@ module wme_swm_chroma_copy (
     for (int row = 0; row < ChromaRegionRows; row++) begin
       logic [SpanPairs*PairHighBits-1:0] span;
       logic [LowSpanPairs*PairLowBits-1:0] low_span;
-      logic [3:0] bank_sum;
       word_t [ColBanks-1:0] row_words;
       chroma_low_row_t [LowBanks-1:0] row_lows;
-      bank_sum  = 4'(phase_q) + 4'(row);
       row_words = '0;
       row_lows  = '0;
       for (int bank = 0; bank < RowBanks; bank++) begin
-        if (bank_sum == 4'(bank) || bank_sum == 4'(bank + RowBanks)) begin
-          row_words = bank_data[bank];
-          row_lows  = low_data[bank];
+        if (row_select_q[row][bank]) begin
+          row_words = row_words | bank_data[bank];
+          row_lows  = row_lows | low_data[bank];
         end
       end
       for (int word = 0; word < ColBanks; word++) begin
