@@ -534,6 +534,206 @@ its windows, parks one command per ring, ranks the rings by stripe number, lets 
 the next stripe fill ahead, and keeps urgent and ahead tile rows in separate queues
 with a request generator each (see Fill priority).
 
+Chroma copy
+^^^^^^^^^^^
+
+For a job with the chroma term on, every window also holds the chroma image of its
+luma area. ``wme_swm_chroma`` keeps it apart from the luma copies so that it can be
+synthesized and laid out as a piece of its own. It holds four windows of 40 chroma
+rows by 64 CbCr pairs, and a chained pair of rings forms a merged window of 40 rows
+by 128 pairs in the ring coordinates of the luma copies. A slot is one chroma tile
+column of 8 pairs, which lies under the slot's luma tile column. The copy is not yet
+instantiated in ``wme_swm``; its file list stands beside swm's own.
+
+The window rows
+"""""""""""""""
+
+A stripe window covers the luma rows ``row0 = y0 + cy - Ry`` to
+``row0 + num_rows - 1``, with ``num_rows = h + 2 Ry``. Because y0 is a multiple of 16
+and cy of 4, row0 is odd exactly when Ry is odd, and num_rows is always even. The
+chroma rows of the window are ``floor(row0 / 2)`` to ``floor((row0 + num_rows - 1) /
+2)``, which is ``num_rows / 2`` rows when row0 is even and ``num_rows / 2 + 1`` when
+it is odd. Validation keeps Ry at 24 or below, so the largest odd range is 23:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Ry
+     - Luma rows
+     - Chroma rows
+   * - C (h = 16)
+     - 24 (even)
+     - 64
+     - 32
+   * - C (h = 16)
+     - 23 (odd)
+     - 62
+     - 32
+   * - C+ (h = 32)
+     - 24 (even)
+     - 80
+     - 40
+   * - C+ (h = 32)
+     - 23 (odd)
+     - 78
+     - 40
+
+Forty rows is therefore exact, and the copy asserts it at every fill start. Window
+row w holds chroma row ``floor(row0 / 2) + w``. For example, a Level C+ stripe at
+``y0 = 32`` with ``cy = 4`` and Ry = 23 starts at luma row 13 and holds chroma rows 6
+to 45.
+
+Fills
+"""""
+
+The fill sequencer starts the chroma part of a slot's fill in the same cycle as its
+luma part, with a ``chroma_start_t``: slot, ring, ring position, layout, fill kind,
+the numbers of chroma MSB and LSB tiles, the edge flags and the chroma row mapping.
+The package function ``chroma_plan`` works the row mapping and tile rows out of the
+window command with shifts, adds and compares, so it fits the command decode. With
+``Hc = ceil(H / 2)``, ``f = floor(row0 / 2)`` and ``l = floor((row0 + num_rows - 1)
+/ 2)`` it gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``rows``
+     - ``l - f + 1``, at most 40
+   * - ``first_tile_row``
+     - ``floor(max(f, 0) / 4)``
+   * - ``tiles``
+     - ``floor(min(l, Hc - 1) / 4) - first_tile_row + 1``, at most 11
+   * - ``first_low_row``
+     - ``floor(first_tile_row / 4)``
+   * - ``low_tiles``
+     - at 10 bits ``floor(min(l, Hc - 1) / 16) - first_low_row + 1``, at most 4, else 0
+   * - ``offset``
+     - window row of the first MSB tile's first row, ``-f`` when f is negative, else
+       ``-(f mod 4)``
+   * - ``low_offset``
+     - the same for the first LSB tile, ``-(f mod 16)`` when f is not negative
+   * - ``top_rows``, ``last_row``
+     - ``max(-f, 0)`` rows above the picture, window row ``Hc - 1 - f`` of the last
+       picture row (at most 63)
+   * - ``last_pair``
+     - ``floor((W - 1) / 2) mod 8``, the last pair of the last tile column
+
+For each in-picture tile column tx of a slot, the request generator then sends, after
+the slot's luma tiles, the chroma MSB tiles ``C + (first_tile_row + t) * S + tx`` for t
+from 0 to ``tiles - 1`` and at 10 bits the chroma LSB tiles ``CL + (first_low_row + t)
+* S + tx`` for t from 0 to ``low_tiles - 1`` (64-byte units, C and CL as in the
+interface specification). Beat k of MSB tile t is chroma row ``4 (first_tile_row + t)
++ k``. Beat k of LSB tile t holds the low bits of rows ``16 (first_low_row + t) + 4k``
+to ``+ 3``, one 32-bit lane per row and 4 bits per pair (Cb at the lower two). A
+window of 40 rows needs at most 11 MSB and 4 LSB tiles, 10 MSB tiles when f is a
+multiple of 4 and 3 LSB tiles when it is a multiple of 16.
+Each tile is read once per slot, so the chroma tiles follow the traffic rule of the
+luma tiles. Pad slots read nothing, and their chroma part starts with the luma pad
+fill of the same slot.
+
+The beats reach the copy as ``chroma_beat_t`` (data, beat index, plane, slot and tile
+index), which swm decodes from the read tag. The tag of ``wme_swm_fill`` has no spare
+bit left, so wiring the copy in needs a chroma flag in it, for example a 13-bit
+``read_tag_t``.
+
+The write side works like swm's luma write side, with pairs for samples. An MSB beat
+is one row of 8 pairs and an LSB beat the low bits of four rows, written at once into
+four row banks. Pairs past ``last_pair`` of the right edge column take that pair.
+Rows above and below the picture are repeated from the beat that carries chroma row
+0 or ``Hc - 1`` through a queue of 8 rows, and slots left or right of the picture are
+painted from an edge column of 40 pairs per ring and side, both planes. An 8-bit
+fill writes its zero-extended bytes into both planes. The sequencer must therefore
+also check the copy's ``repeat_credits_o``, ``edge_ready_o`` and ``pad_ready_o``
+before it starts a chroma fill, with the same rules as for the luma write side.
+
+A fill's events are its beats, kept or dropped, and its repeated rows, once per plane
+at 10 bits (``4 tiles + 4 low_tiles + repeated rows``), or its rows for a pad fill.
+The copy counts them per slot on its own and pulses ``complete_valid_o`` with
+``complete_slot_o`` one cycle after the slot's last row write. A read in the next
+cycle sees every row of the slot, which the unit testbench checks for every fill.
+
+Slot validity
+"""""""""""""
+
+With the copy wired in, a slot of a chroma job is valid only once its luma rows and
+its chroma rows are all written, whichever burst returns last. The slot table keeps
+a chroma-pending bit per slot, set at the start of a chroma fill and cleared by the
+copy's completion pulse, and a slot goes from filling to valid when its luma event
+count has run out and that bit is clear. A luma job's fills start with the bit
+clear, so its slots turn valid exactly as today. A slot still returns to free only
+through a release after it was valid, so no chroma beat can be in flight when the
+slot is taken again.
+
+Storage and reads
+"""""""""""""""""
+
+fme's chroma engine reads one region of 12 pairs by 4 rows a cycle with a
+``chroma_read_t`` and gets a ``chroma_region_t`` two cycles later. Rows wrap in the
+40-row ring and columns in the ring of 64 or 128 pairs.
+
+Rows go to five row banks by row mod 5 (a constant table), so four consecutive rows
+meet four different banks, also across the wrap from row 39 to row 0, because 40 is a
+multiple of 5. Each row bank has eight blocks of five rows. The MSBs sit in four
+column banks of 4-pair words (64 bits), word w of a window row in column bank
+``w mod 4``, and a region of 12 pairs spans at most four consecutive words. A high
+bank then holds 4 windows by 8 blocks by 4 words, 128 words, which is exactly one
+128 x 64 register file. A slot row is two words in two column banks. The LSBs of a
+slot row (32 bits) are written by beats other than its MSBs, and the register files
+have no write mask, so they sit in banks of their own, four per row bank by slot mod
+4, because a region spans at most three slots. At 64 words of 32 bits these stay
+flops by the wrapper's rule, and, as in the IME copy, their read address is
+registered and the word selected in the next cycle. The read cycle takes the row
+bank of each region row as a one-hot select and rotates words and pairs into place.
+
+Synthesized alone at 2080 ps at the slow corner with
+``tools/synth.sh wme_swm_chroma syn/wme_swm_chroma.f syn/wme_swm_chroma.sdc
+build/synth_chroma`` (port budgets of the unit constraints, every input at 900 ps),
+the copy gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Registers
+     - Macros
+     - Area (µm²)
+   * - Registers of the top (completion count, slot states)
+     - 294
+     - 294
+     - 0
+     - 88.6
+   * - Storage and read port (``u_copy``)
+     - 41,997
+     - 41,977
+     - 20
+     - 17,744.4
+   * - Write side (``u_write``)
+     - 10,141
+     - 10,141
+     - 0
+     - 2,969.3
+   * - Unnamed gates
+     - 152,138
+     - 0
+     - 0
+     - 14,325.4
+   * - Total
+     - 204,570
+     - 52,412
+     - 20
+     - 35,127.7
+
+The clock is met with 46 ps to spare by synthesis's estimate of layout, which includes
+wires, the clock tree and port buffers, and the latest path ends at ``busy_o``. The
+table comes from ``syn/area_report.py`` on the netlist with the libraries of ``make
+synth`` and ``--prefix u_copy u_write``. The copy has not been laid out. Of the registers in the RTL, the low
+banks take 40,960 bits, the edge columns 6,400 and the slot descriptors 1,344. Most of the area
+is those flops, since the 20 register files take 5,504 µm².
+
 wme_cur
 ~~~~~~~
 
