@@ -144,9 +144,10 @@ module wme_swm_chroma (
   event_of_filling_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       event_valid |-> filling_q[write.slot]);
+  // A beat in the cycle of a flush is dropped, so it may belong to a dropped fill
   beat_of_filling_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      beat_valid_i |-> filling_q[beat_i.slot] && !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid_i && !flush_i |-> filling_q[beat_i.slot] && !$isunknown(
       {beat_i.slot, beat_i.tile, beat_i.beat, beat_i.low}
   ));
   read_known :

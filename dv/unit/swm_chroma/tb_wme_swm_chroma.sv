@@ -76,11 +76,12 @@ module tb_wme_swm_chroma;
   chroma_read_t read;
   chroma_region_t read_data;
   logic busy;
+  logic flush;
 
   wme_swm_chroma dut (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .flush_i(1'b0),
+      .flush_i(flush),
       .start_valid_i(start_valid),
       .start_i(start),
       .repeat_credits_o(repeat_credits),
@@ -140,6 +141,10 @@ module tb_wme_swm_chroma;
   int shallow_fills;
   int chained_fills;
   int reuse_fills;
+  int flushes;
+  int abandoned_fills;
+  longint unsigned flush_cycles[2];
+  longint unsigned flush_check_cycle;
 
   function automatic int clamp(int value, int low, int high);
     return (value < low) ? low : ((value > high) ? high : value);
@@ -597,7 +602,8 @@ module tb_wme_swm_chroma;
 
   // Completed slots, then releases in fill order once a slot has been held for a while
   task automatic follow_slots();
-    if (complete_valid) begin
+    // A pulse seen right after a flush belongs to a fill that the flush dropped
+    if (complete_valid && !flush) begin
       int slot;
       slot = int'(complete_slot);
       check(slots[slot].state == SlotFilling, $sformatf("slot %0d completes while not filling", slot
@@ -624,6 +630,32 @@ module tb_wme_swm_chroma;
     end
   endtask
 
+  // A flush in the middle of fills: every slot and fill is dropped, and a beat sent with
+  // the flush must leave no trace. The copy's contents stay, so reads in flight still
+  // return what they expect.
+  task automatic flush_fills();
+    flush <= 1'b1;
+    beat_valid <= 1'b1;
+    beat.data <= {4{$urandom}};
+    beat.beat <= 2'($urandom);
+    beat.low <= 1'b0;
+    beat.slot <= chroma_slot_t'($urandom);
+    beat.tile <= '0;
+    bursts.delete();
+    fresh_slots.delete();
+    foreach (slots[slot]) slots[slot].state = SlotFree;
+    for (int ring = 0; ring < NumRings; ring++) begin
+      ring_fills[ring].delete();
+      active[ring]   = -1;
+      next_seq[ring] = 0;
+    end
+    abandoned_fills += fills_started - fills_complete;
+    fills_started = fills_complete;
+    progress_cycle = cycle;
+    flush_check_cycle = cycle + 2;
+    flushes++;
+  endtask
+
   // Everything the testbench does at one clock edge
   always @(posedge clk) begin
     if (rst_n) begin
@@ -637,20 +669,22 @@ module tb_wme_swm_chroma;
         $fatal(1, "watchdog: no slot completed for %0d cycles", StallCycles);
       end
       check_reads();
+      if (cycle == flush_check_cycle) check(!busy, "busy after a flush");
       follow_slots();
-      take_command();
-      // Starts go out every other cycle at most, so that the room outputs seen at an
-      // edge already count the previous start
-      if (!start_valid) begin
-        start_valid <= 1'b0;
-        start_fill();
-      end else begin
-        start_valid <= 1'b0;
-      end
+      start_valid <= 1'b0;
+      flush <= 1'b0;
       beat_valid <= 1'b0;
       read_valid <= 1'b0;
-      send_beat();
-      make_read();
+      if (flushes < 2 && cycle >= flush_cycles[flushes] && fills_started > fills_complete) begin
+        flush_fills();
+      end else begin
+        take_command();
+        // Starts go out every other cycle at most, so that the room outputs seen at an
+        // edge already count the previous start
+        if (!start_valid) start_fill();
+        send_beat();
+        make_read();
+      end
     end
   end
 
@@ -664,6 +698,12 @@ module tb_wme_swm_chroma;
     beat = '0;
     read_valid = 1'b0;
     read = '0;
+    flush = 1'b0;
+    flushes = 0;
+    abandoned_fills = 0;
+    flush_check_cycle = 0;
+    flush_cycles[0] = 8000 + $urandom % 8000;
+    flush_cycles[1] = 25000 + $urandom % 8000;
     cycle = 0;
     progress_cycle = 0;
     draining = 1'b0;
@@ -706,6 +746,8 @@ module tb_wme_swm_chroma;
           "no window of 40 chroma rows at odd or even Ry");
     check(deep_fills > 0 && shallow_fills > 0 && chained_fills > 0 && pad_fills > 0,
           "a kind of fill is missing");
+    $display("%0d flushes, %0d fills dropped by them", flushes, abandoned_fills);
+    check(flushes == 2 && abandoned_fills > 0, "a flush did not meet fills in flight");
     check(reads_wrapped_rows > 0 && reads_wrapped_cols > 0, "no read wraps the ring");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d checks failed", failed);
