@@ -543,7 +543,7 @@ synthesized and laid out as a piece of its own. It holds four windows of 40 chro
 rows by 64 CbCr pairs, and a chained pair of rings forms a merged window of 40 rows
 by 128 pairs in the ring coordinates of the luma copies. A slot is one chroma tile
 column of 8 pairs, which lies under the slot's luma tile column. The copy is not yet
-instantiated in ``wme_swm``; its file list stands beside swm's own.
+instantiated in ``wme_swm``, and its file list stands beside swm's own.
 
 The window rows
 """""""""""""""
@@ -654,6 +654,48 @@ at 10 bits (``4 tiles + 4 low_tiles + repeated rows``), or its rows for a pad fi
 The copy counts them per slot on its own and pulses ``complete_valid_o`` with
 ``complete_slot_o`` one cycle after the slot's last row write. A read in the next
 cycle sees every row of the slot, which the unit testbench checks for every fill.
+
+Ports
+"""""
+
+The ports below are named as in ``wme_swm_chroma``, with where swm connects them
+once the copy is wired in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning and connection in swm
+   * - ``start_valid_i``, ``start_i``
+     - in
+     - ``chroma_start_t`` of a chroma job's fill, from ``wme_swm_fill`` in the cycle
+       of the luma start, with the same slot, ring, position, layout and kind
+   * - ``repeat_credits_o``
+     - out
+     - free entries of the repeat queue, which a tile fill needs
+       ``(top_repeat + bottom_repeat) << depth10`` of, checked by the sequencer beside
+       the luma credits
+   * - ``edge_ready_o``, ``pad_ready_o``
+     - out
+     - per ring and side, the same rules as the luma write side, ANDed with luma's
+       in the sequencer's start condition for a chroma job
+   * - ``beat_valid_i``, ``beat_i``
+     - in
+     - chroma beats (``chroma_beat_t``) split from the fill beats by the read tag,
+       one a cycle, no ready
+   * - ``complete_valid_o``, ``complete_slot_o``
+     - out
+     - one pulse per chroma fill, when every chroma row of the slot is written, to
+       the slot table
+   * - ``read_valid_i``, ``read_i``, ``read_data_o``
+     - in, in, out
+     - fme's chroma port (``chroma_read_t``, ``chroma_region_t``), data
+       ``SwmFmeLatency`` cycles after the request
+   * - ``flush_i``, ``busy_o``
+     - in, out
+     - abort, which drops every chroma fill and beat in flight, and a busy flag
+       for swm's ``idle``
 
 Slot validity
 """""""""""""
