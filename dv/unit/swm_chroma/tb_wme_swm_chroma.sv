@@ -310,7 +310,9 @@ module tb_wme_swm_chroma;
     // Mostly columns inside the picture, sometimes five pad columns on the left
     if ($urandom % 4 == 0) command.tile_col0 = -5 + int'($urandom % (last_col + 6));
     else command.tile_col0 = int'($urandom % (last_col + 1)) - int'($urandom % 2);
-    command.num_cols = ((command.tile_col0 < 0) ? 1 - command.tile_col0 : 1) + $urandom % 24;
+    // Up to 24 columns, fewer in narrow pictures so that pads do not take over
+    command.num_cols = ((command.tile_col0 < 0) ? 1 - command.tile_col0 : 1) +
+        $urandom % ((last_col + 8 < 24) ? last_col + 8 : 24);
     return command;
   endfunction
 
