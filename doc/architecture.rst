@@ -629,14 +629,13 @@ interface specification). Beat k of MSB tile t is chroma row ``4 (first_tile_row
 + k``. Beat k of LSB tile t holds the low bits of rows ``16 (first_low_row + t) + 4k``
 to ``+ 3``, one 32-bit lane per row and 4 bits per pair (Cb at the lower two). A
 window of 40 rows needs at most 11 MSB and 4 LSB tiles, 10 MSB tiles when f is a
-multiple of 4 and 3 LSB tiles when it is a multiple of 16.
-Each tile is read once per slot, so the chroma tiles follow the traffic rule of the
-luma tiles. Pad slots read nothing, and their chroma part starts with the luma pad
+multiple of 4 and 3 LSB tiles when it is a multiple of 16. Each tile is read once per
+slot, so the chroma tiles follow the traffic rule of the luma tiles. Pad slots read nothing, and their chroma part starts with the luma pad
 fill of the same slot.
 
 The beats reach the copy as ``chroma_beat_t`` (data, beat index, plane, slot and tile
-index), which swm decodes from the read tag. The tag of ``wme_swm_fill`` has no spare
-bit left, so wiring the copy in needs a chroma flag in it, for example a 13-bit
+index), which swm decodes from the read tag. swm's tile tag already fills the 12-bit read
+tag, so wiring the copy in needs one more bit for a chroma flag, for example a 13-bit
 ``read_tag_t``.
 
 The write side works like swm's luma write side, with pairs for samples. An MSB beat
@@ -658,8 +657,8 @@ cycle sees every row of the slot, which the unit testbench checks for every fill
 Ports
 """""
 
-The ports below are named as in ``wme_swm_chroma``, with where swm connects them
-once the copy is wired in.
+The table gives the ports of ``wme_swm_chroma`` and where swm connects them once the
+copy is wired in.
 
 .. list-table::
    :header-rows: 1
@@ -772,9 +771,10 @@ the copy gives:
 The clock is met with 46 ps to spare by synthesis's estimate of layout, which includes
 wires, the clock tree and port buffers, and the latest path ends at ``busy_o``. The
 table comes from ``syn/area_report.py`` on the netlist with the libraries of ``make
-synth`` and ``--prefix u_copy u_write``. The copy has not been laid out. Of the registers in the RTL, the low
-banks take 40,960 bits, the edge columns 6,400 and the slot descriptors 1,344. Most of the area
-is those flops, since the 20 register files take 5,504 µm².
+synth`` and ``--prefix u_copy u_write``. The copy has not been laid out. Of the
+registers in the RTL, the low banks take 40,960 bits, the edge columns 6,400 and the
+slot descriptors 1,344. Most of the area is those flops, since the 20 register files
+take 5,504 µm².
 
 wme_cur
 ~~~~~~~
