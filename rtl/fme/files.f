@@ -7,4 +7,5 @@ rtl/fme/wme_fme_filter.sv
 rtl/fme/wme_fme_geometry.sv
 rtl/fme/wme_fme_sad.sv
 rtl/fme/wme_fme_select.sv
+-f rtl/fme/chroma.f
 rtl/fme/wme_fme.sv
