@@ -24,6 +24,7 @@ module tb_wme_fme_chroma;
 
   logic clk;
   logic rst_n;
+  logic flush;
   chroma_filter_t filter;
   logic load_valid;
   logic load_buffer;
@@ -60,7 +61,7 @@ module tb_wme_fme_chroma;
   wme_fme_chroma u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .flush_i         (1'b0),
+      .flush_i         (flush),
       .filter_i        (filter),
       .load_valid_i    (load_valid),
       .load_buffer_i   (load_buffer),
@@ -148,7 +149,10 @@ module tb_wme_fme_chroma;
   int half_events[longint][2];
   int final_events[longint];
   int filter_events[longint];
-  longint pred_cycles[$];
+  int flush_events[longint];
+  longint pred_cycle[int];
+  bit flush_run;
+  bit load_seen[MaxSearches];
 
   // Cover counts
   int clip_low[2];
@@ -482,7 +486,11 @@ module tb_wme_fme_chroma;
       filter_events[next_start-40-10] = group;
       for (int member = 0; member < GroupSearches; member++) begin
         int load_cycle;
-        load_cycle = (member == 0) ? next_start - 40 : next_start - 64 + LoadAfterStart;
+        // Groups 5 and 7 leave idle cycles between some passes
+        if (member != 0 && (group == 5 || group == 7) && $urandom_range(1) == 1) begin
+          next_start += random_in(1, 20);
+        end
+        load_cycle = (member == 0) ? next_start - 40 : plans[index-1].start_cycle + LoadAfterStart;
         make_search(index, group, load_cycle, next_start);
         if (kind == 0) bilinear_searches++;
         if (group_filter[group].shift == 0) shift_zero_searches++;
@@ -507,6 +515,50 @@ module tb_wme_fme_chroma;
       next_start += GroupGap;
     end
     num_searches = index;
+
+    // With +flush, groups 3 and 6 are flushed during a pass or a fetch, and every
+    // event of theirs from then on is dropped
+    if (flush_run) begin
+      for (int group = 3; group < Groups; group += 3) begin
+        int first;
+        longint at;
+        first = group * GroupSearches;
+        at = longint'(plans[first+4].start_cycle + random_in(0, 80));
+        flush_events[at] = group;
+        drop_after(group, at);
+      end
+    end
+  endtask
+
+  task automatic drop_after(int group, longint at);
+    longint keys[$];
+    keys = {};
+    foreach (load_events[cycle_at]) if (cycle_at >= at) keys.push_back(cycle_at);
+    foreach (keys[i]) if (plans[load_events[keys[i]]].group == group) load_events.delete(keys[i]);
+    keys = {};
+    foreach (start_events[cycle_at]) if (cycle_at >= at) keys.push_back(cycle_at);
+    foreach (keys[i]) if (plans[start_events[keys[i]]].group == group) start_events.delete(keys[i]);
+    keys = {};
+    foreach (half_events[cycle_at]) if (cycle_at >= at) keys.push_back(cycle_at);
+    foreach (keys[i]) begin
+      if (plans[half_events[keys[i]][0]].group == group) half_events.delete(keys[i]);
+    end
+    keys = {};
+    foreach (final_events[cycle_at]) if (cycle_at >= at) keys.push_back(cycle_at);
+    foreach (keys[i]) if (plans[final_events[keys[i]]].group == group) final_events.delete(keys[i]);
+    keys = {};
+    foreach (term_events[cycle_at]) if (cycle_at > at) keys.push_back(cycle_at);
+    foreach (keys[i]) begin
+      if (plans[term_events[keys[i]].search].group == group) term_events.delete(keys[i]);
+    end
+    keys = {};
+    foreach (int_events[cycle_at]) if (cycle_at > at) keys.push_back(cycle_at);
+    foreach (keys[i]) begin
+      if (plans[int_events[keys[i]][0]].group == group) int_events.delete(keys[i]);
+    end
+    keys = {};
+    foreach (pred_events[cycle_at]) if (cycle_at > at) keys.push_back(cycle_at);
+    foreach (keys[i]) if (plans[pred_events[keys[i]]].group == group) pred_events.delete(keys[i]);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -521,6 +573,7 @@ module tb_wme_fme_chroma;
       load_valid <= 1'b0;
       start <= 1'b0;
       final_valid <= 1'b0;
+      flush <= flush_events.exists(cycle);
       if (filter_events.exists(cycle)) begin
         check(!busy, "filter changed while the engine is busy");
         filter <= group_filter[filter_events[cycle]];
@@ -529,6 +582,7 @@ module tb_wme_fme_chroma;
         int index;
         index = load_events[cycle];
         port_window[index%4] = windows[index];
+        load_seen[index] = 1'b1;
         load_valid  <= 1'b1;
         load_buffer <= plans[index].buffer;
         load_data   <= plans[index].search;
@@ -682,7 +736,7 @@ module tb_wme_fme_chroma;
         check(pred_valid === 1'b1 && pred_buffer === plans[index].buffer, $sformatf(
               "search %0d: prediction valid %b", index, pred_valid));
         check(pred === expected, $sformatf("search %0d: prediction mismatch", index));
-        pred_cycles.push_back(cycle);
+        pred_cycle[index] = cycle;
         pred_events.delete(cycle);
       end else begin
         check(pred_valid === 1'b0, "prediction with none expected");
@@ -694,13 +748,23 @@ module tb_wme_fme_chroma;
   // Run
   // ---------------------------------------------------------------------------
 
+  // Reads of a load: cycles 3 to 23 after it, up to a flush
+  function automatic int reads_of(int index);
+    longint first;
+    longint last;
+    if (plans[index].search.weight == 0 || !load_seen[index]) return 0;
+    first = longint'(plans[index].load_cycle + 3);
+    last  = longint'(plans[index].load_cycle + 23);
+    foreach (flush_events[at]) if (at >= plans[index].load_cycle && at < last) last = at;
+    return (last >= first) ? int'(last - first + 1) : 0;
+  endfunction
+
   function automatic void check_end();
     int chroma_reads;
     int apart;
+    int back_to_back;
     chroma_reads = 0;
-    for (int index = 0; index < num_searches; index++) begin
-      if (plans[index].search.weight != 0) chroma_reads += 21;
-    end
+    for (int index = 0; index < num_searches; index++) chroma_reads += reads_of(index);
     check(term_events.size() == 0 && int_events.size() == 0 && pred_events.size() == 0, $sformatf(
           "%0d terms, %0d integer terms and %0d predictions never came",
           term_events.size(),
@@ -709,20 +773,30 @@ module tb_wme_fme_chroma;
           ));
     check(reads_seen == chroma_reads, $sformatf(
           "%0d reads, expected %0d (21 per chroma search)", reads_seen, chroma_reads));
-    // Searches of a group finish one pass apart
+    // Searches of a group finish as far apart as they start, one pass at full rate
     apart = 0;
-    for (int index = 1; index < pred_cycles.size(); index++) begin
-      if (plans[index].group == plans[index-1].group) begin
-        check(pred_cycles[index] - pred_cycles[index-1] == 64, $sformatf(
-              "searches %0d and %0d finish %0d cycles apart",
+    back_to_back = 0;
+    for (int index = 1; index < num_searches; index++) begin
+      if (plans[index].group == plans[index-1].group && pred_cycle.exists(
+              index
+          ) && pred_cycle.exists(
+              index - 1
+          )) begin
+        int started;
+        started = plans[index].start_cycle - plans[index-1].start_cycle;
+        check(pred_cycle[index] - pred_cycle[index-1] == longint'(started), $sformatf(
+              "searches %0d and %0d start %0d cycles apart and finish %0d apart",
               index - 1,
               index,
-              pred_cycles[index] - pred_cycles[index-1]
+              started,
+              pred_cycle[index] - pred_cycle[index-1]
               ));
         apart++;
+        if (started == 64) back_to_back++;
       end
     end
-    check(apart == num_searches - Groups, "searches finishing one pass apart not all seen");
+    check(back_to_back >= 30, $sformatf(
+          "only %0d searches finished 64 cycles after the one before", back_to_back));
     for (int depth = 0; depth < 2; depth++) begin
       check(clip_low[depth] > 0 && clip_high[depth] > 0, $sformatf(
             "depth %0d: %0d samples clipped low, %0d high",
@@ -736,6 +810,7 @@ module tb_wme_fme_chroma;
           "weights 0, 16 and 63 not all seen");
     check(shift_zero_searches > 0 && bilinear_searches > 0,
           "no search with shift zero or with the bilinear filter");
+    if (flush_run) check(flush_events.size() == 2, "flushes not planned");
     $display("%0d searches, %0d clamped model samples, clips at 8 bits %0d/%0d, at 10 bits %0d/%0d",
              num_searches, clamped_samples, clip_low[0], clip_high[0], clip_low[1], clip_high[1]);
   endfunction
@@ -747,6 +822,8 @@ module tb_wme_fme_chroma;
     cycle = 0;
     armed = 1'b0;
     reads_seen = 0;
+    flush = 1'b0;
+    flush_run = $test$plusargs("flush");
     load_valid = 1'b0;
     load_buffer = 1'b0;
     load_data = '0;
