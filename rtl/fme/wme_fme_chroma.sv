@@ -211,8 +211,8 @@ module wme_fme_chroma #(
     end
   end
 
-  assign bip_valid = pass_valid_q && count_q >= CountWidth'(BipHorStart) &&
-      count_q < CountWidth'(BipHorStart + BipHorSteps);
+  // The prediction rows take the last counts of the pass
+  assign bip_valid = pass_valid_q && count_q >= CountWidth'(BipHorStart);
 
   wme_fme_chroma_filter u_filter (
       .clk_i       (clk_i),
@@ -382,6 +382,10 @@ module wme_fme_chroma #(
       lanes_busy || narrow_active_q || narrow_busy;
 
 `ifndef SYNTHESIS
+  if (BipHorStart + BipHorSteps != ChromaPassCycles) begin : gen_bip_steps_check
+    $error("the prediction rows must end with the pass");
+  end
+
   start_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> start_ready);
   // No pass reads a buffer whose chroma is not yet fetched

@@ -74,10 +74,10 @@ package wme_fme_chroma_pkg;
   localparam int unsigned NarrowStages = 13;
   localparam int unsigned IntTermCount = NarrowStart + 1 + NarrowStages;
   localparam int unsigned HalfBestCount = 31;
-  localparam int unsigned FinalLatest = 56;
-  localparam int unsigned BipHorStart = 57;
+  localparam int unsigned FinalLatest = 57;
+  localparam int unsigned BipHorStart = 58;
   localparam int unsigned BipHorSteps = 6;
-  localparam int unsigned BipLaneStart = 59;
+  localparam int unsigned BipLaneStart = 60;
   localparam int unsigned PredStages = 11;
   localparam int unsigned PredCount = BipLaneStart + 1 + PredStages;
   /* verilator lint_on UNUSEDPARAM */

@@ -17,6 +17,10 @@ module tb_wme_fme_chroma;
   localparam int HalfBestHeld = 23;
   localparam int FinalAt = 55;
   localparam int GroupGap = 120;
+  // Counts at which the engine's outputs are due, from the design description
+  localparam int TermAfterIssue = 14;
+  localparam int IntTermAt = 18;
+  localparam int PredAt = 72;
 
   // Neighbour order of select's passes
   localparam int NeighbourX[8] = '{-1, 0, 1, -1, 1, -1, 0, 1};
@@ -502,13 +506,13 @@ module tb_wme_fme_chroma;
         final_events[next_start+1+FinalAt] = index;
         for (int slot = 0; slot < 8; slot++) begin
           for (int neighbour = 0; neighbour < 8; neighbour++) begin
-            term_events[next_start+1+8*slot+neighbour+TermLatency] = '{index, slot, neighbour};
+            term_events[next_start+1+8*slot+neighbour+TermAfterIssue] = '{index, slot, neighbour};
           end
         end
         for (int level = 0; level < 4; level++) begin
-          int_events[next_start+1+8*level+IntTermCount] = '{index, level};
+          int_events[next_start+1+8*level+IntTermAt] = '{index, level};
         end
-        pred_events[next_start+1+PredCount] = index;
+        pred_events[next_start+1+PredAt] = index;
         index++;
         next_start += 64;
       end
