@@ -1,5 +1,5 @@
 // Chroma term of fme's fractional passes. Each search loaded into a held buffer has
-// its chroma regions fetched at once; its pass then runs in step with select's 64
+// its chroma regions fetched at once, and its pass then runs in step with select's 64
 // counts. Slot k (half levels 0 to 3, then quarter levels 0 to 3) is filtered
 // horizontally at counts 8k to 8k + 7 and its eight candidates leave the wide lanes
 // one a cycle, TermLatency counts after select issues the same candidate. The narrow
@@ -91,7 +91,7 @@ module wme_fme_chroma #(
   logic [2:0] slot;
   logic [1:0] level;
   logic quarter;
-  mv_comp_t [WidePlanes-1:0][ChromaSlots-1:0] hor_x;
+  plane_x_t hor_x;
   mv_comp_t [ChromaSlots-1:0] hor_base;
   logic [LaneLag:1] lag_valid_q;
   issue_t [LaneLag:1] lag_q;

@@ -1,6 +1,6 @@
 // Chroma fetch of each search loaded into one of fme's two held buffers. The cycle
 // after the load works out each partition's region, one before its lower chroma base
-// to two after its upper one, clamped into the block's chroma window area; then 21
+// to two after its upper one, clamped into the block's chroma window area. Then 21
 // four-row reads of the chroma copy fill the buffer's regions. A search with weight
 // zero reads nothing and is ready at once.
 module wme_fme_chroma_fetch #(
@@ -193,8 +193,8 @@ module wme_fme_chroma_fetch #(
     end
   end
 
-  // Request and tag of the current step; rows are clamped per read, which holds
-  // exactly because the area is at least eight chroma rows high
+  // Request and tag of the current step. Rows are clamped per read, which is exact
+  // because an area is at least eight chroma rows high.
   always_comb begin
     int unsigned part;
     int unsigned index;

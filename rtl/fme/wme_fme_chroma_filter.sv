@@ -1,7 +1,7 @@
 // Horizontal stage of the chroma engine. In each 8-cycle slot it filters two region
 // rows a cycle into three planes, one per horizontal phase of the slot's candidates,
-// for the lanes of the next slot; planes alternate between two copies by slot. A
-// fourth, single plane takes the final 16x16 vector's phase for the bip prediction.
+// for the lanes of the next slot, and the planes alternate between two copies by slot.
+// A fourth, single plane takes the final 16x16 vector's phase for the bip prediction.
 module wme_fme_chroma_filter (
     input logic clk_i,
     input logic rst_ni,
@@ -16,8 +16,7 @@ module wme_fme_chroma_filter (
     input logic [1:0] hor_level_i,
     input logic [2:0] hor_step_i,
     input logic hor_parity_i,
-    input wme_pkg::mv_comp_t   [wme_fme_chroma_pkg::WidePlanes-1:0][wme_fme_chroma_pkg::ChromaSlots-1:0]
-                                                                  hor_x_i,
+    input wme_fme_chroma_pkg::plane_x_t hor_x_i,
     input wme_pkg::mv_comp_t [wme_fme_chroma_pkg::ChromaSlots-1:0] hor_base_i,
 
     // Prediction rows: two a cycle, step 0 to 5

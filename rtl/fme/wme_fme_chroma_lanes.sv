@@ -38,6 +38,7 @@ module wme_fme_chroma_lanes (
 
   localparam int unsigned Groups = 2;
   localparam int unsigned GroupPairs = ChromaBlockSize / Groups;
+  localparam int unsigned SelectCopies = ChromaQuadrants;
 
   // Selects of one candidate, copied once per quadrant of the block
   typedef struct packed {
@@ -65,8 +66,8 @@ module wme_fme_chroma_lanes (
 
   logic [LaneStages:1] valid_q;
   tag_t [LaneStages:1] tag_q;
-  (* keep *) select_t [ChromaQuadrants-1:0] select_q;
-  (* keep *) logic [ChromaQuadrants-1:0][ChromaShiftWidth-1:0] shift_q;
+  (* keep *) select_t [SelectCopies-1:0] select_q;
+  (* keep *) logic [SelectCopies-1:0][ChromaShiftWidth-1:0] shift_q;
   pair_halves_t [ChromaBlockSize-1:0][ChromaBlockSize-1:0] halves_q;
   pair_t [ChromaBlockSize-1:0][ChromaBlockSize-1:0] pred_q;
   group_sum_t [ChromaBlockSize-1:0][Groups-1:0] group_q;
@@ -75,19 +76,19 @@ module wme_fme_chroma_lanes (
 
   // Stage 1: selects
   always_ff @(posedge clk_i) begin
-    for (int quad = 0; quad < ChromaQuadrants; quad++) begin
-      select_q[quad].parity <= lane_parity_i;
-      select_q[quad].plane  <= WidePlanes'(1 << (chroma_neighbour_x(int'(lane_neighbour_i)) + 1));
-      select_q[quad].level  <= lane_level_i;
+    for (int copy = 0; copy < SelectCopies; copy++) begin
+      select_q[copy].parity <= lane_parity_i;
+      select_q[copy].plane  <= WidePlanes'(1 << (chroma_neighbour_x(int'(lane_neighbour_i)) + 1));
+      select_q[copy].level  <= lane_level_i;
       for (int slot = 0; slot < ChromaSlots; slot++) begin
-        select_q[quad].offset[slot] <= 1'(chroma_int(
+        select_q[copy].offset[slot] <= 1'(chroma_int(
             lane_y_i[slot]
         ) - region_base(
             lane_base_i[slot]
         ));
-        select_q[quad].taps[slot] <= taps_i[chroma_phase(lane_y_i[slot])];
+        select_q[copy].taps[slot] <= taps_i[chroma_phase(lane_y_i[slot])];
       end
-      shift_q[quad] <= shift_i;
+      shift_q[copy] <= shift_i;
     end
   end
 
@@ -225,7 +226,7 @@ module wme_fme_chroma_lanes (
   ));
   select_copies :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[1] |-> select_q == {ChromaQuadrants{select_q[0]}} && shift_q == {ChromaQuadrants{shift_q[0]}});
+      valid_q[1] |-> select_q == {SelectCopies{select_q[0]}} && shift_q == {SelectCopies{shift_q[0]}});
   // One candidate a cycle, eight to a slot
   neighbours_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)

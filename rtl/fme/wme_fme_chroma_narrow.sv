@@ -1,6 +1,6 @@
 // Narrow lane of the chroma engine: one block row (16 samples) a cycle. In the half
 // pass it filters the integer best of each level from the middle plane of that
-// level's slot and sums its chroma SAD over the eight rows; in the quarter pass it
+// level's slot and sums its chroma SAD over the eight rows. In the quarter pass it
 // filters the bip prediction at the final 16x16 vector from the prediction plane.
 module wme_fme_chroma_narrow (
     input logic clk_i,

@@ -47,8 +47,11 @@ package wme_fme_chroma_pkg;
   typedef raw_pair_t [PlaneRows-1:0][PlaneCols-1:0] plane_t;
   localparam int unsigned WidePlanes = 3;
 
-  // Chroma SAD of a partition: at most 128 samples of 10 bits; a row half-group
-  // of four pairs at most 8 samples
+  // Horizontal vector component of each plane and slot
+  typedef mv_comp_t [WidePlanes-1:0][ChromaSlots-1:0] plane_x_t;
+
+  // Chroma SAD of a partition (at most 128 samples of 10 bits) and of four pairs of
+  // a row (8 samples)
   localparam int unsigned ChromaSadWidth = 17;
   localparam int unsigned GroupWidth = 13;
   typedef logic [ChromaSadWidth-1:0] chroma_sad_t;
@@ -223,7 +226,7 @@ package wme_fme_chroma_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Lower integer base of the candidates of a partition, which lie within three
-  // quarter samples of its integer best; the region starts one before it
+  // quarter samples of its integer best. The region starts one before it.
   function automatic coord_t region_base(mv_comp_t best);
     return (coord_t'(best) - coord_t'(3)) >>> 3;
   endfunction

@@ -11,7 +11,7 @@ module tb_wme_fme_chroma;
   localparam int RingPairs = 128;
   localparam int FirstLoad = 20;
   // Timing of the stream as fme runs it: a search is loaded during the previous
-  // pass and starts when that pass ends; select's half best of level L is held from
+  // pass and starts when that pass ends. Select's half best of level L is held from
   // count 8L + 23 on and its final 16x16 vector leaves at count 55
   localparam int LoadAfterStart = 22;
   localparam int HalfBestHeld = 23;
