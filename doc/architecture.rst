@@ -744,6 +744,332 @@ whole unit. So every such signal now comes from a register placed near its loads
 
 Synthesis keeps the copies apart because they carry the ``keep`` attribute.
 
+Chroma engine
+^^^^^^^^^^^^^
+
+``wme_fme_chroma`` computes the chroma term of the fractional passes, the weighted
+chroma SAD ``(wc * SADc + 8) >> 4`` of every partition of every candidate-level, and the
+8x8 Cb and Cr prediction at the final 16x16 vector for bip. It is a submodule of its own
+(``rtl/fme/chroma.f``) and is not yet wired into ``wme_fme``. It runs in step with
+select's 64 pass counts, so fme keeps one search every 64 cycles with chroma on. A
+search evaluates 68 chroma candidate-levels (the integer best and 16 fractional
+candidates of each of the four levels) and the prediction, which we fit into 144
+filtered samples a cycle: a wide lane that filters one whole candidate-level (128
+samples) a cycle, and a narrow lane of one block row (16 samples) a cycle for the
+integer bests and the prediction. Every candidate has its own pair of eighth-pel
+phases. What candidates can share is the horizontal sum, which depends only on the
+horizontal phase and the integer column base, so each 8-cycle slot first filters
+three horizontal planes (one per column of the slot's 3x3 candidate grid) and the
+wide lane then filters vertically from them.
+
+Fetch
+"""""
+
+The engine holds one copy of its search data per held buffer of fme, written when fme
+loads the search (the accept). For each partition it fetches the chroma region around
+the integer best that the partition's candidates need. A candidate is within three
+quarter samples of the integer best b per axis, so its chroma integer base
+``q >>> 3`` is ``(b - 3) >>> 3`` or one above it. The region starts one column and one
+row before the lower base and ends two after the upper one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Partitions
+     - Chroma size
+     - Region (pairs by rows)
+     - Reads each
+   * - 16x16
+     - 8x8
+     - 12 x 12
+     - 3
+   * - 16x8 (two)
+     - 8x4
+     - 12 x 8
+     - 2
+   * - 8x16 (two)
+     - 4x8
+     - 8 x 12
+     - 3
+   * - 8x8 (four)
+     - 4x4
+     - 8 x 8
+     - 2
+
+That is 21 reads of 12 pairs by 4 rows a search, one a cycle, in partition order. The
+cycle after the load works out each partition's region in block-relative chroma
+coordinates and its clamping, and the requests leave from the cycle after that. The
+last region is written 26 cycles after the load. In fme's steady state the load comes
+at count 21 of the previous pass, so the chroma of the next search is ready at count
+47, well before its pass starts. ``ready_o`` tells fme, and a pass must not start on a
+buffer that is not ready (an assertion in the engine checks it). A search with weight
+zero reads nothing and is ready at once. Its terms and its prediction are zero.
+
+Clamping follows the chroma window area of the block, pairs ``floor(xa / 2)`` to
+``floor(xb / 2)`` and rows ``floor(ya / 2)`` to ``floor(yb / 2)``. Every region entry
+holds the area sample at the clamped coordinates of its own position, so the filters
+never clamp. Per partition, the read column is the region's first column clamped so
+that the 12 columns read stay inside the area where the area is at least 12 wide
+(else it is the area's left column), and each of the 12 region columns selects the
+read column that holds its clamped position. Rows are clamped per read in the same
+way: the read row is clamped into the area less three, and each of the four region
+rows selects one of the four rows read. This is exact because an area is at least
+eight chroma rows high. For example, a search with centre x -3 and range 0 has the
+area from pair -2 on. Its 16x16 integer best at x -12 (quarter pel) gives region base
+``(-12 - 3) >>> 3 = -2`` and a region from column -3, so region column 0 holds the
+sample of column -2, as does region column 1. The candidate at -14 (base -2, phase 2)
+then takes its tap at column -3 from the area's edge.
+
+Read columns are ring coordinates of the chroma copy: the window's left slot
+``seq_left`` times 8 pairs plus ``(16 bx - win_x0) / 2`` and the region column, modulo
+64 pairs (128 chained). Read rows are window rows, ``8 by - floor(win_y0 / 2)`` plus the
+region row, and never wrap. They are at most 36.
+
+Schedule
+""""""""
+
+Slot k of a pass is the half pass of level k for k = 0 to 3 and the quarter pass of
+level k - 4 for k = 4 to 7, as in select. Counts are select's pass counts, 0 at the
+cycle after the pass start. The horizontal stage of slot k runs at counts 8k to
+8k + 7, two region rows a cycle into each of the slot's three planes. The wide lane
+takes neighbour n of slot k at count 8k + 8 + n, eight counts after select issues the
+same candidate, and its term leaves at count 8k + n + 14. A half slot's planes take the
+integer best plus ``-2``, 0 and ``+2`` quarter samples in x; a quarter slot's take the
+half best plus -1, 0 and +1, with the half best of level L sampled at count 8L + 31.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counts
+     - Horizontal stage
+     - Wide lane
+     - Narrow lane
+   * - 0 to 7
+     - half level 0
+     - quarter level 3 of the previous search
+     - bip prediction of the previous search (to 4)
+   * - 8 to 15
+     - half level 1
+     - half level 0
+     - integer best of level 0 (5 to 12)
+   * - 16 to 23
+     - half level 2
+     - half level 1
+     - integer best of level 1 (13 to 20)
+   * - 24 to 31
+     - half level 3
+     - half level 2
+     - integer best of level 2 (21 to 28)
+   * - 32 to 39
+     - quarter level 0
+     - half level 3
+     - integer best of level 3 (29 to 36)
+   * - 40 to 47
+     - quarter level 1
+     - quarter level 0
+     -
+   * - 48 to 55
+     - quarter level 2
+     - quarter level 1
+     - final 16x16 vector taken by 57
+   * - 56 to 63
+     - quarter level 3, prediction plane (58 to 63)
+     - quarter level 2
+     - bip prediction (61 to 68)
+
+So each half slot produces 9 candidate-levels (8 in the wide lane and the integer best
+in the narrow lane) and each quarter slot 8, with the narrow lane's spare capacity in
+the quarter pass taken by the prediction. The narrow lane reads the integer best from
+the middle plane of its level's half slot, whose phase and base are the integer
+best's. It starts five counts into the slot and takes rows just after the horizontal
+stage writes them. The prediction has a plane of its own, filtered at the final
+vector's horizontal phase from the 16x16 region. The integer-best term of level L
+leaves at count 8L + 18 and the prediction at count 72.
+
+A half slot's planes depend only on the integer bests and are filtered during that
+slot. A quarter slot's depend on the half best of its level, which now includes the
+chroma term, and select knows it only after its half compares. The planes of slot k
+are overwritten by slot k + 2, one count after the wide lane's last read of them.
+
+Latency against select
+""""""""""""""""""""""
+
+Today select issues a candidate at count c, samples its luma SAD at the end of count
+c + 5 and compares at c + 6. The half best of level L is known from count 8L + 14, the
+quarter pass of level L issues from count 32 + 8L, and the final vectors of levels 0
+and 3 are registered at counts 46 and 70.
+
+The chroma term of the candidate issued at c is valid in count c + 14. Select must
+therefore hold the luma SAD and the vector cost nine more cycles and add the term
+before its compare, which moves every compare nine counts later (to c + 15). The
+candidates are still issued exactly as today, so the luma quarter pass of a level does
+not wait. It still issues from count 32 + 8L and 64 cycles a search hold. With the
+compares nine counts later:
+
+- The half best of level L is known from count 8L + 23, eight counts before the
+  engine samples it for its quarter slot (8L + 31) and nine before select's own
+  quarter issue.
+- The term of the integer best of level L is valid from count 8L + 18 to 8L + 25, too
+  late for the first compare of the level (8L + 15). Select folds the integer best's
+  chroma-inclusive key in with the level's last half candidate instead (count 8L + 22).
+  The key order is total, so the minimum does not depend on the order of the compares.
+- The final 16x16 vector is registered at count 55 (fme's copy of select's level-0
+  final), and the engine takes it by count 57. This is the tightest point of the
+  schedule, two counts of margin, and the engine asserts it.
+- The result of a search leaves fme nine cycles later than today. The prediction is
+  ready at count 72, before the level-3 final at count 79.
+
+Buffers and widths
+""""""""""""""""""
+
+Every store is in flops, because the planes are read 512 taps a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Written
+     - Read
+   * - Regions
+     - 2 buffers x 784 pairs
+     - by the fetch
+     - by the horizontal stage, counts 0 to 63
+   * - Wide planes
+     - 2 x 3 planes x 16 rows x 8 pairs, 21 bits a sample
+     - by slot, two rows a cycle
+     - by the wide lane (one slot later) and the narrow lane
+   * - Prediction plane
+     - 12 rows x 8 pairs, 21 bits a sample
+     - counts 58 to 63
+     - counts 62 to 69
+   * - Held fields
+     - 2 x (9 bests, the 8x8 current chroma, weight, depth)
+     - at the load
+     - to count 74
+
+A region or plane entry of a level holds 16 rows by 16 pairs in two row groups of eight
+and two column groups of eight (the 16x8 pair uses the row groups, the 8x16 pair the
+column groups, the 8x8 quad both). Unused entries of levels 0 to 2 are not stored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Width
+   * - Horizontal sum (exact, four taps of 8 bits on 10-bit samples)
+     - 21 bits with sign
+   * - Half of the vertical sum (two products of 8 by 21 bits)
+     - 29 bits with sign
+   * - Vertical sum with rounding
+     - 30 bits with sign
+   * - Absolute differences of four pairs
+     - 13 bits
+   * - Partition SAD (128 samples at most)
+     - 17 bits
+   * - Weighted term, at most (63 x 130,944 + 8) >> 4 = 515,628
+     - 19 bits, sent as a 20-bit cost
+
+The wide lane's stages are the selects (copied once per quadrant of the block, each
+copy driving 16 pairs), the plane multiplexers with the two halves of each vertical
+sum, the rounding, shift and clip, the absolute differences summed over four pairs,
+the partition sums, and the weighted term. The horizontal stage reads two region rows
+and forms the sums of its three planes and 16 pairs a cycle, 96 four-tap sums, and the
+prediction plane adds 32 for six counts a search. With the 144 vertical sums, that is
+272 four-tap sums a cycle, more than the plan's estimate of about 200, because every
+plane covers 16 rows whatever the level needs and the prediction has its own
+horizontal sums.
+
+Wiring
+""""""
+
+The engine is wired into ``wme_fme`` as follows. Names on the right are fme's, with
+the new fields the later step adds in brackets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Connects to
+   * - ``flush_i``
+     - ``abort_i``
+   * - ``filter_i``
+     - the chroma filter registers (a new field of ``engine_cfg_t``)
+   * - ``load_valid_i``, ``load_buffer_i``
+     - ``accept``, ``fetch_ptr_q``
+   * - ``load_i``
+     - ``ime_result_i.search`` (window, ring, block, window origin, centre, depth),
+       the job's ranges and [chroma weight], ``ime_result_i.best`` and [the current
+       chroma block]
+   * - ``read_*``
+     - the chroma copy's port of swm (``chroma_read_t``, ``chroma_region_t``, 2 cycles)
+   * - ``ready_o``
+     - ANDed into ``pass_start`` for ``pass_ptr_q``
+   * - ``start_i``, ``start_buffer_i``
+     - ``pass_start``, ``pass_ptr_q`` (the same as select's)
+   * - ``half_best_i``
+     - select's ``half_vec_q`` [a new output of select]
+   * - ``final_valid_i``, ``final_vec_i``
+     - the registered level-0 final of select, ``final_vec[0]``
+   * - ``term_*``
+     - select's cost stage, nine cycles after today's; the tags (level, pass, neighbour,
+       buffer) must match the candidate
+   * - ``int_*``
+     - select's integer-best keys, folded in at the level's last half candidate
+   * - ``pred_*``
+     - the result entry [a chroma prediction and the current chroma block in
+       ``fme_result_t`` for bip]
+   * - ``busy_o``
+     - ORed into fme's ``busy``
+
+Synthesis
+"""""""""
+
+The engine was synthesized alone with the script of ``make synth`` at the 2080 ps
+clock and the slow corner, with ``syn/wme_fme_chroma.sdc``::
+
+  tools/synth.sh wme_fme_chroma rtl/wme.f syn/wme_fme_chroma.sdc build/synth_chroma
+
+.. list-table::
+   :header-rows: 1
+
+   * - wme_fme_chroma
+     - Figure
+   * - Cells
+     - 652,462
+   * - Registers
+     - 85,575 (fetch 35,319, horizontal stage 37,398, wide lane 9,691, narrow lane
+       2,748, the rest 419)
+   * - Area (um2)
+     - 91,975
+   * - Slack at 2080 ps
+     - 23 ps, the synthesis tool's layout estimate
+
+The registers by instance come from ``syn/area_report.py`` on the netlist. The worst
+path runs from a quadrant copy of the wide lane's selects through the plane
+multiplexers into the halves of the vertical sums. We also synthesized the engine with
+a select copy per block row (8 copies) and per four pairs of a row (16): 98,891 um2
+with 11 ps to spare and 99,845 um2 with 66 ps. The quadrant copies are kept as the
+smallest, but their margin is thin for layout. The engine has not been laid out.
+
+Verification
+""""""""""""
+
+``dv/unit/fme_chroma`` runs 64 searches in eight groups, one search every 64 cycles
+within a group (two groups leave random idle cycles between some passes), with the
+bilinear reset filter, unity-gain filters with negative taps, any taps with any shift,
+and shift zero. The filter changes only between groups, while the engine is idle. A behavioural chroma copy serves the reads two
+cycles later and returns unknown samples outside the block's chroma area, so a read of
+any other sample fails the checks. The bests are often at the edges of the range, and
+the half bests and final vectors fed back are random. The testbench computes every
+term, integer-best term and prediction from the filter's definition and checks each at
+its count, that every search of a group finishes as many cycles after the one before
+as it started (64 at full rate), the 21 reads a chroma search, and that both clip
+limits were reached at both depths. ``unit_fme_chroma_r7`` starts the engine from a
+random state, and there the unknown samples of the copy are not detected.
+``unit_fme_chroma_flush_s3`` flushes two groups during a pass or a fetch and requires
+that no output of theirs comes afterwards and that the following group runs normally.
+
 wme_bip
 ~~~~~~~
 
