@@ -14,7 +14,11 @@ review of partition aggregation, which also read the requirements and the plan o
 Rows B1 to B4 come from the review of 10-bit input, which read the requirements, the
 plan and the specification and design description of release 1.1. Rows C1 to C5 come
 from the review of four references per list, which read the requirements and the whole
-plan. Their tests pass on the RTL of release 1.3 (``make test``).
+plan. Their tests pass on the RTL of release 1.3 (``make test``). Rows D1 to D4 come
+from the review of the chroma term in the cost, which read the requirements, the whole
+plan and the specification and design description of release 1.3. The chroma engine of
+fme and the chroma copy of swm exist as submodules with unit tests but are not yet
+wired into the block, so the top-level parts of their rows are not yet covered.
 
 .. list-table::
    :header-rows: 1
@@ -447,3 +451,55 @@ plan. Their tests pass on the RTL of release 1.3 (``make test``).
      - ``top_refs_validation_519`` (that job with DECERR at address 0 gives reason 15
        and no read at the table address, and the next job runs; the other two forms
        of reason 15 likewise)
+   * - D1
+     - 68 chroma candidate-levels at 136 samples a cycle left no slack. The half pass
+       needs 9 per 8-cycle level slot (144 a cycle), and bip's 16x16 chroma prediction
+       at the final vector, e.g. integer best (5, -3), half best (22, -10), final
+       (21, -11), is known only after the quarter comparisons, so filtering it again
+       made 69 levels and 65 cycles a search.
+     - high
+     - Chroma lanes of 128 plus 16 samples a cycle: the wide lane takes one
+       candidate-level a cycle, the narrow lane the integer best of each level and the
+       prediction at the final vector in the quarter pass's spare capacity. The
+       schedule is in the design description (Chroma engine).
+     - ``unit_fme_chroma_s1``, ``_s2``, ``_r7`` and ``_flush_s3`` (64 searches each at
+       full rate with chroma on, 64 cycles apart, every term and prediction checked at
+       its cycle against the testbench's own filter). Not yet covered: bi-prediction
+       with chroma scored against the model, and the top-rung performance runs, which
+       need the engine wired into fme
+   * - D2
+     - The chroma filter was sized like luma's, but chroma has no shared planes. Every
+       candidate has its own phase pair, each horizontal phase needs its own sums over
+       the partition's rows plus margin, and the quarter phases depend on the
+       chroma-inclusive half best, so nothing can be filtered early.
+     - medium
+     - A horizontal stage of three planes per slot and per-candidate vertical filters
+       in the chroma engine, a submodule of its own, synthesized alone before it is
+       wired in.
+     - Synthesis of ``wme_fme_chroma`` alone at 2080 ps (design description, Chroma
+       engine): 652,462 cells, 91,975 um2, 23 ps to spare by the estimate. Not yet
+       covered: make pnr and make equiv of fme's pieces with chroma
+   * - D3
+     - 10-bit chroma needs more bytes a cycle for a 64-cycle top-rung pair search than
+       the 16 that the 128-bit read bus carries, so the 10-bit ladder with chroma on
+       every rung cannot run at 60 pictures a second.
+     - medium
+     - The interface specification (Throughput with chroma) names the bus as the bound
+       for 10-bit chroma and the bursts for 8-bit, recomputed from the traffic rules
+       without the predictor and descriptor bytes that chroma does not add: 13.7 and
+       17.3 bytes a cycle, at least 69.2 cycles a search at 10 bits at the bus bound and
+       84.6 at the burst bound, 103.2% of 480 MHz for that ladder, with guidance for
+       software on which rungs carry the term.
+     - Not yet covered: the top-rung and ladder performance runs with chroma on at 8
+       and 10 bits
+   * - D4
+     - "41 rows or 65 pairs" never occurs. Window columns are whole tile columns (8
+       pairs a slot), and a window starts on an odd luma row only when Ry is odd, so
+       at most 23, 78 luma rows and 40 chroma rows. Banks for 41 by 65 would waste a row
+       bank and break one chroma tile per slot.
+     - low
+     - The chroma copy is exactly 40 rows by 64 pairs per window (128 merged), in five
+       row banks by row mod 5.
+     - ``unit_swm_chroma_s1``, ``_s2`` and ``_r7`` (fills at odd Ry 23 and even Ry 24,
+       Level C and C+, chained windows, every pair of every read checked). Not yet
+       covered: a top-level test at odd Ry with chroma
