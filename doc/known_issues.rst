@@ -79,6 +79,20 @@ Targets and checks not met
   k-induction at depth 2 with yices and with bitwuzla, and PDR on the two reuse
   properties, were stopped after 25 to 63 minutes without a result.
 
+Features not yet built
+----------------------
+
+- The chroma term in the cost (interface specification, Chroma term in the cost) is
+  specified and in the reference model, and two of its parts exist as submodules with
+  unit tests: fme's chroma engine (``wme_fme_chroma``, in fme's file list but not
+  instantiated) and swm's chroma copy (``wme_swm_chroma``, in ``rtl/swm/chroma.f``).
+  Neither is wired into the block. ctl (descriptor field, chroma filter registers,
+  reason 16), sched (chroma setting with fill and block commands), swm's fill of chroma
+  tiles and the joint slot-valid rule, cur's chroma blocks, fme's select (the term in its
+  compare, nine cycles deeper), bip's chroma average and wdma's record bit are not
+  built. The block ignores word 30 bits 13:8 and reports ID 0x574D0103. Neither
+  submodule has been laid out or proved, and no mutant row covers their lines yet.
+
 Deviations
 ----------
 
