@@ -141,9 +141,14 @@ module wme_swm_slots_formal (
   // A slot is refilled only after its fill was released
   no_refill_while_held :
   assert property (@(posedge clk_i) !rst_ni || flush_i || !(start_valid_i && held_q[start_slot]));
-  // The filled pointer of a ring never passes a fill that still waits for events
-  filled_not_past_incomplete :
-  assert property (@(posedge clk_i) !rst_ni || flush_i || filled_passes == '0);
+  // The filled pointer of a ring never passes a fill that still waits for events. We
+  // state it once per bank of eight slots, so that the bounded tasks can check the banks
+  // apart: four banks alone take about a third of the solver time of all 32 slots at once.
+  for (genvar bank = 0; bank < NumRings; bank++) begin : gen_bank
+    filled_not_past_incomplete :
+    assert property (@(posedge clk_i) !rst_ni || flush_i ||
+        filled_passes[bank*SlotsPerWindow+:SlotsPerWindow] == '0);
+  end
   // Reachability: a released slot is filled again, a filled pointer moves
   refill_seen :
   cover property (@(posedge clk_i) rst_ni && start_valid_i && used_q[start_slot] &&
