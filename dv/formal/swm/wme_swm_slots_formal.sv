@@ -142,8 +142,8 @@ module wme_swm_slots_formal (
   no_refill_while_held :
   assert property (@(posedge clk_i) !rst_ni || flush_i || !(start_valid_i && held_q[start_slot]));
   // The filled pointer of a ring never passes a fill that still waits for events. We
-  // state it once per bank of eight slots, so that the bounded tasks can check the banks
-  // apart: four banks alone take about a third of the solver time of all 32 slots at once.
+  // state it once per bank of eight slots, so the bounded tasks can check the banks
+  // apart. The four banks alone take less than half the solver time of all 32 slots.
   for (genvar bank = 0; bank < NumRings; bank++) begin : gen_bank
     filled_not_past_incomplete :
     assert property (@(posedge clk_i) !rst_ni || flush_i ||
