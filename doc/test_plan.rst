@@ -1203,7 +1203,14 @@ Kept as they were, with the reason:
 * The engine of the slot table's bounded check. Run alone on one core, bitwuzla
   reached step 14 of 20 in 81 s, where yices was at step 10 after two minutes,
   boolector at step 9 after 43 s and ABC's bmc3 at step 10 after 46 s with each step
-  taking 2.6 times the one before.
+  taking 2.6 times the one before. Measured again later on an 8-core machine, bitwuzla
+  passed depth 20 in 8 min 8 s (487 CPU seconds), with ``--syn`` in 8 min 2 s and
+  with ``--nopresat`` in 10 min 17 s. yices and boolector, and on the filled pointer
+  assertion alone bmc3 and btormc, were stopped far behind it. The check is now five tasks of depth 20, one for the
+  refill and placement assertions and one per bank of eight slots for the filled
+  pointer assertion. They took 34 s to 1 min 58 s each and 289 CPU seconds together,
+  and the whole formal target 6 min 59 s on two cores. The figures are in Formal
+  checks, section Run time of the slot table's bounded check.
 
 The 960x540 performance runs (``perf_small``, ``perf_agg_small``, ``perf_small10``)
 stop after 188 rows, because their cycles per search are the same in every stripe.
