@@ -644,6 +644,16 @@ module tb_wme_fme_chroma;
   int reads_seen;
   always @(posedge clk) if (armed && read_valid) reads_seen++;
 
+  // Every valid output stays low while the engine is in reset
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      check(read_valid === 1'b0 && term_valid === 1'b0 && int_valid === 1'b0 &&
+              pred_valid === 1'b0 && busy === 1'b0,
+            $sformatf("in reset: read %b term %b integer %b prediction %b busy %b", read_valid,
+                      term_valid, int_valid, pred_valid, busy));
+    end
+  end
+
   always @(posedge clk) begin
     if (armed) begin
       if (term_events.exists(cycle)) begin
