@@ -31,6 +31,8 @@ package wme_tb_pkg;
   localparam bit [11:0] RegWr = 12'h0A0;
   localparam bit [11:0] RegBusyCyc = 12'h0A8;
   localparam bit [11:0] RegStripeCyc = 12'h0B0;
+  localparam bit [11:0] RegChromaTaps = 12'h0C0;
+  localparam bit [11:0] RegChromaCtrl = 12'h0E0;
   localparam bit [11:0] RegCostTable = 12'h100;
 
   localparam bit [31:0] CtrlEnable = 32'h1;
@@ -411,6 +413,9 @@ package wme_tb_pkg;
     bit depth10;
     byte unsigned pix[];
     shortint unsigned pix10[];
+    // Cb and Cr of a picture with chroma planes, ceil(W/2) by ceil(H/2) each
+    bit chroma;
+    shortint unsigned cpix[];
 
     function new(int w, int h, int stride, bit depth10 = 0);
       width = w;
@@ -452,8 +457,62 @@ package wme_tb_pkg;
     endfunction
 
     function int bytes();
-      if (depth10) return ((height + 3) / 4 + (height + 15) / 16) * stride * 64;
-      return ((height + 3) / 4) * stride * 64;
+      if (depth10) return ((height + 3) / 4 + (height + 15) / 16) * stride * 64 + chroma_bytes();
+      return ((height + 3) / 4) * stride * 64 + chroma_bytes();
+    endfunction
+
+    // Chroma planes
+    function int chroma_width();
+      return (width + 1) / 2;
+    endfunction
+
+    function int chroma_height();
+      return (height + 1) / 2;
+    endfunction
+
+    function void add_chroma();
+      chroma = 1;
+      cpix = new[2 * chroma_width() * chroma_height()];
+    endfunction
+
+    function int get_chroma(int c, int u, int w);
+      return int'(cpix[(c*chroma_height()+w)*chroma_width()+u]);
+    endfunction
+
+    function void set_chroma(int c, int u, int w, int value);
+      cpix[(c*chroma_height()+w)*chroma_width()+u] = shortint'(value & (depth10 ? 1023 : 255));
+    endfunction
+
+    function bit [31:0] chroma_base();
+      return base + 32'(stride * ((height + 3) / 4 + (depth10 ? (height + 15) / 16 : 0)));
+    endfunction
+
+    function bit [31:0] chroma_lsb_base();
+      return chroma_base() + 32'(stride * ((chroma_height() + 3) / 4));
+    endfunction
+
+    function int chroma_bytes();
+      if (!chroma) return 0;
+      if (depth10) return ((chroma_height() + 3) / 4 + (chroma_height() + 15) / 16) * stride * 64;
+      return ((chroma_height() + 3) / 4) * stride * 64;
+    endfunction
+
+    // Byte of component c (0 Cb, 1 Cr) of chroma sample (u, w), or of its bits 9:2
+    function maddr_t chroma_addr(int c, int u, int w);
+      int x;
+      x = 2 * u + c;
+      return (maddr_t'(chroma_base()) << 6) + maddr_t'((w / 4) * stride * 64 + (x / 16) * 64 +
+                                                       (w % 4) * 16 + (x % 16));
+    endfunction
+
+    // Bits 1:0 are bits 2 (x % 4) + 1 : 2 (x % 4) of this byte, x = 2 u + c
+    function maddr_t chroma_lsb_addr(int c, int u, int w);
+      int x;
+      int offset;
+      x = 2 * u + c;
+      offset = (w / 16) * stride * 64 + (x / 16) * 64;
+      offset += ((w % 16) / 4) * 16 + (w % 4) * 4 + (x % 16) / 4;
+      return (maddr_t'(chroma_lsb_base()) << 6) + maddr_t'(offset);
     endfunction
   endclass
 
@@ -890,8 +949,9 @@ package wme_tb_pkg;
         return field_error(where, -1, "bi cost", exp[468+:20], seen[468+:20]);
       if (exp[488] != seen[488]) return field_error(where, -1, "bi valid", exp[488], seen[488]);
       if (exp[489] != seen[489]) return field_error(where, -1, "fractional", exp[489], seen[489]);
-      if (exp[511:490] != seen[511:490])
-        return field_error(where, -1, "zero bits", 0, seen[511:490]);
+      if (exp[490] != seen[490]) return field_error(where, -1, "chroma", exp[490], seen[490]);
+      if (exp[511:491] != seen[511:491])
+        return field_error(where, -1, "zero bits", 0, seen[511:491]);
       tally.check(1, "");
       return 1;
     endfunction
@@ -1043,6 +1103,71 @@ package wme_tb_pkg;
       put_picture(p);
     endfunction
 
+    // Picture with chroma planes behind its luma planes
+    function wme_picture new_chroma_picture(int w, int h, int stride = 0, bit depth10 = 0);
+      wme_picture p;
+      p = new(w, h, stride == 0 ? (w + 15) / 16 : stride, depth10);
+      p.add_chroma();
+      p.base = alloc(p.bytes());
+      return p;
+    endfunction
+
+    // Black and white by turns, so that a used byte shows in any cost
+    function byte unsigned chroma_poison(maddr_t addr);
+      return (addr[0] ^ addr[4] ^ addr[6]) ? 8'hFF : 8'h00;
+    endfunction
+
+    // Poison over the whole chroma planes first, so that tile bytes and low bits past
+    // the chroma edges keep it, then the samples unless only poison is wanted
+    function void put_chroma(wme_picture p, bit samples = 1);
+      maddr_t lo;
+      maddr_t hi;
+      maddr_t addr;
+      int value;
+      int low;
+      byte unsigned bits;
+      lo = maddr_t'(p.chroma_base()) << 6;
+      hi = (maddr_t'(p.base) << 6) + maddr_t'(p.bytes());
+      for (addr = lo; addr < hi; addr++) sw_write8(addr, chroma_poison(addr));
+      if (!samples) return;
+      for (int c = 0; c < 2; c++)
+      for (int w = 0; w < p.chroma_height(); w++)
+      for (int u = 0; u < p.chroma_width(); u++) begin
+        value = p.get_chroma(c, u, w);
+        sw_write8(p.chroma_addr(c, u, w), byte'(p.depth10 ? value >> 2 : value));
+        if (!p.depth10) continue;
+        addr = p.chroma_lsb_addr(c, u, w);
+        low = 2 * ((2 * u + c) % 4);
+        bits = mem.read8(addr);
+        bits = (bits & ~byte'(3 << low)) | byte'((value & 3) << low);
+        sw_write8(addr, bits);
+      end
+    endfunction
+
+    // Chroma of the scene at the picture's own pan. Sample (u, w) sits under luma
+    // (2 u, 2 w), and Cb and Cr take parts of the scene far from the luma.
+    function void fill_chroma_scene(wme_picture p, wme_scene scene, int dx, int dy);
+      int x;
+      int y;
+      for (int c = 0; c < 2; c++)
+      for (int w = 0; w < p.chroma_height(); w++)
+      for (int u = 0; u < p.chroma_width(); u++) begin
+        x = 2 * u + dx + (c == 0 ? 1000 : -700);
+        y = 2 * w + dy + (c == 0 ? 500 : 1300);
+        p.set_chroma(c, u, w, p.depth10 ? scene.value10(x, y) : scene.value(x, y));
+      end
+      put_chroma(p);
+    endfunction
+
+    function void fill_chroma_flat(wme_picture p, int cb, int cr);
+      for (int w = 0; w < p.chroma_height(); w++)
+      for (int u = 0; u < p.chroma_width(); u++) begin
+        p.set_chroma(0, u, w, cb);
+        p.set_chroma(1, u, w, cr);
+      end
+      put_chroma(p);
+    endfunction
+
     function bit [31:0] new_field(int bw, int bh);
       return alloc(bw * bh * 64);
     endfunction
@@ -1085,6 +1210,7 @@ package wme_tb_pkg;
       @(posedge vif.clk);
       model.results.delete();
       model.injected.delete();
+      model.reset_chroma_filter();
       sb.flush();
       foreach (expect_bytes[i]) expect_bytes[i] = 0;
       desc_prod = 0;
@@ -1126,6 +1252,14 @@ package wme_tb_pkg;
       lite.write(RegFilterTaps0, model.taps_word(0));
       lite.write(RegFilterTaps1, model.taps_word(1));
       lite.write(RegFilterCtrl, model.filter_ctrl_word());
+    endtask
+
+    // Chroma filter, CHROMA_TAPS[p] and CHROMA_CTRL, with the model's image
+    task set_chroma_filter(int taps[ChromaPhases][ChromaTaps], int shift);
+      model.set_chroma_filter(taps, shift);
+      for (int p = 0; p < ChromaPhases; p++)
+      lite.write(RegChromaTaps + 12'(4 * p), model.chroma_taps_word(p));
+      lite.write(RegChromaCtrl, model.chroma_ctrl_word());
     endtask
 
     task setup_rings(int dsize = 16, int csize = 64);
