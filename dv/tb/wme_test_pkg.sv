@@ -1432,6 +1432,7 @@ package wme_test_pkg;
     `include "wme_tests_refs.svh"
     `include "wme_tests_share.svh"
     `include "wme_tests_perf_refs.svh"
+    `include "wme_tests_chroma.svh"
 
     task run(string name);
       int count;
@@ -1494,6 +1495,7 @@ package wme_test_pkg;
           if (!found) run_refs_tests(name, found);
           if (!found) run_share(name, found);
           if (!found) run_perf_refs(name, found);
+          if (!found) run_chroma(name, found);
           env.check(found, {"unknown test ", name});
         end
       endcase
