@@ -637,6 +637,91 @@ top_perf_top10_313         busy share, reference bytes          0.923,      0.92
 top_perf_top10_313         stripe and job overhead, cycles      53.9, 68.5  44.0, 19.0
 =========================  ===================================  ==========  ==========
 
+Chroma term
+~~~~~~~~~~~
+
+A picture can carry the chroma planes of Chroma planes in the interface
+specification. The picture writer works out their addresses itself rather than taking
+them from the model. It first fills every byte of the chroma planes with 0x00 and 0xFF
+by turns and then writes the samples, so tile bytes and low bits past the chroma edges
+keep values that must never be used. The chroma scene is the luma scene far from the
+luma part, sampled at even luma positions and moved by the picture's own pan, so a
+current block's chroma matches its reference at the same vector as its luma. The
+environment writes ``CHROMA_TAPS`` and ``CHROMA_CTRL`` through the Lite driver with
+the model's image and resets that image with the block. The scoreboard reports a
+wrong bit 490 as the chroma field. None of this runs on the paths of the older tests,
+so their stimulus and logs are unchanged.
+
+Every chroma test checks the packed word 30 against the descriptor table, that the
+model reads chroma for each valid job with a weight and none without, and uses a
+cycle limit per batch besides the watchdog. The RTL of this release does not
+implement the term, so every test but chroma_zero fails on it and is listed among the
+failing tests of the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - chroma_zero
+     - P and B jobs (two references and a picture B) at 8 and 10 bits with fractional
+       search and weight zero on pictures whose chroma planes hold only poison. Each
+       runs beside the same job on pictures without chroma planes. Records in memory
+       and in the model, completion words, RD_REF and RD_CUR and the offsets of every
+       luma read must agree, and no chroma byte may be read.
+   * - chroma_weights
+     - Weights 16 and 63 at 8 and 10 bits on smooth chroma, and on white current
+       chroma against black references beside a twin of weight zero. There the
+       model's records must equal the twin's with ``(wc * 2 n * white + 8) >> 4``
+       added to the cost of each partition of n chroma samples per component. A
+       10-bit job with white against black in luma and chroma, lambda 4095 and a
+       cost table of 255 gives the largest costs.
+   * - chroma_filter
+     - The reset filter, then programmed four-tap filters with shift 3, shift 0 and
+       shift 7 with taps of -64 and 127, on black and white chroma bars. An
+       independent filter over the reference shows that each programmed filter
+       leaves the sample range on both sides. The registers are read back after the
+       jobs and again after a reset.
+   * - chroma_edges
+     - 37x23, 45x45, 17x31 and 63x21 pictures, so the chroma edge falls at
+       ``ceil(W/2)`` and ``ceil(H/2)``, with pans equal to the range so that integer
+       bests lie on the edge of the window area and the filter needs clamped samples.
+   * - chroma_odd_ry
+     - Ry of 23 at Level C and C+, and at 10 bits, with the byte counters.
+   * - chroma_modes
+     - Level C and C+, pairs with pairing on and off on a shared reference, and a
+       merged job of range 96, behind one doorbell, with the byte counters.
+   * - chroma_bi
+     - Bi-prediction on two references, a pair with two each, further references per
+       list, and a job of four references per list that the model plans in two passes.
+   * - chroma_agg
+     - Aggregation at 8 and 10 bits beside a twin of weight zero. The model's area
+       records of both must be equal, and the scoreboard compares the block's with them.
+   * - chroma_mixed
+     - Six jobs behind one doorbell that change between weights 20, 0, 45 and 63 and
+       between 8 and 10 bits in both orders.
+   * - chroma_flat
+     - Flat luma over the whole range at 8 and 10 bits and two cost tables, with flat
+       chroma that differs by 40 in Cb and 60 in Cr between the current picture and
+       the picture both references name. Every candidate ties, and the model's records
+       must equal those of a twin of weight zero with the constant term added to every
+       cost and bi cost.
+   * - chroma_errors
+     - SLVERR on the first chroma burst of a reference at 8 bits and DECERR on a
+       chroma burst of a current block at 10 bits, each followed by a good job, then
+       an abort with four chroma jobs in flight, which run again.
+   * - chroma_validation
+     - Reason 16 for a weight with fractional search off, reason 13 ahead of it, a
+       valid job of weight 1, and reason 16 in a job with further references, which
+       still reads its table.
+   * - chroma_traffic
+     - The read count of every chroma tile of references and current pictures, from
+       the traffic rules with the window centred at (0, 0): Level C+ at 8 and 10 bits
+       (chroma LSB tiles included), a Level C+ pair with pairing on one shared
+       reference (one window a stripe) and a Level C pair with pairing off (two). The
+       model's chroma bytes must equal the same count.
+
 Four references per list
 ------------------------
 

@@ -582,11 +582,40 @@ task t_chroma_mixed();
   env.check_counters();
 endtask
 
+// Records of a job on flat chroma against its twin of weight zero: the same vectors,
+// and every cost and the bi cost raised by the term of its samples, which differ by
+// diff per Cb and Cr pair
+function int chroma_flat_mismatches(wme_job_result r, wme_job_result r0, int wc, int diff);
+  int bad;
+  longint term;
+  bad = 0;
+  for (int s = 0; s < 4; s++) begin
+    if (!r.present(s)) continue;
+    for (int b = 0; b < r.bw * r.bh; b++) begin
+      for (int p = 0; p < 9; p++) begin
+        term = (longint'(wc) * chroma_samples(p) * diff + 8) >>> 4;
+        if (r.search[s].rec[b][32*p+:32] != r0.search[s].rec[b][32*p+:32] ||
+            longint'(r.search[s].rec[b][288+20*p+:20]) !=
+            longint'(r0.search[s].rec[b][288+20*p+:20]) + term)
+          bad++;
+      end
+      term = (longint'(wc) * 64 * diff + 8) >>> 4;
+      if (r.search[s].rec[b][488] != r0.search[s].rec[b][488] ||
+          (r0.search[s].rec[b][488] && longint'(r.search[s].rec[b][468+:20]) !=
+           longint'(r0.search[s].rec[b][468+:20]) + term))
+        bad++;
+    end
+  end
+  return bad;
+endfunction
+
 // Flat pictures with flat chroma: every candidate of the range costs the same
 task t_chroma_flat();
   wme_desc d;
+  wme_desc jobs[$];
   wme_picture p;
   bit [7:0] table_values[64];
+  int bad;
   chroma_start();
   for (int round = 0; round < 2; round++) begin
     for (int i = 0; i < 64; i++) table_values[i] = 8'(round * 7);
@@ -596,16 +625,28 @@ task t_chroma_flat();
     env.fill_flat(p, round ? 500 : 128);
     env.fill_chroma_flat(p, round ? 300 : 90, round ? 700 : 170);
     chroma_pics[p.base] = p;
-    d.cur_a = p.base;
     d.ref_pic[0] = p.base;
     d.ref_pic[1] = p.base;
+    // Same luma, other chroma, so that every candidate carries the same nonzero term
+    p = env.new_chroma_picture(48, 32, 0, round);
+    env.fill_flat(p, round ? 500 : 128);
+    env.fill_chroma_flat(p, round ? 340 : 130, round ? 640 : 110);
+    chroma_pics[p.base] = p;
+    d.cur_a = p.base;
     d.range_x = 48;
     d.range_y = 24;
     d.refine_x = 48;
     d.refine_y = 24;
     d.lambda = 300;
     add_temporal(d, -37, 23);
-    chroma_run_one($sformatf("flat, round %0d", round), d);
+    jobs.delete();
+    jobs.push_back(d);
+    jobs.push_back(chroma_twin(d, 0));
+    chroma_run($sformatf("flat, round %0d", round), jobs);
+    bad = chroma_flat_mismatches(chroma_result(2), chroma_result(1), 40, 100);
+    env.check(bad == 0, $sformatf(
+              "flat, round %0d: %0d model records differ from the twin plus the term", round,
+              bad));
   end
 endtask
 
@@ -618,6 +659,7 @@ task t_chroma_errors();
   bit [31:0] value;
   int first;
   int done_before;
+  int target;
   chroma_start();
   for (int side = 0; side < 2; side++) begin
     jobs.delete();
@@ -652,10 +694,12 @@ task t_chroma_errors();
   env.write_reg(RegIrqStatus, IrqAbortDone);
   env.sb.flush();
   env.sb.ignore_unknown = 0;
+  target = env.sb.completions_ok + 4 - done_before + 1;
   env.model.run(int'(cons), 4 - done_before);
   env.sb.expect_jobs(int'(cons), 4 - done_before);
   env.enable();
   chroma_run_one("after the abort", chroma_job(32, 32, 1, 1, 1, 0, 25));
+  env.wait_completions(target, ChromaBatchLimit);
 endtask
 
 // Reason 16 and its place after the other rules
@@ -705,7 +749,8 @@ endfunction
 // current chroma tile against passes, worked out from the traffic rules. The zero
 // predictor alone keeps every window centre at zero.
 function void chroma_check_tiles(wme_desc d, string what, bit [31:0] ref_base, int windows,
-                                 bit [31:0] cur_base, int passes);
+                                 bit [31:0] cur_base, int passes, output int ref_total,
+                                 output int cur_total);
   wme_picture p;
   int seen[int];
   int expected[int];
@@ -721,6 +766,8 @@ function void chroma_check_tiles(wme_desc d, string what, bit [31:0] ref_base, i
   rows = (p.chroma_height() + 3) / 4;
   lsb_rows = (p.chroma_height() + 15) / 16;
   step = d.level_cplus ? 2 : 1;
+  ref_total = 0;
+  cur_total = 0;
   for (int r0 = 0; r0 < d.blocks_y(); r0 += step) begin
     y0 = 16 * r0;
     h = 16 * (d.blocks_y() - r0 < step ? d.blocks_y() - r0 : step);
@@ -738,6 +785,7 @@ function void chroma_check_tiles(wme_desc d, string what, bit [31:0] ref_base, i
     end
   end
   chroma_tiles(p, seen);
+  foreach (expected[t]) ref_total += expected[t];
   bad = 0;
   foreach (expected[t]) begin
     count = seen.exists(t) ? seen[t] : 0;
@@ -766,6 +814,7 @@ function void chroma_check_tiles(wme_desc d, string what, bit [31:0] ref_base, i
     if (d.depth10) add_count(expected, (rows + by / 2) * p.stride + bx, passes);
   end
   chroma_tiles(p, seen);
+  foreach (expected[t]) cur_total += expected[t];
   bad = 0;
   foreach (expected[t]) if ((seen.exists(t) ? seen[t] : 0) != expected[t]) bad++;
   foreach (seen[t]) if (!expected.exists(t)) bad++;
@@ -777,6 +826,9 @@ endfunction
 task t_chroma_traffic();
   wme_desc d;
   wme_job_result r;
+  int ref_tiles;
+  int cur_tiles;
+  int more_tiles;
   chroma_start();
   for (int k = 0; k < 4; k++) begin
     d = chroma_job(64, 64, 2 - k, k - 1, 1, k == 1, 20);
@@ -790,11 +842,18 @@ task t_chroma_traffic();
     env.slave.read_log.delete();
     chroma_run_one($sformatf("traffic %0d", k), d);
     r = chroma_result(1);
-    chroma_check_tiles(d, $sformatf("traffic %0d", k), d.ref_pic[0], k == 3 ? 2 : 1, d.cur_a, 1);
+    chroma_check_tiles(d, $sformatf("traffic %0d", k), d.ref_pic[0], k == 3 ? 2 : 1, d.cur_a, 1,
+                       ref_tiles, cur_tiles);
     if (k >= 2) begin
       chroma_check_tiles(d, $sformatf("traffic %0d, picture B", k), d.ref_pic[0], k == 3 ? 2 : 1,
-                         d.cur_b, 1);
+                         d.cur_b, 1, ref_tiles, more_tiles);
+      cur_tiles += more_tiles;
     end
+
+    // The model's chroma bytes against the same rules
+    env.check(r.chroma_ref_bytes == 64 * ref_tiles && r.chroma_cur_bytes == 64 * cur_tiles,
+              $sformatf("traffic %0d: model reads %0d and %0d chroma bytes, the rules give %0d and %0d",
+                        k, r.chroma_ref_bytes, r.chroma_cur_bytes, 64 * ref_tiles, 64 * cur_tiles));
   end
   env.check_counters();
 endtask
