@@ -161,6 +161,14 @@ function void add_count(ref int counts[int], input int key, input int n);
   else counts[key] = n;
 endfunction
 
+function bit in_chroma(bit [31:0] base, maddr_t addr);
+  wme_picture p;
+  if (!chroma_pics.exists(base)) return 0;
+  p = chroma_pics[base];
+  return addr >= (maddr_t'(p.chroma_base()) << 6) &&
+         addr < (maddr_t'(p.base) << 6) + maddr_t'(p.bytes());
+endfunction
+
 // Offsets from the base of the luma reads of a picture, in log order
 function void luma_offsets(bit [31:0] base, int bytes, output maddr_t offsets[$]);
   maddr_t lo;
@@ -284,13 +292,14 @@ task t_chroma_weights();
     for (int p = 0; p < 9; p++) begin
       term = (longint'(wc) * 2 * chroma_samples(p) * white + 8) >>> 4;
       if (r.search[0].rec[b][32*p+:32] != r0.search[0].rec[b][32*p+:32] ||
-          longint'(r.search[0].rec[b][288+20*p+:20]) != longint'(r0.search[0].rec[b][288+20*p+:20]) +
-          term || r.search[0].rec[b][490] != 1'b1 || r0.search[0].rec[b][490] != 1'b0)
+          longint'(r.search[0].rec[b][288+20*p+:20]) !=
+          longint'(r0.search[0].rec[b][288+20*p+:20]) + term ||
+          r.search[0].rec[b][490] != 1'b1 || r0.search[0].rec[b][490] != 1'b0)
         bad++;
     end
     env.check(bad == 0, $sformatf(
-              "weight %0d at %0d bits: model records of flat chroma differ in %0d partitions from the twin plus the term",
-              wc, k / 2 ? 10 : 8, bad));
+              "weight %0d at %0d bits: %0d model partitions on flat chroma differ from the twin %s",
+              wc, k / 2 ? 10 : 8, bad, "plus the term"));
   end
 
   // Largest costs: white against black in luma and chroma, the dearest vectors
@@ -552,7 +561,8 @@ task t_chroma_agg();
     d.aggregate = 1;
     d.refine_x = 3;
     d.refine_y = 3;
-    for (int s = 0; s < d.refs_a; s++) d.record[s] = env.new_field(d.blocks_x() * d.blocks_y() + 1, 1);
+    for (int s = 0; s < d.refs_a; s++)
+    d.record[s] = env.new_field(d.blocks_x() * d.blocks_y() + 1, 1);
     jobs.push_back(d);
     jobs.push_back(chroma_twin(d, 0));
     chroma_run($sformatf("aggregation at %0d bits", depth ? 10 : 8), jobs);
@@ -660,6 +670,9 @@ task t_chroma_errors();
   int first;
   int done_before;
   int target;
+  int fill_start;
+  longint unsigned limit;
+  bit chroma_seen;
   chroma_start();
   for (int side = 0; side < 2; side++) begin
     jobs.delete();
@@ -682,7 +695,19 @@ task t_chroma_errors();
   jobs.delete();
   for (int k = 0; k < 4; k++) jobs.push_back(chroma_job(64, 32, k, -k, 1, k % 2, 10 + 10 * k));
   env.submit(jobs);
-  wait (env.slave.reads.size() > 8);
+  // Abort once chroma is being read. A block that never reads chroma fails the check
+  // and is aborted at the same point anyway, so that the rest still runs.
+  fill_start = env.slave.read_log.size();
+  limit = vif.cycle + 20000;
+  chroma_seen = 0;
+  while (!chroma_seen && vif.cycle < limit) begin
+    @(posedge vif.clk);
+    for (int i = fill_start; i < env.slave.read_log.size(); i++)
+    foreach (jobs[k])
+    if (in_chroma(jobs[k].ref_pic[0], env.slave.read_log[i].addr)) chroma_seen = 1;
+    fill_start = env.slave.read_log.size();
+  end
+  env.check(chroma_seen, "no chroma read of the four jobs within 20000 cycles of the doorbell");
   env.write_reg(RegCtrl, CtrlAbort | CtrlEnable);
   env.wait_status_clear(StAborting);
   read_irq(value);
@@ -852,8 +877,9 @@ task t_chroma_traffic();
 
     // The model's chroma bytes against the same rules
     env.check(r.chroma_ref_bytes == 64 * ref_tiles && r.chroma_cur_bytes == 64 * cur_tiles,
-              $sformatf("traffic %0d: model reads %0d and %0d chroma bytes, the rules give %0d and %0d",
-                        k, r.chroma_ref_bytes, r.chroma_cur_bytes, 64 * ref_tiles, 64 * cur_tiles));
+              $sformatf("traffic %0d: model reads %0d and %0d chroma bytes, the rules %0d and %0d",
+                        k, r.chroma_ref_bytes, r.chroma_cur_bytes, 64 * ref_tiles,
+                        64 * cur_tiles));
   end
   env.check_counters();
 endtask
