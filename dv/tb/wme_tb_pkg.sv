@@ -472,7 +472,7 @@ package wme_tb_pkg;
 
     function void add_chroma();
       chroma = 1;
-      cpix = new[2 * chroma_width() * chroma_height()];
+      cpix   = new[2 * chroma_width() * chroma_height()];
     endfunction
 
     function int get_chroma(int c, int u, int w);
@@ -1258,7 +1258,7 @@ package wme_tb_pkg;
     task set_chroma_filter(int taps[ChromaPhases][ChromaTaps], int shift);
       model.set_chroma_filter(taps, shift);
       for (int p = 0; p < ChromaPhases; p++)
-      lite.write(RegChromaTaps + 12'(4 * p), model.chroma_taps_word(p));
+        lite.write(RegChromaTaps + 12'(4 * p), model.chroma_taps_word(p));
       lite.write(RegChromaCtrl, model.chroma_ctrl_word());
     endtask
 

@@ -14,7 +14,7 @@ wme_picture chroma_pics[bit [31:0]];
 task chroma_start();
   env.bring_up();
   env.slave.log_on = 1;
-  env.max_cycles = ChromaMaxCycles;
+  env.max_cycles   = ChromaMaxCycles;
 endtask
 
 // Job builders
@@ -60,7 +60,7 @@ function wme_desc chroma_job(int w, int h, int pan_x, int pan_y, int refs, bit d
   for (int s = 0; s < refs; s++) begin
     ref_pic = chroma_picture(w, h, 0, 0, d.stride, depth10, kind);
     d.ref_pic[s] = ref_pic.base;
-    d.record[s]  = env.new_field(d.blocks_x(), d.blocks_y());
+    d.record[s] = env.new_field(d.blocks_x(), d.blocks_y());
   end
   d.cookie = $urandom();
   return d;
@@ -76,7 +76,7 @@ function void chroma_add_b(wme_desc d, int pan_x, int pan_y, int refs, int kind 
   for (int s = 2; s < 2 + refs; s++) begin
     ref_pic = chroma_picture(d.width, d.height, 0, 0, d.stride, d.depth10, kind);
     d.ref_pic[s] = ref_pic.base;
-    d.record[s]  = env.new_field(d.blocks_x(), d.blocks_y());
+    d.record[s] = env.new_field(d.blocks_x(), d.blocks_y());
   end
 endfunction
 
@@ -90,8 +90,10 @@ function wme_desc chroma_twin(wme_desc d, int wc);
   twin.chroma_weight = wc;
   for (int s = 0; s < 4; s++)
   if (twin.present(s))
-    twin.record[s] = env.new_field(twin.blocks_x() * twin.blocks_y() +
-                                   (twin.aggregate ? twin.areas_x() * twin.areas_y() : 0), 1);
+    twin.record[s] = env.new_field(
+        twin.blocks_x() * twin.blocks_y() + (twin.aggregate ? twin.areas_x() * twin.areas_y() : 0),
+        1
+    );
   twin.cookie = $urandom();
   return twin;
 endfunction
@@ -103,9 +105,10 @@ function void chroma_check_packing(wme_desc d);
   d.pack(w);
   expected = 32'(d.chroma_weight & 63) << 8;
   for (int s = 0; s < 4; s++) expected |= 32'(d.more_refs[s] & 3) << (2 * s);
-  env.check(w[30] == expected, $sformatf(
-            "descriptor word 30 for weight %0d: expected %h, packed %h", d.chroma_weight,
-            expected, w[30]));
+  env.check(
+      w[30] == expected, $sformatf(
+      "descriptor word 30 for weight %0d: expected %h, packed %h", d.chroma_weight, expected, w[30]
+      ));
 endfunction
 
 // Submits behind one doorbell and waits under the batch limit. A job with the term must
@@ -123,8 +126,13 @@ task chroma_run(string what, wme_desc jobs[$]);
     if (r.reason != 0) continue;
     if (jobs[k].chroma_weight > 0)
       env.check(r.chroma_ref_bytes > 0 && r.chroma_cur_bytes > 0, $sformatf(
-                "%s: model reads %0d and %0d chroma bytes for job %0d at weight %0d", what,
-                r.chroma_ref_bytes, r.chroma_cur_bytes, r.index, jobs[k].chroma_weight));
+                "%s: model reads %0d and %0d chroma bytes for job %0d at weight %0d",
+                what,
+                r.chroma_ref_bytes,
+                r.chroma_cur_bytes,
+                r.index,
+                jobs[k].chroma_weight
+                ));
     else
       env.check(r.chroma_ref_bytes == 0 && r.chroma_cur_bytes == 0, $sformatf(
                 "%s: model reads chroma for job %0d at weight zero", what, r.index));
@@ -147,8 +155,9 @@ function int chroma_reads(bit [31:0] base);
   wme_picture p;
   if (!chroma_pics.exists(base)) return 0;
   p = chroma_pics[base];
-  return env.reads_in(maddr_t'(p.chroma_base()) << 6,
-                      (maddr_t'(p.base) << 6) + maddr_t'(p.bytes()) - 1);
+  return env.reads_in(
+      maddr_t'(p.chroma_base()) << 6, (maddr_t'(p.base) << 6) + maddr_t'(p.bytes()) - 1
+  );
 endfunction
 
 // Luma bytes of a picture of the job
@@ -199,8 +208,8 @@ task t_chroma_zero();
   for (int k = 0; k < 4; k++) begin
     what = $sformatf("%s %0d bits", k % 2 ? "B" : "P", k / 2 ? 10 : 8);
     for (int t = 0; t < 2; t++) begin
-      twins[t] = chroma_job(48, 32, 3 - k, k - 1, 1 + k % 2, k / 2, 0, t == 0 ? ChromaPoison :
-                            ChromaNone);
+      twins[t] =
+          chroma_job(48, 32, 3 - k, k - 1, 1 + k % 2, k / 2, 0, t == 0 ? ChromaPoison : ChromaNone);
       if (k % 2) chroma_add_b(twins[t], -2, 1, 1, t == 0 ? ChromaPoison : ChromaNone);
       twins[t].pred_enable = 8'h83;
       add_temporal(twins[t], 6 - 4 * k, 2 * k - 3);
@@ -219,9 +228,10 @@ task t_chroma_zero();
       // Luma reads by picture and offset, before the log goes for the next run
       offsets[t].delete();
       for (int i = 0; i < pics[t].size(); i++) begin
-        env.check(chroma_reads(pics[t][i]) == 0, $sformatf(
-                  "%s: %0d reads in the chroma planes of picture %0d", what,
-                  chroma_reads(pics[t][i]), i));
+        env.check(
+            chroma_reads(pics[t][i]) == 0, $sformatf(
+            "%s: %0d reads in the chroma planes of picture %0d", what, chroma_reads(pics[t][i]), i
+            ));
         luma_offsets(pics[t][i], luma_bytes(twins[t]), picture_offsets);
         foreach (picture_offsets[j]) offsets[t].push_back((maddr_t'(i) << 32) | picture_offsets[j]);
       end
@@ -230,14 +240,25 @@ task t_chroma_zero();
 
     // Twin against twin
     env.check(counts[0][0] == counts[1][0] && counts[0][1] == counts[1][1], $sformatf(
-              "%s: RD_REF %0d and RD_CUR %0d with chroma planes, %0d and %0d without", what,
-              counts[0][0], counts[0][1], counts[1][0], counts[1][1]));
+              "%s: RD_REF %0d and RD_CUR %0d with chroma planes, %0d and %0d without",
+              what,
+              counts[0][0],
+              counts[0][1],
+              counts[1][0],
+              counts[1][1]
+              ));
     env.check(entries[0][255:64] == entries[1][255:64], $sformatf(
-              "%s: completion %h with chroma planes, %h without", what, entries[0][255:64],
-              entries[1][255:64]));
+              "%s: completion %h with chroma planes, %h without",
+              what,
+              entries[0][255:64],
+              entries[1][255:64]
+              ));
     env.check(offsets[0].size() > 0 && offsets[0] == offsets[1], $sformatf(
-              "%s: %0d luma reads with chroma planes, %0d without, or at other offsets", what,
-              offsets[0].size(), offsets[1].size()));
+              "%s: %0d luma reads with chroma planes, %0d without, or at other offsets",
+              what,
+              offsets[0].size(),
+              offsets[1].size()
+              ));
     bad = 0;
     for (int s = 0; s < 4; s++) begin
       if (!twins[0].present(s)) continue;
@@ -248,8 +269,7 @@ task t_chroma_zero();
       end
     end
     env.check(bad == 0, $sformatf(
-              "%s: %0d records differ between the jobs with and without chroma planes", what,
-              bad));
+              "%s: %0d records differ between the jobs with and without chroma planes", what, bad));
   end
 endtask
 
@@ -285,8 +305,8 @@ task t_chroma_weights();
     twin = chroma_twin(d, 0);
     jobs.push_back(twin);
     chroma_run($sformatf("weight %0d at %0d bits", wc, k / 2 ? 10 : 8), jobs);
-    r  = chroma_result(2);
-    r0 = chroma_result(1);
+    r   = chroma_result(2);
+    r0  = chroma_result(1);
     bad = 0;
     for (int b = 0; b < r.bw * r.bh; b++)
     for (int p = 0; p < 9; p++) begin
@@ -299,7 +319,11 @@ task t_chroma_weights();
     end
     env.check(bad == 0, $sformatf(
               "weight %0d at %0d bits: %0d model partitions on flat chroma differ from the twin %s",
-              wc, k / 2 ? 10 : 8, bad, "plus the term"));
+              wc,
+              k / 2 ? 10 : 8,
+              bad,
+              "plus the term"
+              ));
   end
 
   // Largest costs: white against black in luma and chroma, the dearest vectors
@@ -313,8 +337,8 @@ task t_chroma_weights();
   end
   env.fill_flat(chroma_pics[d.cur_a], 1023);
   env.fill_chroma_flat(chroma_pics[d.cur_a], 1023, 1023);
-  d.lambda = 4095;
-  d.range_x = 48;
+  d.lambda   = 4095;
+  d.range_x  = 48;
   d.refine_x = 4;
   add_temporal(d, 4 * 40, 4 * 7);
   chroma_run_one("largest costs", d);
@@ -338,9 +362,9 @@ function longint chroma_unclipped(wme_picture p, int c, int taps[ChromaPhases][C
       w = (b >>> 3) + m;
       u = u < 0 ? 0 : u >= p.chroma_width() ? p.chroma_width() - 1 : u;
       w = w < 0 ? 0 : w >= p.chroma_height() ? p.chroma_height() - 1 : w;
-      row += longint'(taps[a & 7][k + 1]) * p.get_chroma(c, u, w);
+      row += longint'(taps[a&7][k+1]) * p.get_chroma(c, u, w);
     end
-    sum += longint'(taps[b & 7][m + 1]) * row;
+    sum += longint'(taps[b&7][m+1]) * row;
   end
   if (shift > 0) sum = (sum + (longint'(1) << (2 * shift - 1))) >>> (2 * shift);
   return sum;
@@ -419,7 +443,7 @@ task t_chroma_filter();
   read_expect(RegChromaCtrl, 32'(shift), "CHROMA_CTRL");
   env.reset();
   for (int p = 0; p < ChromaPhases; p++)
-  read_expect(RegChromaTaps + 12'(4 * p), 32'(p << 16 | (8 - p) << 8), "CHROMA_TAPS after reset");
+    read_expect(RegChromaTaps + 12'(4 * p), 32'(p << 16 | (8 - p) << 8), "CHROMA_TAPS after reset");
   read_expect(RegChromaCtrl, 32'h3, "CHROMA_CTRL after reset");
 endtask
 
@@ -442,8 +466,11 @@ task t_chroma_edges();
     chroma_run_one($sformatf("%0dx%0d", sizes[k][0], sizes[k][1]), d);
     r = chroma_result(1);
     for (int b = 0; b < r.bw * r.bh; b++)
-    if (abs64(sext16(r.search[0].rec[b][15:0])) >= 30 ||
-        abs64(sext16(r.search[0].rec[b][31:16])) >= 14)
+    if (abs64(
+            sext16(r.search[0].rec[b][15:0])
+        ) >= 30 || abs64(
+            sext16(r.search[0].rec[b][31:16])
+        ) >= 14)
       edges++;
   end
   env.check(edges > 0, "no 16x16 vector of the model near the edge of its range");
@@ -541,7 +568,10 @@ task t_chroma_bi();
   run_refs_one(d);
   env.check(result_at(env.desc_prod - 1).passes.size() == 2, $sformatf(
             "model plans %0d passes for four references per list, expected 2",
-            result_at(env.desc_prod - 1).passes.size()));
+            result_at(
+                env.desc_prod - 1
+            ).passes.size()
+            ));
   env.check(result_at(env.desc_prod - 1).chroma_ref_bytes > 0,
             "model reads no chroma for the job of two passes");
 endtask
@@ -566,17 +596,17 @@ task t_chroma_agg();
     jobs.push_back(d);
     jobs.push_back(chroma_twin(d, 0));
     chroma_run($sformatf("aggregation at %0d bits", depth ? 10 : 8), jobs);
-    r  = chroma_result(2);
-    r0 = chroma_result(1);
+    r   = chroma_result(2);
+    r0  = chroma_result(1);
     bad = 0;
     for (int s = 0; s < d.refs_a; s++) begin
-      env.check(r.search[s].area.size() == 1 && r0.search[s].area.size() == 1, $sformatf(
-                "model gives %0d and %0d area records", r.search[s].area.size(),
-                r0.search[s].area.size()));
+      env.check(
+          r.search[s].area.size() == 1 && r0.search[s].area.size() == 1, $sformatf(
+          "model gives %0d and %0d area records", r.search[s].area.size(), r0.search[s].area.size()
+          ));
       foreach (r.search[s].area[a]) if (r.search[s].area[a] != r0.search[s].area[a]) bad++;
     end
-    env.check(bad == 0, $sformatf(
-              "%0d model area records differ from those of weight zero", bad));
+    env.check(bad == 0, $sformatf("%0d model area records differ from those of weight zero", bad));
   end
 endtask
 
@@ -586,8 +616,16 @@ task t_chroma_mixed();
   int weights[6] = '{20, 0, 0, 45, 0, 63};
   chroma_start();
   for (int k = 0; k < 6; k++)
-  jobs.push_back(chroma_job(32, 32, k - 2, 2 - k, 1 + k % 2, k / 3 == 1, weights[k],
-                            weights[k] == 0 ? ChromaNone : ChromaScene));
+    jobs.push_back(chroma_job(
+                   32,
+                   32,
+                   k - 2,
+                   2 - k,
+                   1 + k % 2,
+                   k / 3 == 1,
+                   weights[k],
+                   weights[k] == 0 ? ChromaNone : ChromaScene
+                   ));
   chroma_run("mixed", jobs);
   env.check_counters();
 endtask
@@ -655,8 +693,7 @@ task t_chroma_flat();
     chroma_run($sformatf("flat, round %0d", round), jobs);
     bad = chroma_flat_mismatches(chroma_result(2), chroma_result(1), 40, 100);
     env.check(bad == 0, $sformatf(
-              "flat, round %0d: %0d model records differ from the twin plus the term", round,
-              bad));
+              "flat, round %0d: %0d model records differ from the twin plus the term", round, bad));
   end
 endtask
 
@@ -679,7 +716,7 @@ task t_chroma_errors();
     bad = chroma_job(48, 32, 1, 1, 1, side, 30);
     r = new();
     r.resp = side ? RespDecErr : RespSlvErr;
-    r.lo = maddr_t'(chroma_pics[side ? bad.cur_a : bad.ref_pic[0]].chroma_base()) << 6;
+    r.lo = maddr_t'(chroma_pics[side?bad.cur_a : bad.ref_pic[0]].chroma_base()) << 6;
     r.lo += maddr_t'(64 * side);
     r.hi = r.lo + 63;
     env.slave.read_errors.push_back(r);
@@ -753,9 +790,14 @@ task t_chroma_validation();
   foreach (jobs[k]) chroma_check_packing(jobs[k]);
   run_refs(jobs);
   foreach (jobs[k])
-  env.check(result_at(env.desc_prod - 4 + k).reason == reasons[k], $sformatf(
-            "case %0d: model gives reason %0d, expected %0d", k,
-            result_at(env.desc_prod - 4 + k).reason, reasons[k]));
+    env.check(result_at(env.desc_prod - 4 + k).reason == reasons[k], $sformatf(
+              "case %0d: model gives reason %0d, expected %0d",
+              k,
+              result_at(
+                  env.desc_prod - 4 + k
+              ).reason,
+              reasons[k]
+              ));
 endtask
 
 // Chroma tile reads of a picture by tile index from the chroma base, LSB plane after
@@ -767,7 +809,7 @@ function void chroma_tiles(wme_picture p, output int seen[int]);
   hi = (maddr_t'(p.base) << 6) + maddr_t'(p.bytes());
   foreach (env.slave.read_log[i])
   if (env.slave.read_log[i].addr >= lo && env.slave.read_log[i].addr < hi)
-    seen[int'((env.slave.read_log[i].addr - lo) / 64)]++;
+    seen[int'((env.slave.read_log[i].addr-lo)/64)]++;
 endfunction
 
 // Reads of each chroma tile of a reference against windows per stripe, and of each
@@ -795,15 +837,17 @@ function void chroma_check_tiles(wme_desc d, string what, bit [31:0] ref_base, i
   cur_total = 0;
   for (int r0 = 0; r0 < d.blocks_y(); r0 += step) begin
     y0 = 16 * r0;
-    h = 16 * (d.blocks_y() - r0 < step ? d.blocks_y() - r0 : step);
-    for (int row = floor_div(y0 - d.range_y, 8); row <= floor_div(y0 + h + d.range_y - 1, 8);
-         row++) begin
+    h  = 16 * (d.blocks_y() - r0 < step ? d.blocks_y() - r0 : step);
+    for (
+        int row = floor_div(y0 - d.range_y, 8); row <= floor_div(y0 + h + d.range_y - 1, 8); row++
+    ) begin
       if (row < 0 || row >= rows) continue;
       for (int col = 0; col < p.stride; col++) add_count(expected, row * p.stride + col, windows);
     end
     if (!d.depth10) continue;
-    for (int row = floor_div(y0 - d.range_y, 32); row <= floor_div(y0 + h + d.range_y - 1, 32);
-         row++) begin
+    for (
+        int row = floor_div(y0 - d.range_y, 32); row <= floor_div(y0 + h + d.range_y - 1, 32); row++
+    ) begin
       if (row < 0 || row >= lsb_rows) continue;
       for (int col = 0; col < p.stride; col++)
       add_count(expected, (rows + row) * p.stride + col, windows);
@@ -816,14 +860,19 @@ function void chroma_check_tiles(wme_desc d, string what, bit [31:0] ref_base, i
     count = seen.exists(t) ? seen[t] : 0;
     if (count != expected[t]) begin
       if (bad == 0)
-        env.check(0, $sformatf("%s: reference chroma tile %0d read %0d times, expected %0d",
-                               what, t, count, expected[t]));
+        env.check(0, $sformatf(
+                  "%s: reference chroma tile %0d read %0d times, expected %0d",
+                  what,
+                  t,
+                  count,
+                  expected[t]
+                  ));
       bad++;
     end
   end
   foreach (seen[t]) if (!expected.exists(t)) bad++;
-  env.check(bad == 0, $sformatf("%s: %0d reference chroma tiles read other than %0d a stripe",
-                                what, bad, windows));
+  env.check(bad == 0, $sformatf(
+            "%s: %0d reference chroma tiles read other than %0d a stripe", what, bad, windows));
 
   // Current picture: two chroma tiles a block, and at 10 bits the LSB tile of its
   // block pair, once per pass
@@ -843,8 +892,8 @@ function void chroma_check_tiles(wme_desc d, string what, bit [31:0] ref_base, i
   bad = 0;
   foreach (expected[t]) if ((seen.exists(t) ? seen[t] : 0) != expected[t]) bad++;
   foreach (seen[t]) if (!expected.exists(t)) bad++;
-  env.check(bad == 0, $sformatf("%s: %0d current chroma tiles read other than %0d times", what,
-                                bad, passes));
+  env.check(bad == 0, $sformatf(
+            "%s: %0d current chroma tiles read other than %0d times", what, bad, passes));
 endfunction
 
 // Chroma tile reads per stripe: Level C+, pairing on and off, 8 and 10 bits
@@ -877,9 +926,14 @@ task t_chroma_traffic();
 
     // The model's chroma bytes against the same rules
     env.check(r.chroma_ref_bytes == 64 * ref_tiles && r.chroma_cur_bytes == 64 * cur_tiles,
-              $sformatf("traffic %0d: model reads %0d and %0d chroma bytes, the rules %0d and %0d",
-                        k, r.chroma_ref_bytes, r.chroma_cur_bytes, 64 * ref_tiles,
-                        64 * cur_tiles));
+              $sformatf(
+              "traffic %0d: model reads %0d and %0d chroma bytes, the rules %0d and %0d",
+              k,
+              r.chroma_ref_bytes,
+              r.chroma_cur_bytes,
+              64 * ref_tiles,
+              64 * cur_tiles
+              ));
   end
   env.check_counters();
 endtask
