@@ -709,8 +709,9 @@ failing tests of the known issues.
        cost and bi cost.
    * - chroma_errors
      - SLVERR on the first chroma burst of a reference at 8 bits and DECERR on a
-       chroma burst of a current block at 10 bits, each followed by a good job, then
-       an abort with four chroma jobs in flight, which run again.
+       chroma burst of a current block at 10 bits, each followed by a good job. Then
+       four chroma jobs are aborted at their first chroma read and run again. A block
+       that reads no chroma within 20,000 cycles fails a check and is aborted then.
    * - chroma_validation
      - Reason 16 for a weight with fractional search off, reason 13 ahead of it, a
        valid job of weight 1, and reason 16 in a job with further references, which
