@@ -40,6 +40,38 @@ second attempts at these shapes, and the figures below are the best of them.
   before the current stripe ends, because the current stripe's own reads already
   use the port.
 
+The twelve top-level tests of the chroma term below fail because the RTL does not
+implement the term yet (see Features not yet built). Each runs to its end and fails
+on the scoreboard's comparison with the reference model, never on the watchdog. They
+have never passed, so their expected values have been checked only against the
+model and the tests' own independent checks.
+
+- ``top_chroma_weights_602``: block record costs, fractional vectors and completion
+  sums lack the term, and bit 490 reads zero.
+- ``top_chroma_filter_603``: records differ under the reset and the programmed filters,
+  bit 490 reads zero, and CHROMA_TAPS and CHROMA_CTRL read as unmapped offsets.
+- ``top_chroma_edges_604``: record costs and vectors differ, bit 490 reads zero, and
+  RD_REF and RD_CUR lack the chroma bytes.
+- ``top_chroma_odd_ry_605``: record costs differ at Ry 23, and RD_REF and RD_CUR lack
+  the chroma bytes.
+- ``top_chroma_modes_606``: record costs differ in Level C and C+, pairing and merged
+  jobs, and RD_REF and RD_CUR lack the chroma bytes.
+- ``top_chroma_bi_607``: record costs, bi costs and the table entries' sums lack the
+  term.
+- ``top_chroma_agg_608``: block records differ and bit 490 reads zero, while the area
+  records match the model.
+- ``top_chroma_mixed_609``: the jobs with a weight above zero differ in records and
+  byte counters, while the luma jobs between them match.
+- ``top_chroma_flat_610``: the costs lack the constant chroma term and bit 490 reads
+  zero.
+- ``top_chroma_errors_611``: no chroma burst is read, so the read errors are never hit
+  (status 0x01 instead of 0x05), no chroma read comes before the abort, and the
+  records after it differ.
+- ``top_chroma_validation_612``: reason 16 is not given, and the jobs that should be
+  invalid write records.
+- ``top_chroma_traffic_613``: no chroma tile of a reference or current picture is read,
+  so RD_REF and RD_CUR fall short and the records differ.
+
 Targets and checks not met
 --------------------------
 
@@ -162,6 +194,9 @@ Weaknesses
   picture's planes, so a design that wrongly read them would often go unnoticed; the
   8-bit tests of release 1.0 fill them with 0x00 and 0xFF (``cover_stride``), the
   10-bit tests do not.
+- The testbench's ``env.reset()`` resets the model's chroma filter image but not its luma
+  filter image, so a test that programmed the luma filter, reset the block and then ran
+  a job on the reset filter would be scored against the old taps. No test does that.
 - The 10-bit clip cover points are counted from the testbench's own filter sums behind
   the reported fractional vectors, because the model does not report clipping.
 
