@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Applies each mutant of the table to a copy of the RTL and runs its test, or the
 # equivalence proof of a proved row.
-# Prints one line per mutant and the closing count; survivors not waived fail the run.
+# Prints one line per mutant, the count of each verdict and the closing count.
 # Under make -j the mutants take their slots from the calling make, alone JOBS run at once.
 # MUTANTS limits the run to the ids it lists.
 set -uo pipefail
@@ -9,7 +9,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${1:-$root/build/mutants}
 jobs=${JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-600}
-proof_limit=${PROOF_TIMEOUT:-2400}
+proof_limit=${PROOF_TIMEOUT:-900}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 rm -rf "$out/verdicts"
@@ -123,26 +123,44 @@ for id in $ids; do
 done | sort -k2 >"$out/results.txt"
 cat "$out/results.txt"
 
-# Survivors that are waived, or listed in the failing-tests section of the known
-# issues as mutant_ID, are reported but do not fail the run
+# Killed and proved rows pass. Survivors that are waived, or listed in the
+# failing-tests section of the known issues as mutant_ID, are reported and skipped.
+# Every other verdict fails, a row that no longer builds or whose line is gone too,
+# because such a row has to leave the table.
 waived=$(tail -n +2 "$root/dv/mutants/waivers.tsv" | cut -f1)
 known=$(sed -n '/^Failing tests$/{n;:a;n;/^-\{3,\}$/q;p;ba}' "$root/doc/known_issues.rst" |
   grep -oP '^- ``mutant_\K[^`]+' || true)
-killed=$(grep -c '^KILLED' "$out/results.txt")
+declare -A count=()
+passed=0
 failed=0
+skipped=0
 while read -r verdict id _; do
   case $verdict in
-    KILLED | NOBUILD | GONE | EQUIVALENT) ;;
-    *)
-      if grep -qx "$id" <<<"$waived"; then
-        echo "waived: $id"
-      elif grep -qx "$id" <<<"$known"; then
-        echo "known issue: $id"
-      else
-        failed=$((failed + 1))
-      fi
+    KILLED | EQUIVALENT)
+      passed=$((passed + 1))
+      count[$verdict]=$((${count[$verdict]:-0} + 1))
+      continue
       ;;
   esac
+  if grep -qx "$id" <<<"$waived"; then
+    echo "waived: $id"
+    skipped=$((skipped + 1))
+    count[WAIVED]=$((${count[WAIVED]:-0} + 1))
+  elif grep -qx "$id" <<<"$known"; then
+    echo "known issue: $id"
+    skipped=$((skipped + 1))
+    count[KNOWN]=$((${count[KNOWN]:-0} + 1))
+  else
+    failed=$((failed + 1))
+    count[$verdict]=$((${count[$verdict]:-0} + 1))
+  fi
 done <"$out/results.txt"
-echo "mutants: $killed passed, $failed failed"
-[ "$failed" -eq 0 ]
+rows=$(wc -l <"$out/results.txt")
+summary=
+others=$(printf '%s\n' "${!count[@]}" | grep -vxE 'KILLED|EQUIVALENT|WAIVED|KNOWN' | sort)
+for verdict in KILLED EQUIVALENT WAIVED KNOWN $others; do
+  [ -z "${count[$verdict]:-}" ] || summary+=", ${count[$verdict]} ${verdict,,}"
+done
+echo "verdicts of $rows rows: ${summary#, }"
+echo "mutants: $passed passed, $failed failed, $skipped skipped"
+[ "$rows" -gt 0 ] && [ $((passed + failed + skipped)) -eq "$rows" ] && [ "$failed" -eq 0 ]
