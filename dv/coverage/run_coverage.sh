@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# Line and branch coverage of rtl/ in Verilator over every test of dv/tests.list,
-# and the hits of the test plan's cover points printed by the top-level tests.
-# Usage: run_coverage.sh [OUTDIR [FILTER]]  (OUTDIR defaults to build/coverage, FILTER is
-# an extended regex on test names)
+# Line and branch coverage of rtl/ in Verilator over the tests of a list, and the hits
+# of the test plan's cover points printed by the top-level tests.
+# Usage: run_coverage.sh [OUTDIR [FILTER [LIST]]]  (OUTDIR defaults to build/coverage,
+# FILTER is an extended regex on test names, LIST to dv/tests_landing.list, or to
+# dv/tests.list with COVERAGE_ALL=1)
 # Builds and runs go through one make file, so a run starts as soon as its build is done,
 # the longest tests first as in dv/run_tests.sh, and under make -j the jobs take their
 # slots from the calling make.
@@ -10,9 +11,11 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIMEOUT:-900}
-build_limit=${BUILD_TIMEOUT:-3600}
+build_limit=${BUILD_TIMEOUT:-900}
 out=${1:-$root/build/coverage}
 filter=${2:-.}
+list=${3:-dv/tests_landing.list}
+[ -z "${COVERAGE_ALL:-}" ] || list=dv/tests.list
 cd "$root" || exit 1
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
@@ -23,12 +26,14 @@ start=$(date +%s)
 # Left out: the long measurement tests and the top-level runs at 32 read bursts,
 # which need a build of their own. They repeat the traffic of other tests, and with
 # and without them the run measured the same lines, branches and cover points.
-# make test still runs them.
+# make test and make regress still run them.
 skip=${COVERAGE_SKIP-'^(top_perf_|top_fill_[a-z]+_32_)'}
 
-# Test lines, then seed 1 of every unit testbench the list leaves out
+# Test lines up to the simulator-only part of the per-landing list, then seed 1 of
+# every unit testbench that dv/tests.list leaves out
+[ -s "$list" ] || { echo "no test list $list"; exit 1; }
 {
-  grep -vE '^\s*(#|$)' dv/tests.list
+  sed '/^# Simulator only/q' "$list" | grep -vE '^\s*(#|$)'
   for files in dv/unit/*/files.f; do
     unit=$(basename "$(dirname "$files")")
     grep -qE "^\S+\s+$files\s" dv/tests.list ||
@@ -37,16 +42,7 @@ skip=${COVERAGE_SKIP-'^(top_perf_|top_fill_[a-z]+_32_)'}
 } | grep -E "^\S*($filter)" | grep -vE "${skip:-^$}" | sed 's/[[:space:]]*$//' >"$out/tests.txt"
 echo "left out of coverage (COVERAGE_SKIP): $skip"
 
-# Also left out: the tests of dv/coverage/repeated.txt, whose lines, branches and
-# cover points the other tests reached in a full run (select_tests.py wrote it from
-# that run, whose commit it names). COVERAGE_ALL=1 runs them too, as select_tests.py
-# needs. A test added to the list later is not in the file, so it runs.
-repeated=$root/dv/coverage/repeated.txt
-if [ -z "${COVERAGE_ALL:-}" ] && [ -s "$repeated" ]; then
-  grep -v '^#' "$repeated" | awk 'NR == FNR {drop[$1] = 1; next} !($1 in drop)' - "$out/tests.txt" \
-    >"$out/tests.kept" && mv "$out/tests.kept" "$out/tests.txt"
-  echo "left out of coverage (dv/coverage/repeated.txt): $(grep -vc '^#' "$repeated") tests"
-fi
+echo "tests of $list: $(wc -l <"$out/tests.txt")"
 
 # Parameter overrides (-G) select a build, plusargs go to the run
 build_name() {
@@ -60,29 +56,30 @@ build_name() {
 
 # Verilator writes the C++ and its make file, and the C++ is compiled by a make that
 # joins the calling make's slots, so the large testbench spreads over the idle cores.
-# The code that runs every cycle is compiled at -O1 and the rest unoptimized: for
-# tb_wme_top that took 486 CPU seconds against 621 with Verilator's defaults (-Os),
+# In tb_wme_top the code that runs every cycle is compiled at -O1 and the rest
+# unoptimized: that took 486 CPU seconds against 621 with Verilator's defaults (-Os),
 # and top_review_agg_rate_253 ran in 133 s against 137.
 build() {
   local name=$1 files=$2 top=$3
   shift 3
   local log=$out/log/build_$name.log began=$SECONDS opt_fast=-O1
-  # The ctl testbench's directed cases inline into one coroutine of about 800,000
-  # lines, which gcc at -O1 had not compiled after 32 CPU minutes. At -O0 the whole
-  # testbench compiles in about 130 CPU seconds and each of its tests runs in 2 s.
-  [ "$top" = tb_wme_ctl ] && opt_fast=-O0
+  # The other testbenches run tests of seconds, so their builds are unoptimized.
+  # tb_wme_fme took 241 CPU seconds so and unit_fme_s1 ran in 20 s. The ctl
+  # testbench's directed cases inline into one coroutine of about 800,000 lines,
+  # which gcc at -O1 had not compiled after 32 CPU minutes.
+  [ "$top" = tb_wme_top ] || opt_fast=-O0
   rm -f "$out/obj/$name/sim"
-  if timeout "$build_limit" verilator --cc --exe --main --timing --assert --coverage-line \
-    -Wno-fatal -Wno-lint -Wno-style -f "$files" --top-module "$top" "$@" -Mdir "$out/obj/$name" \
-    -o sim >"$log" 2>&1 &&
-    timeout "$build_limit" make -s -C "$out/obj/$name" -f "V$top.mk" \
-      OPT_FAST=$opt_fast OPT_SLOW=-O0 OPT_GLOBAL=-O0 >>"$log" 2>&1 &&
+  # One limit for both steps, so that a build past it fails
+  if timeout "$build_limit" bash -c 'verilator --cc --exe --main --timing --assert --coverage-line \
+    -Wno-fatal -Wno-lint -Wno-style -f "$1" --top-module "$2" "${@:5}" -Mdir "$3" -o sim &&
+    make -s -C "$3" -f "V$2.mk" OPT_FAST="$4" OPT_SLOW=-O0 OPT_GLOBAL=-O0' \
+    build "$files" "$top" "$out/obj/$name" "$opt_fast" "$@" >"$log" 2>&1 &&
     [ -x "$out/obj/$name/sim" ]; then
     # Only the binary is run: the C++ and objects, up to 470 MB a testbench, go
     find "$out/obj/$name" -mindepth 1 ! -name sim -delete
     echo "built $name in $((SECONDS - began)) s" >"$out/verdicts/build_$name"
   else
-    echo "FAIL build $name (see $log)" >"$out/verdicts/build_$name"
+    echo "FAIL build $name (after $((SECONDS - began)) s, see $log)" >"$out/verdicts/build_$name"
   fi
   echo "$name $(date +%s)" >>"$out/built.txt"
 }

@@ -1,21 +1,12 @@
 #!/usr/bin/env python3
-"""Tests whose coverage other tests repeat, from a full run of run_coverage.sh.
+"""Per-landing test list from a full coverage run, and the check that it still
+reaches what the full list reaches.
 
-Usage: select_tests.py COVERAGE_DIR OUTPUT [--keep REGEX]
+Usage: select_tests.py COVERAGE_DIR --output LIST [--always NAME...] [--header TEXT]
+       select_tests.py COVERAGE_DIR --check LIST
 
-Reads the per-test data (COVERAGE_DIR/dat/NAME.dat), the cover lines of the passing
-tests (COVERAGE_DIR/log/NAME.log with COVERAGE_DIR/results.txt) and their CPU seconds
-(COVERAGE_DIR/seconds.txt). Going from the most expensive test to the cheapest, it
-leaves a test out when the tests still in reach all that it reaches:
-
-* every point of rtl/ that its data names, hit or not, is named by a test still in,
-  so the totals of lines and branches stay the same;
-* every point of rtl/ that it hits is hit by a test still in;
-* every cover point that it prints with a hit is hit by a passing test still in.
-
-So the tests still in give the same covered and total lines, branches and cover
-points as the whole run. Failing tests and tests matching --keep always stay in.
-OUTPUT lists the tests left out, one per line after a header that names the run.
+COVERAGE_DIR is a run of run_coverage.sh with COVERAGE_ALL=1. The rule of the list
+is in the test plan (Running the suite).
 """
 import argparse
 import collections
@@ -24,6 +15,23 @@ import re
 import sys
 
 from summarize import COVER_LINE, parse_point
+
+FULL_LIST = "dv/tests.list"
+REVIEW = "doc/design_review.rst"
+# Performance and range runs go to make regress, whatever the review names
+MEASUREMENT = re.compile(r"^top_(perf|range)_|_32_")
+SHORT_SECONDS = 60
+
+
+def read_list(path):
+    """Test lines by name, in the order of the file."""
+    tests = {}
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.rstrip()
+            if line and not line.lstrip().startswith("#"):
+                tests[line.split()[0]] = line
+    return tests
 
 
 def read_points(path):
@@ -56,71 +64,163 @@ def read_cover(path):
     return points
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("coverage_dir")
-    parser.add_argument("output")
-    parser.add_argument("--keep", default="^$")
-    parser.add_argument("--header", default="")
-    args = parser.parse_args()
-    base = args.coverage_dir
-
-    verdicts = {}
+def read_run(base):
+    """Verdict, CPU seconds and reached points of every test of the run. Points of
+    rtl/ count for every test with data, as run_coverage.sh merges them; cover points
+    only for passing tests, as summarize.py adds them up."""
+    verdicts, seconds = {}, {}
     with open(os.path.join(base, "results.txt"), encoding="utf-8") as handle:
         for line in handle:
             words = line.split()
-            if len(words) >= 2:
+            if len(words) >= 2 and words[0] in ("PASS", "FAIL") and words[1] != "build":
                 verdicts[words[1]] = words[0]
-    seconds = {}
     with open(os.path.join(base, "seconds.txt"), encoding="utf-8") as handle:
         for line in handle:
             words = line.split()
             if len(words) == 2:
                 seconds[words[0]] = int(words[1])
-
-    named, hit, cover = {}, {}, {}
+    reached = {}
     for test, verdict in verdicts.items():
         path = os.path.join(base, "dat", test + ".dat")
         if not os.path.exists(path):
             if verdict == "PASS":
-                print(f"select_tests.py: no data of {test}", file=sys.stderr)
-                return 1
-            # A failing test stays in, and whatever it reached is not counted on
-            named[test], hit[test], cover[test] = set(), set(), set()
+                sys.exit(f"select_tests.py: no data of {test}")
+            reached[test] = None
             continue
-        named[test], hit[test] = read_points(path)
-        cover[test] = read_cover(os.path.join(base, "log", test + ".log")) \
-            if verdict == "PASS" else set()
+        named, hit = read_points(path)
+        cover = read_cover(os.path.join(base, "log", test + ".log")) if verdict == "PASS" else set()
+        reached[test] = (named, {("hit",) + k for k in hit}, {("cover", p) for p in cover})
+    return verdicts, seconds, reached
 
-    named_by = collections.Counter(k for t in named for k in named[t])
-    hit_by = collections.Counter(k for t in hit for k in hit[t])
-    cover_by = collections.Counter(p for t in cover for p in cover[t])
-    keep = re.compile(args.keep)
-    left_out = []
+
+def points_of(entry):
+    return set() if entry is None else entry[0] | entry[1] | entry[2]
+
+
+def review_tests(names):
+    """Tests that a row of the design review names in full or as NAME and _SUFFIX."""
+    with open(REVIEW, encoding="utf-8") as handle:
+        text = handle.read()
+    found = set()
+    last = None
+    for word in re.findall(r"``([A-Za-z0-9_*]+)``", text):
+        if word in names:
+            found.add(word)
+            last = word
+        elif word.startswith("_") and last:
+            stem = re.sub(r"_[a-z0-9]+_[0-9]+$|_[0-9]+$", "", last)
+            for candidate in (stem + word, last.rsplit("_", 1)[0] + word):
+                if candidate in names:
+                    found.add(candidate)
+    return found
+
+
+SIMULATOR_ONLY = "# Simulator only"
+
+
+def read_landing(path):
+    """Test lines of a per-landing list, and the names of those that coverage runs."""
+    tests, coverage = {}, set()
+    part = coverage
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.rstrip()
+            if line.startswith(SIMULATOR_ONLY):
+                part = set()
+            elif line and not line.lstrip().startswith("#"):
+                tests[line.split()[0]] = line
+                part.add(line.split()[0])
+    return tests, coverage
+
+
+def write_list(args, full, verdicts, seconds, reached):
+    always = set(args.always)
+    missing = always - set(full)
+    if missing:
+        sys.exit(f"select_tests.py: not in {FULL_LIST}: {' '.join(sorted(missing))}")
+    units = {t for t in full if not t.startswith("top_")}
+    review = {t for t in review_tests(set(full)) if not MEASUREMENT.search(t)
+              and seconds.get(t, SHORT_SECONDS + 1) <= SHORT_SECONDS}
+    # A test that left no data stays in, as one whose reach the run does not know
+    kept = review | {t for t in full if t in verdicts and reached[t] is None}
+
+    # Going from the most expensive test to the cheapest, a test stays out when the
+    # tests in or still to come reach every point it reaches
+    count = collections.Counter(k for t in verdicts for k in points_of(reached[t]))
     for test in sorted(verdicts, key=lambda t: (-seconds.get(t, 0), t)):
-        if verdicts[test] != "PASS" or keep.search(test):
+        if test in kept:
             continue
-        if all(named_by[k] > 1 for k in named[test]) and \
-           all(hit_by[k] > 1 for k in hit[test]) and \
-           all(cover_by[p] > 1 for p in cover[test]):
-            left_out.append(test)
-            named_by.subtract(named[test])
-            hit_by.subtract(hit[test])
-            cover_by.subtract(cover[test])
-
-    kept = [t for t in verdicts if t not in left_out]
-    saved = sum(seconds.get(t, 0) for t in left_out)
+        points = points_of(reached[test])
+        # A unit testbench that the full list leaves out runs in every coverage run
+        if test in full and all(count[k] > 1 for k in points):
+            count.subtract(points)
+        else:
+            kept.add(test)
+    covered = [t for t in full if t in kept]
+    rest = [t for t in full if t not in kept and (t in units or t in always)]
     total = sum(seconds.get(t, 0) for t in verdicts)
+    used = sum(seconds.get(t, 0) for t in covered)
     with open(args.output, "w", encoding="utf-8") as handle:
         handle.write("# Generated by dv/coverage/select_tests.py; do not edit by hand.\n")
         if args.header:
             handle.write(f"# {args.header}\n")
-        handle.write(f"# Tests left out of make coverage because the {len(kept)} others reach every\n"
-                     f"# point they reach: {len(left_out)} tests, {saved} of {total} CPU seconds.\n")
-        for test in sorted(left_out):
-            handle.write(test + "\n")
-    print(f"left out {len(left_out)} of {len(verdicts)} tests, {saved} of {total} CPU seconds")
+        handle.write(f"# Per-landing tests, {len(covered) + len(rest)} of the {len(full)} of {FULL_LIST}. "
+                     f"The coverage target runs the first\n"
+                     f"# {len(covered)}, which reach every point that the full list reaches, in "
+                     f"{used} of its {total} CPU seconds.\n")
+        for test in covered:
+            handle.write(full[test] + "\n")
+        handle.write(f"{SIMULATOR_ONLY}: the other unit tests and the 8-bit ladder measurements\n")
+        for test in rest:
+            handle.write(full[test] + "\n")
+    print(f"{args.output}: {len(covered) + len(rest)} of {len(full)} tests, coverage runs "
+          f"{len(covered)} of {len(verdicts)} in {used} of {total} CPU seconds")
     return 0
+
+
+def check_list(args, full, verdicts, reached):
+    failed = False
+    landing, coverage = read_landing(args.check)
+    for test, line in landing.items():
+        if full.get(test) != line:
+            print(f"FAIL {test}: its line differs from {FULL_LIST} or is not there")
+            failed = True
+    for test in full:
+        if not test.startswith("top_") and test not in landing:
+            print(f"FAIL {test}: a unit or model test missing from {args.check}")
+            failed = True
+    reach = collections.defaultdict(set)
+    for test in verdicts:
+        for point in points_of(reached[test]):
+            reach[point].add(test)
+    have = set()
+    for test in coverage:
+        if test in verdicts:
+            have |= points_of(reached[test])
+    missed = sorted(set(reach) - have, key=str)
+    for point in missed:
+        print(f"FAIL point {' '.join(point)}: reached only by {' '.join(sorted(reach[point]))}")
+    failed = failed or bool(missed)
+    print(f"{args.check}: its coverage part reaches {len(reach) - len(missed)} of the "
+          f"{len(reach)} points that the full list reaches")
+    print(f"landing list: {0 if failed else 1} passed, {1 if failed else 0} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("coverage_dir")
+    mode = parser.add_mutually_exclusive_group(required=True)
+    mode.add_argument("--output")
+    mode.add_argument("--check")
+    parser.add_argument("--always", nargs="*", default=[])
+    parser.add_argument("--header", default="")
+    args = parser.parse_args()
+    full = read_list(FULL_LIST)
+    verdicts, seconds, reached = read_run(args.coverage_dir)
+    if args.check:
+        return check_list(args, full, verdicts, reached)
+    return write_list(args, full, verdicts, seconds, reached)
 
 
 if __name__ == "__main__":
