@@ -5,14 +5,25 @@ TOP := wme_top
 FILES := rtl/wme.f
 BUILD := build
 TESTS := dv/tests.list
+LANDING := dv/tests_landing.list
+LANDING_PERF := top_perf_top_41 top_perf_top_c_42 top_perf_top_nopair_43 top_perf_small_44 \
+	top_perf_occupancy_45
 PERF_LOGS := top_perf_top_41 top_perf_top_c_42 top_perf_top_nopair_43 top_perf_small_44 \
 	top_perf_occupancy_45 top_perf_agg_top_47 top_perf_agg_small_48 top_perf_agg_occupancy_49 \
 	top_perf_agg_top_nopair_50 top_perf_top10_313 top_perf_top_c10_314 \
 	top_perf_top_nopair10_315 top_perf_small10_316 top_perf_occupancy10_317
+REGRESS := $(BUILD)/regress
+# Every job of CI and make regress (a test, a build, a proof) fails past this limit
+JOB_TIMEOUT ?= 900
+export TEST_TIMEOUT ?= $(JOB_TIMEOUT)
+export BUILD_TIMEOUT ?= $(JOB_TIMEOUT)
+export FORMAL_TIMEOUT ?= $(JOB_TIMEOUT)
+export PROOF_TIMEOUT ?= $(JOB_TIMEOUT)
+export EQY_TIMEOUT ?= $(JOB_TIMEOUT)
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: all lint test elab coverage formal mutants synth pnr clean
+.PHONY: all lint test elab coverage formal mutants regress landing-list synth pnr clean
 
 all: lint test elab coverage formal mutants
 
@@ -21,19 +32,41 @@ lint:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(FILES)
 	$(SLANG) --top $(TOP) -f $(FILES) --error-limit=50
 
-# Unit and top-level tests in the simulator, and the targets projected from the
-# measurement tests
+# Tests of the per-landing list in the simulator, and the four targets projected
+# from its 8-bit measurements. project.py is given the first of its sets only.
 test:
-	+dv/run_tests.sh $(TESTS) $(BUILD)/test '$(FILTER)'
-	python3 dv/perf/project.py $(PERF_LOGS:%=$(BUILD)/test/%.log)
+	+dv/run_tests.sh $(LANDING) $(BUILD)/test '$(FILTER)'
+	python3 -c 'import sys; sys.path[0] = "dv/perf"; import project; \
+	  project.SETS = project.SETS[:1]; sys.exit(project.main())' $(LANDING_PERF:%=$(BUILD)/test/%.log)
 
 # One-line RTL faults of the mutant table, each against its test
 mutants:
 	+dv/mutants/run_mutants.sh $(BUILD)/mutants
 
-# Line and branch coverage of rtl/ in Verilator over the tests
+# Line and branch coverage of rtl/ in Verilator over the per-landing list
 coverage:
-	+dv/coverage/run_coverage.sh $(BUILD)/coverage '$(FILTER)'
+	+dv/coverage/run_coverage.sh $(BUILD)/coverage '$(FILTER)' $(LANDING)
+
+# Release regression beyond .ci/run: every test of the full list in the simulator
+# with the projection of every measurement, coverage over the full list, and the
+# check that the per-landing list reaches every point the full list reaches
+.PHONY: regress-test regress-coverage
+regress: regress-test regress-coverage
+regress-test:
+	+dv/run_tests.sh $(TESTS) $(REGRESS)/test
+	python3 dv/perf/project.py $(PERF_LOGS:%=$(REGRESS)/test/%.log)
+regress-coverage:
+	mkdir -p $(REGRESS)/coverage
+	git rev-parse --short HEAD >$(REGRESS)/coverage/commit.txt
+	git status --porcelain --untracked-files=no | grep -q . && echo modified >>$(REGRESS)/coverage/commit.txt || true
+	+COVERAGE_ALL=1 dv/coverage/run_coverage.sh $(REGRESS)/coverage; status=$$?; \
+	  python3 dv/coverage/select_tests.py $(REGRESS)/coverage --check $(LANDING) && exit $$status
+
+# The per-landing list again, from the coverage run of the last make regress
+landing-list:
+	python3 dv/coverage/select_tests.py $(REGRESS)/coverage --output $(LANDING) \
+	  --always $(LANDING_PERF) \
+	  --header "From the coverage run of make regress on commit $$(tr '\n' ' ' <$(REGRESS)/coverage/commit.txt)"
 
 # SymbiYosys jobs of dv/formal
 formal:
