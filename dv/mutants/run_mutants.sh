@@ -3,7 +3,8 @@
 # equivalence proof of a proved row.
 # Prints one line per mutant, the count of each verdict and the closing count.
 # Under make -j the mutants take their slots from the calling make, alone JOBS run at once.
-# MUTANTS limits the run to the ids it lists.
+# MUTANTS limits the run to the ids it lists, MUTANT_ROWS to the rows with a test
+# (tests) or to the proved rows (proofs).
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${1:-$root/build/mutants}
@@ -98,6 +99,13 @@ export root out limit proof_limit
 # threads), so they start first rather than end the run.
 ids=$(tail -n +2 "$root/dv/mutants/mutants.tsv" | awk -F'\t' '{print ($8 ~ /^equiv:/ ? 0 : $8 ~ /^eqy:/ ? 1 : 2), $1}' |
   sort -s -n -k1,1 | cut -d' ' -f2)
+case ${MUTANT_ROWS:-all} in
+  tests) ids=$(awk -F'\t' 'NR > 1 && $8 !~ /^(eqy|equiv):/ {print $1}' "$root/dv/mutants/mutants.tsv") ;;
+  proofs) ids=$(grep -xF -f <(awk -F'\t' 'NR > 1 && $8 ~ /^(eqy|equiv):/ {print $1}' \
+    "$root/dv/mutants/mutants.tsv") <<<"$ids") ;;
+  all) ;;
+  *) echo "MUTANT_ROWS is all, tests or proofs, not $MUTANT_ROWS"; exit 1 ;;
+esac
 if [ -n "${MUTANTS:-}" ]; then
   ids=$(grep -xF -f <(tr ' ' '\n' <<<"$MUTANTS") <<<"$ids") || { echo "no mutant $MUTANTS in the table"; exit 1; }
 fi
