@@ -122,11 +122,22 @@ awk 'FILENAME == ARGV[1] {seconds[$1] = $2; next}
      {print ($1 in seconds ? seconds[$1] : 1000000) " " $0}' "$history" "$out/tests.txt" |
   sort -s -rn -k1,1 | cut -d' ' -f2- >"$out/order.txt"
 
-# One rule per build and per run; a build comes ahead of the runs that need it
+# One rule per build and per run. The builds come first, the one whose runs take
+# longest first, because tb_wme_top's build and runs are the longest chain of CI.
+declare -A build_seconds=()
+while read -r name files top seed init args; do
+  # shellcheck disable=SC2086
+  build=$(build_name "$files" "$top" $args)
+  build_seconds[$build]=$((${build_seconds[$build]:-0} + $(awk -v name="$name" \
+    '$1 == name {print ($2 > 100000 ? 100000 : $2); found = 1} END {if (!found) print 0}' "$history")))
+done <"$out/order.txt"
 {
   echo "SHELL := /bin/bash"
   echo ".PHONY: all"
   printf 'all:'
+  for build in "${!build_seconds[@]}"; do
+    echo "${build_seconds[$build]} $build"
+  done | sort -rn | sed 's/^[0-9]* / build_/' | tr -d '\n'
   cut -d' ' -f1 "$out/order.txt" | sed 's/^/ run_/' | tr -d '\n'
   echo
   declare -A built=()

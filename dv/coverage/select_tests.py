@@ -141,13 +141,15 @@ def write_list(args, full, verdicts, seconds, reached):
     units = {t for t in full if not t.startswith("top_")}
     review = {t for t in review_tests(set(full)) if not MEASUREMENT.search(t)
               and seconds.get(t, SHORT_SECONDS + 1) <= SHORT_SECONDS}
-    # A test that left no data stays in, as one whose reach the run does not know
-    kept = review | {t for t in full if t in verdicts and reached[t] is None}
+    # A test that left no data, a failing one, adds nothing to the figures and stays out
+    kept = set(review)
 
     # Going from the most expensive test to the cheapest, a test stays out when the
-    # tests in or still to come reach every point it reaches
+    # tests in or still to come reach every point it reaches. Range runs go first, so
+    # that they stay out wherever other tests reach their points.
     count = collections.Counter(k for t in verdicts for k in points_of(reached[t]))
-    for test in sorted(verdicts, key=lambda t: (-seconds.get(t, 0), t)):
+    order = sorted(verdicts, key=lambda t: (not MEASUREMENT.search(t), -seconds.get(t, 0), t))
+    for test in order:
         if test in kept:
             continue
         points = points_of(reached[test])
