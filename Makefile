@@ -39,19 +39,23 @@ test:
 	python3 -c 'import sys; sys.path[0] = "dv/perf"; import project; \
 	  project.SETS = project.SETS[:1]; sys.exit(project.main())' $(LANDING_PERF:%=$(BUILD)/test/%.log)
 
-# One-line RTL faults of the mutant table, each against its test
+# One-line RTL faults of the mutant table, each against its test. The four proved
+# rows take 940 CPU seconds and up to 5.8 GB, so they run in make regress.
 mutants:
-	+dv/mutants/run_mutants.sh $(BUILD)/mutants
+	+MUTANT_ROWS=tests dv/mutants/run_mutants.sh $(BUILD)/mutants
 
 # Line and branch coverage of rtl/ in Verilator over the per-landing list
 coverage:
 	+dv/coverage/run_coverage.sh $(BUILD)/coverage '$(FILTER)' $(LANDING)
 
 # Release regression beyond .ci/run: every test of the full list in the simulator
-# with the projection of every measurement, coverage over the full list, and the
-# check that the per-landing list reaches every point the full list reaches
-.PHONY: regress-test regress-coverage
-regress: regress-test regress-coverage
+# with the projection of every measurement, coverage over the full list, the check
+# that the per-landing list reaches every point the full list reaches, and the
+# proved mutant rows
+.PHONY: regress-test regress-coverage regress-mutants
+regress: regress-test regress-coverage regress-mutants
+regress-mutants:
+	+MUTANT_ROWS=proofs dv/mutants/run_mutants.sh $(REGRESS)/mutants
 regress-test:
 	+dv/run_tests.sh $(TESTS) $(REGRESS)/test
 	python3 dv/perf/project.py $(PERF_LOGS:%=$(REGRESS)/test/%.log)
