@@ -54,8 +54,10 @@ build_name() {
   echo "${name//[^A-Za-z0-9_]/_}"
 }
 
-# Verilator writes the C++ and its make file, and the C++ is compiled by a make that
-# joins the calling make's slots, so the large testbench spreads over the idle cores.
+# Verilator writes the C++ and its make file, and the C++ is compiled JOBS files at a
+# time outside the calling make's slots. Inside them, on 2 cores, tb_wme_top's build
+# got one slot beside the tests and passed its 15-minute limit; its C++ alone takes
+# about 690 CPU seconds.
 # In tb_wme_top the code that runs every cycle is compiled at -O1 and the rest
 # unoptimized: that took 486 CPU seconds against 621 with Verilator's defaults (-Os),
 # and top_review_agg_rate_253 ran in 133 s against 137.
@@ -72,7 +74,7 @@ build() {
   # One limit for both steps, so that a build past it fails
   if timeout "$build_limit" bash -c 'verilator --cc --exe --main --timing --assert --coverage-line \
     -Wno-fatal -Wno-lint -Wno-style -f "$1" --top-module "$2" "${@:5}" -Mdir "$3" -o sim &&
-    make -s -C "$3" -f "V$2.mk" OPT_FAST="$4" OPT_SLOW=-O0 OPT_GLOBAL=-O0' \
+    MAKEFLAGS= make -s -j"$JOBS" -C "$3" -f "V$2.mk" OPT_FAST="$4" OPT_SLOW=-O0 OPT_GLOBAL=-O0' \
     build "$files" "$top" "$out/obj/$name" "$opt_fast" "$@" >"$log" 2>&1 &&
     [ -x "$out/obj/$name/sim" ]; then
     # Only the binary is run: the C++ and objects, up to 470 MB a testbench, go
@@ -109,7 +111,7 @@ run() {
   fi
 }
 export -f build_name build run
-export out limit build_limit
+export out limit build_limit JOBS=$jobs
 
 # Longest tests first, by the CPU seconds of the last run in OUTDIR or else
 # dv/test_seconds.txt, which holds the simulator's; a test in neither starts first
