@@ -70,7 +70,7 @@ regress-coverage:
 landing-list:
 	python3 dv/coverage/select_tests.py $(REGRESS)/coverage --output $(LANDING) \
 	  --always $(LANDING_PERF) \
-	  --header "From the coverage run of make regress on commit $$(tr '\n' ' ' <$(REGRESS)/coverage/commit.txt)"
+	  --header "From the coverage run of make regress on commit $$(paste -sd' ' $(REGRESS)/coverage/commit.txt): $$(grep -E '^(rtl|cover points:) ' $(REGRESS)/coverage/summary.txt | tr -s ' ' | paste -sd';' | sed 's/;/; /')"
 
 # SymbiYosys jobs of dv/formal
 formal:
