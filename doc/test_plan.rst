@@ -933,6 +933,66 @@ reading, and the tests depend on it:
   traffic is counted per window as for an unmerged job.
 * Reserved descriptor bits have no reason code and are ignored.
 
+Running the suite
+-----------------
+
+The suite runs at two levels. ``.ci/run`` runs at every landing on main and has to
+pass within the 120 minutes that CI allows, on machines that differ per core by two
+to three times and may have only 2 cores. ``make regress`` runs at every release
+sign-off, outside CI like ``make pnr``, and a release needs both to pass. Both fail
+on any failure that the failing-tests section of the known issues does not list.
+
+=================  =============================================================
+Target             Runs
+=================  =============================================================
+``make lint``      Verilator -Wall and slang on the shipped build (every landing)
+``make elab``      the structural check of synthesis (every landing)
+``make test``      every test of ``dv/tests_landing.list`` in the simulator, then
+                   ``dv/perf/project.py`` on the five 8-bit ladder measurements
+                   (every landing)
+``make coverage``  line, branch and cover point coverage in Verilator over the same
+                   list, less the performance runs (every landing)
+``make formal``    every job of ``dv/formal`` (every landing)
+``make mutants``   the 74 rows of the mutant table that have a test (every landing)
+``make regress``   every test of ``dv/tests.list`` in the simulator with the
+                   projection of all 15 measurements, coverage over the full list
+                   (``COVERAGE_ALL=1``), the check of the per-landing list and the
+                   proofs of the four proved mutant rows (release)
+=================  =============================================================
+
+The per-landing list holds every test that the rule below picks, with its line as
+in ``dv/tests.list``:
+
+1. Every test that is not a top-level test, so every unit test and the model's
+   self-test.
+2. The measurements of the four targets on the 8-bit ladder (throughput projection,
+   occupancy, Level C+ and pairing traffic) at their full lengths:
+   ``top_perf_top_41``, ``top_perf_top_c_42``, ``top_perf_top_nopair_43``,
+   ``top_perf_small_44`` and ``top_perf_occupancy_45``.
+3. Every test that a row of the design review names, in full or as a suffix after a
+   full name (``top_order_late_error_105`` and ``_106``), that took at most 60 CPU
+   seconds in the coverage run. Performance and range runs and runs at 32 bursts are
+   left to ``make regress`` even where a row names them.
+4. Then, going through the other top-level tests from the one with the most CPU
+   seconds in the coverage run to the one with the fewest, each test that reaches a
+   point that no test already in or still to come reaches. Every point of ``rtl/``
+   that a test's data names counts, hit or not, so that the totals stay the same, and
+   a test's cover points count when it passed.
+
+The list therefore reaches and names every line, branch and cover point that the
+full list reaches, and ``make coverage`` gives the figures of the full run.
+``dv/coverage/select_tests.py`` writes it (``make landing-list``) from the coverage
+folder of the last ``make regress`` (``build/regress/coverage``), and its header
+names the commit of that run. ``make regress`` ends with the check that the list
+still does all this: it fails when a point that the full list reaches is reached by
+no test of the per-landing list, when a unit test is missing from it or when one of
+its lines differs from ``dv/tests.list``. A new test goes into ``dv/tests.list``,
+and into the per-landing list when ``make landing-list`` picks it after the next
+``make regress``, which the check demands if the test reaches a point of its own.
+
+Every job of both levels (a test, a compile, a coverage build, a proof, a mutant)
+stops after 15 minutes (``JOB_TIMEOUT=900`` in the Makefile) and then fails.
+
 Coverage
 --------
 
@@ -953,9 +1013,9 @@ the performance tests (``top_perf_*``) and the top-level tests at 32 read bursts
 need a build of their own. Both repeat the traffic of shorter tests, and together they
 took 56% of the CPU time of the run's tests, not counting the builds. On commit b507370,
 the results merged with and without them gave the same lines (987 of 994), branches
-(1,064 of 1,080) and cover points (137 of 137). ``make test`` still runs them in the
-simulator. A third group, the tests of ``dv/coverage/repeated.txt``, is left out because
-the other tests reach every point they reach (see `CI run time`_).
+(1,064 of 1,080) and cover points (137 of 137). ``make regress`` still runs them all in the
+simulator. ``make coverage`` runs the coverage part of the per-landing list and
+``make regress`` runs every other test as well (see `Running the suite`_).
 
 A point counts once per source location and is covered when any instance reached it in
 any test, so a FIFO branch hit in one FIFO instance is covered for all of them. Only
@@ -1042,6 +1102,36 @@ searches that share one window and the divisor of six, both in
 ``wme_sched_window``, and the arm of ``slot_in_flight`` that finds a slot in flight.
 agg and mvp miss only arms of functions that end in ``return``.
 
+On commit 0c45565 the coverage step of ``make regress`` (``COVERAGE_ALL=1``) ran all
+245 tests that the skip list leaves, ``tb_wme_ctl``'s among them, with two jobs at a
+time: 238 passed and the seven shapes of the known issues failed as listed. Those
+seven end before Verilator writes their data, so no run counts their points. The run
+measured lines 98.8% (1,328 of 1,344), branches 98.3% (1,478 of 1,504) and 173 of 173
+cover points, with 3,142 CPU seconds in the tests, its last build done after 1,483 s
+and its tests after 3,093 s. The per-landing list was chosen from that run. Its
+coverage part is 68 tests with 385 of those CPU seconds, and ``select_tests.py
+--check`` found that it reaches all 5,833 points (points named, points hit and cover
+points) that the 245 reach. The per-unit figures:
+
+=======  =================  =================
+Unit     Line               Branch
+=======  =================  =================
+agg      100.0% (160/160)   98.6% (140/142)
+bip      100.0% (25/25)     100.0% (22/22)
+common   100.0% (22/22)     100.0% (38/38)
+ctl      98.2% (218/222)    99.3% (284/286)
+cur      100.0% (49/49)     100.0% (58/58)
+fme      95.4% (247/259)    93.7% (163/174)
+ime      100.0% (173/173)   94.8% (110/116)
+mvp      100.0% (81/81)     98.9% (174/176)
+rdma     100.0% (14/14)     100.0% (40/40)
+sched    100.0% (141/141)   99.4% (175/176)
+swm      100.0% (135/135)   98.6% (146/148)
+top      100.0% (1/1)       none
+wdma     100.0% (62/62)     100.0% (128/128)
+Total    98.8% (1328/1344)  98.3% (1478/1504)
+=======  =================  =================
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -1108,9 +1198,67 @@ CI run time
 -----------
 
 ``.ci/run`` runs every target at once under ``make -j`` on the cores that ``nproc``
-gives. It aims at half an hour on 8 cores and must pass in under 100 minutes on 2.
-The figures below are from ``.ci/run`` on fresh clones with an empty HOME; on 2 cores
-it ran under ``taskset -c``, where ``nproc`` gives 2.
+gives. Since the suite was split into the per-landing list and ``make regress`` (see
+`Running the suite`_), it aims at 40 minutes on 2 cores and about 15 on 8, so that a
+machine up to 2.5 times slower per core still passes within the 120-minute limit, and
+no single job may take more than 15 minutes. The figures below are from ``.ci/run`` on
+fresh clones with an empty HOME (``env HOME=$(mktemp -d) CI=true``); on 2 cores it ran
+under ``taskset -c 0,1``, where ``nproc`` gives 2.
+
+On commit 96ff513 ``.ci/run`` passed every target on 2 cores in 42 minutes 37
+seconds with 5,104 CPU seconds (4,812 user, 292 system), while other work ran on
+the other six cores (a load average of 4 to 7 with this run). That is 2 minutes 37 seconds over the aim. The run is
+bound by its CPU time, since both cores were busy throughout:
+
+=================  ============  ===================================================
+Target             Done after    CPU seconds and jobs
+=================  ============  ===================================================
+``make formal``    21 min 10 s   8 jobs, 929 s of wall time, swm's bounded check
+                                 524 s and agg's proof 237 s of it
+``make coverage``  23 min 6 s    8 builds (tb_wme_top 462 s of wall time, ctl 177 s,
+                                 fme 189 s), the last done after 1,002 s, and 68 runs
+``make mutants``   27 min 46 s   the 74 rows with a test, which took 263 s run alone
+                                 on one core
+``make test``      42 min 37 s   115 tests in 2,156 s, the five measurements 840 s of
+                                 them (``top_perf_top_c_42`` alone 200 s)
+=================  ============  ===================================================
+
+The test target is the largest share, because each top-level test with a ``+test``
+of its own pays for compiling the code it reaches (20 to 30 CPU seconds) and the list
+holds about 70 of them. Alone on one core of a quiet machine, ``top_random_11`` took
+36 CPU seconds from a fresh compile cache and ``top_perf_top_41`` 140. The coverage
+measured the figures of the full run (lines 1,328 of 1,344, branches 1,478 of 1,504,
+173 of 173 cover points).
+
+Changes for this run, none of them a check:
+
+* The per-landing list replaces the full list in ``make test`` and ``make
+  coverage``.
+* The four proved mutant rows (m18, m29, m30 and m77) run in ``make regress``. Alone
+  on one core they took 157, 118, 97 and 567 s, and m77 peaks at 5.8 GB.
+* Coverage builds of every testbench but ``tb_wme_top`` are unoptimized, which took
+  ``tb_wme_fme`` from 425 s of wall time to 189 s.
+* A coverage build compiles its C++ with ``JOBS`` compiles outside make's job slots.
+  Inside them, on 2 cores, ``tb_wme_top``'s build got a single slot beside the tests
+  and reached its 15-minute limit, because its C++ alone takes 690 CPU seconds
+  (611 user, 79 system, on one core).
+* Coverage starts its builds first, the build with the longest runs first, and
+  ``.ci/run`` starts coverage and formal ahead of the other targets.
+
+No 8-core run was made, because the other cores were in use. From the CPU time and
+the longest chain of jobs we expect about 15 minutes on 8 cores: the 5,104 CPU
+seconds need 11 minutes on eight cores that scale perfectly, and the longest jobs are
+swm's bounded check (524 s) and the coverage chain of ``tb_wme_top`` (about 55 s of
+Verilator, the C++ spread over the cores, then its runs). ``make regress`` was not run
+as a whole. Its parts add up to about 15,000 CPU seconds (about 8,700 in the
+simulator, 5,500 in coverage and 940 in the proved mutants), which we expect to take
+45 minutes or more on 8 cores.
+
+Earlier runs
+~~~~~~~~~~~~
+
+The runs below are from before the split, when ``.ci/run`` aimed at half an hour on 8
+cores and under 100 minutes on 2.
 
 On commit 6e7bd20 ``.ci/run`` passed on 2 cores in 94 minutes 57 seconds, while
 other jobs (layout, equivalence, a coverage run) used the machine's other cores, with
@@ -1145,7 +1293,8 @@ What changed, none of it a check:
   testbenches that only left-out tests use. The left-out tests still run in the
   simulator in ``make test``, but no longer a second time in Verilator. A test added
   later is not in the list and so runs in coverage; ``COVERAGE_ALL=1`` runs all, and
-  the list has to be made again when the RTL or the tests change its figures.
+  the list has to be made again when the RTL or the tests change its figures. The
+  per-landing list and the check of ``make regress`` have since replaced it.
 
 With these, on commit 7c275df, ``.ci/run`` passed on 2 cores in 71 minutes 32 seconds
 with 8,570 CPU seconds (8,196 user, 375 system), under the limit with 28 minutes to
