@@ -43,17 +43,14 @@ second attempts at these shapes, and the figures below are the best of them.
 Targets and checks not met
 --------------------------
 
-- ``.ci/run`` does not leave room for a machine twice as slow on 2 cores, after two
-  attempts. The best figure is 75 minutes on 2 cores on fb488d1, before release 1.3.
-  On 8964378 (release 1.3 with the ctl testbench's coverage build at -O0) a fresh
-  clone with an empty HOME passed every target on 2 cores (``taskset -c 0,1``) in 100
-  minutes 4 seconds, with 7,700 CPU seconds in the test target, while layout and
-  simulations of other work used the other six cores. That is above the 50 minutes
-  that would keep a machine of half the speed per core inside the 120-minute limit,
-  and just above the 100 minutes set for release 1.3. The test target alone is 7,700
-  CPU seconds (the 15 ladder performance runs took 2,311 of 6,625 in an earlier run),
-  and ``make coverage`` runs 61 tests again in Verilator after builds of which the
-  top-level testbench's took 790 s in that run. No test was dropped to shorten it.
+- ``.ci/run`` misses its 40 minutes on 2 cores after two attempts. On 96ff513 a fresh
+  clone with an empty HOME passed every target on 2 cores (``taskset -c 0,1``) in 42
+  minutes 37 seconds with 5,104 CPU seconds, 2,156 of them in the 115 tests of the
+  test target. The run is bound by its CPU time, so a machine 2.5 times slower per
+  core would need about 107 minutes, inside the 120-minute limit but with less room
+  than planned. The first attempt failed because ``tb_wme_top``'s coverage build
+  reached its 15-minute limit with one job slot; the build now compiles outside the
+  slots. The split of swm's bounded check into shorter tasks is not in this run.
 - No mutant row covers the read-address register that the window memory's flop arrays
   gained last (``RegisterAddress`` of the 1R1W wrapper); the swm unit tests and the
   top-level tests run through it. A draw over the lines that 4a344de changed in the
@@ -78,6 +75,27 @@ Targets and checks not met
   properties (``slot_by_number``, ``pointers_match_shadow``) without a bound, but
   k-induction at depth 2 with yices and with bitwuzla, and PDR on the two reuse
   properties, were stopped after 25 to 63 minutes without a result.
+
+Checks run only at a release
+----------------------------
+
+``.ci/run`` has to pass within 120 minutes on 2 cores of a machine up to 2.5 times
+slower per core than the build machine, and the full suite needs about four hours
+there. So the following run only in ``make regress`` at each release sign-off, and a
+fault that only they see is found at the release rather than at the landing:
+
+- the top-level tests that the per-landing list leaves out, which reach no line,
+  branch or cover point that its tests do not reach;
+- the performance runs beyond the 8-bit ladder (10-bit ladder, aggregation, further
+  references and 32 bursts), whose figures the README takes from ``make regress``;
+- the range and occupancy shapes of the failing-tests section above, and the
+  top-level runs at 32 read bursts;
+- coverage in Verilator over the full list, and the check of the per-landing list
+  against it;
+- the four proved mutant rows (m18, m29, m30 and m77), which take 940 CPU seconds
+  together and m77 up to 5.8 GB.
+
+Every unit test, formal job and the other 74 mutant rows run at every landing.
 
 Deviations
 ----------
@@ -124,13 +142,13 @@ Weaknesses
   only half the width of their 32 register files, because the wrapper has no write mask.
 - fme grew with 10-bit samples to 1.16 million cells after synthesis (134,583
   registers), which is why it is laid out and proved by pieces.
-- The coverage run leaves out the 172 tests of ``dv/coverage/repeated.txt``, chosen
-  from a full run on af7b9a1 because the other 42 reach every point they reach. A
-  later change to the RTL or the tests can make one of them the only test to reach a
-  point; the coverage figures would then drop (a cover point left unhit fails the
-  run) until ``select_tests.py`` is run again on a ``COVERAGE_ALL=1`` run. The left-out
-  tests no longer run in Verilator, so a fault that only Verilator's scheduling would
-  show in them goes unseen; ``make test`` runs them in the simulator.
+- The per-landing list is chosen from the coverage run of one ``make regress``
+  (its header names the commit), so a change to the RTL or the tests between releases
+  can make a test outside it the only one to reach a point. ``.ci/run`` would then
+  measure lower figures, and fail if a cover point went unhit, and the check of the
+  next ``make regress`` fails until ``make landing-list`` is run on its coverage. That
+  check replaces the list of repeated tests that had been chosen once on af7b9a1
+  and never checked again.
 - agg reports idle while areas wait for the beats of a later stripe, because nothing
   more happens without new beats and an abort clears them. The unit testbench cannot
   see when the last map write or the top stripe's carried-entry write ends, so an idle
