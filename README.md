@@ -19,9 +19,10 @@ one picture on four windows takes 64.00 cycles per search, as the same searches 
 jobs without further references. Every unit whose RTL changed was laid out again and
 meets setup and hold at both corners, three of them after a second attempt with a
 hold repair after routing. Every unit and every piece of fme is proved against its RTL (see
-[Layout and netlists](#layout-and-netlists)). `.ci/run` takes longer on 2 cores than
-the 50 minutes that would leave room for a machine twice as slow (see the known
-issues).
+[Layout and netlists](#layout-and-netlists)). `.ci/run` runs a per-landing list and takes 42 minutes
+37 seconds on 2 cores, over the 40 minutes that would leave room for a machine 2.5
+times slower per core, and `make regress` runs the rest at each release (see the
+known issues).
 
 ```
             +---------------------------------------------------------------+
@@ -99,22 +100,34 @@ RTL, wired into `wme_top` and tested at the top level against the reference mode
 
 ## Running
 
-The test command is
+CI (`.ci/run`) runs the per-landing checks at every landing:
 
 ```
 make -k -j"$(nproc)" lint test elab coverage formal mutants
 ```
 
-`make lint` runs Verilator -Wall and slang. `make test` compiles each testbench of
-`dv/tests.list` once and runs its unit and top-level tests from that build in the
-simulator, longest first, then projects the measured targets. `make elab` runs the
-structural check (no latch, loop, undriven or multiply driven net). `make coverage`
-measures line and branch coverage of `rtl/` in Verilator over the same tests, less
-the performance tests, the 32-burst runs and the tests whose every point the others
-reach (see the test plan), and
-`make formal` runs the SymbiYosys jobs of `dv/formal/`. `make mutants` applies each
-one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs its test.
-Under `make -j` the targets share the cores. `FILTER='regex'` picks tests by name.
+`make lint` runs Verilator -Wall and slang. `make test` compiles each testbench once
+and runs the tests of `dv/tests_landing.list` from that build in the simulator,
+longest first, then projects the four targets of the 8-bit ladder from its
+measurements. The list holds every unit test, the top-level tests that reach every
+line, branch and cover point that the full list reaches, the short tests of the
+design review and the five 8-bit ladder measurements; the rule is in the test plan
+(Running the suite). `make elab` runs the structural check (no latch, loop, undriven
+or multiply driven net). `make coverage` measures line and branch coverage of `rtl/`
+in Verilator over the coverage part of the same list, and `make formal` runs the
+SymbiYosys jobs of `dv/formal/`. `make mutants` applies each one-line fault of
+`dv/mutants/mutants.tsv` that has a test to a copy of the RTL and runs that test. Under
+`make -j` the targets share the cores. `FILTER='regex'` picks tests by name, and
+every job stops and fails after 15 minutes (`JOB_TIMEOUT`).
+
+A release also needs `make regress`, which runs outside CI at every release
+sign-off. It runs every test of `dv/tests.list` in the simulator (the 10-bit,
+aggregation, further-reference, 32-burst and range runs and every listed occupancy
+shape among them) with the projection of all 15 measurements, coverage over the full
+list (`COVERAGE_ALL=1`), the check that the per-landing list still reaches every
+point that the full list reaches, and the equivalence proofs of the four proved
+mutant rows. `make landing-list` then writes the per-landing list
+again from that coverage run.
 
 Sign-off runs outside CI: `make synth` (full-size synthesis), `make pnr` (layout of
 every unit, `UNIT=wme_cur` for one), `make unit-area` (cells, registers, macros and
@@ -177,31 +190,34 @@ clips of the same ladder, and the 8-bit figures are those of version 1.1. At 10 
 the top rungs read about a quarter more, which still fits the read port on the
 paired Level C+ workload but leaves Level C and unpaired top-rung jobs port bound.
 
-`make coverage` measures 98.8% of the RTL's lines (1,328 of 1,344) and 98.2% of its
-branches (1,477 of 1,504), and every one of the test plan's 173 functional cover
-points is hit. It runs the tests that reach every point that the whole list reaches,
-and every test added since that list was chosen; the other 172 run in the simulator
-in `make test` only (see the test plan). `make formal` runs 8 jobs: it proves the
+`make coverage` measures 98.8% of the RTL's lines (1,328 of 1,344) and 98.3% of its
+branches (1,478 of 1,504), and every one of the test plan's 173 functional cover
+points is hit. It runs the 68 tests of the per-landing list that reach every point
+that the whole list reaches, and the full list's coverage in `make regress` gave the
+same figures on 0c45565 (see the test plan). `make formal` runs 8 jobs: it proves the
 read engine's burst tracking and the bounded wait of each read client by k-induction
 at depth 4, proves that agg writes exactly one record per closed area and search by
 k-induction at depth 2 (pictures of up to 5 by 5 blocks), checks the window memory's
 slot reuse for 20 cycles (cover at depth 14) and wdma's sum writes and completion
-order for 16 cycles. Of the mutant rows of `dv/mutants`, every one is killed by its
-test, proved equivalent or waived (m36 only); the rows and their results are in the
-mutant notes.
+order for 16 cycles. Of the 78 mutant rows of `dv/mutants`, 73 are killed by their
+tests and m36 is waived at every landing, and m18, m29, m30 and m77 are proved
+equivalent in `make regress` (all 78 ran so on 0c45565); the rows and their results are in the mutant
+notes.
 
-These figures are from `.ci/run` on a fresh clone of 25fefd0 with an empty HOME on
-8 cores, which passed every target in 23 minutes 14 seconds: `make test` ran 260
-tests with none failing and the 7 occupancy shapes of the known issues reported
-(7,002 CPU seconds), `make mutants` 70 rows and `make formal` 8 jobs. The rows m94
-to m96 were added after that run and each was run on its own (`MUTANTS=... make
-mutants`) and killed. On 2 cores (`taskset -c 0,1`) a fresh clone of 8964378, five
-tests and the sched change before it, passed every target in 100 minutes 4 seconds
-(7,700 CPU seconds in the test target) while other work kept the other six cores
-busy. That is over the 50 minutes that would leave room for a machine twice as slow
-(see the known issues). To compare a run elsewhere with these, `top_random_11` alone
-on 2 cores took 31.2 CPU seconds in 15.8 s from a fresh compile cache and 13.8 in
-7.8 s on its second run (on 6ddc4a5). The CI time per target is in the test plan.
+The figures of `top_perf_top_41` to `top_perf_occupancy_45` and of the unit tests are
+measured by `make test` at every landing. The other figures of the table come from
+runs that only `make regress` makes: the aggregation, 10-bit, 32-burst and
+further-reference measurements and the range shapes. They were last measured by `.ci/run` on a fresh clone of 25fefd0, before
+the split, which passed every target on 8 cores in 23 minutes 14 seconds (260 tests,
+none failing and the 7 occupancy shapes of the known issues reported). `make regress`
+itself has not yet been run as a whole.
+
+On 2 cores (`taskset -c 0,1`) a fresh clone of 96ff513 with an empty HOME passed
+every target of `.ci/run` in 42 minutes 37 seconds, with 5,104 CPU seconds, 2,156 of
+them in the 115 tests of the test target. That is over the 40 minutes that would leave
+room for a machine 2.5 times slower per core (see the known issues). To compare a run
+elsewhere with these, `top_random_11` alone on one core took 36 CPU seconds from a
+fresh compile cache (on 0c45565). The CI time per target is in the test plan.
 
 ## Layout and netlists
 
