@@ -977,7 +977,10 @@ in ``dv/tests.list``:
    seconds in the coverage run to the one with the fewest, each test that reaches a
    point that no test already in or still to come reaches. Every point of ``rtl/``
    that a test's data names counts, hit or not, so that the totals stay the same, and
-   a test's cover points count when it passed.
+   a test's cover points count when it passed. Range runs are tried first, so that
+   they stay out wherever other tests reach their points. A test that leaves no data
+   (the failing shapes of the known issues end before Verilator writes it) adds
+   nothing to the figures and stays out.
 
 The list therefore reaches and names every line, branch and cover point that the
 full list reaches, and ``make coverage`` gives the figures of the full run.
