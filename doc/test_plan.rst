@@ -1239,8 +1239,10 @@ Changes for this run, none of them a check:
   coverage``.
 * The four proved mutant rows (m18, m29, m30 and m77) run in ``make regress``. Alone
   on one core they took 157, 118, 97 and 567 s, and m77 peaks at 5.8 GB.
-* Coverage builds of every testbench but ``tb_wme_top`` are unoptimized, which took
-  ``tb_wme_fme`` from 425 s of wall time to 189 s.
+* Coverage builds of every testbench but ``tb_wme_top`` are unoptimized. Alone on
+  one core ``tb_wme_fme`` then took 241 CPU seconds (37 in Verilator, 204 in the
+  C++) and ``unit_fme_s1`` ran in 20 s; at -O1 the build had taken 425 s of wall
+  time in a run of two jobs at a time, which is no exact comparison.
 * A coverage build compiles its C++ with ``JOBS`` compiles outside make's job slots.
   Inside them, on 2 cores, ``tb_wme_top``'s build got a single slot beside the tests
   and reached its 15-minute limit, because its C++ alone takes 690 CPU seconds
