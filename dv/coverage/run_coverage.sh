@@ -56,7 +56,7 @@ build_name() {
 
 # Verilator writes the C++ and its make file, and the C++ is compiled JOBS files at a
 # time outside the calling make's slots. Inside them, on 2 cores, tb_wme_top's build
-# got one slot beside the tests and passed its 15-minute limit; its C++ alone takes
+# got one slot beside the tests and reached its 15-minute limit; its C++ alone takes
 # about 690 CPU seconds.
 # In tb_wme_top the code that runs every cycle is compiled at -O1 and the rest
 # unoptimized: that took 486 CPU seconds against 621 with Verilator's defaults (-Os),
@@ -66,7 +66,7 @@ build() {
   shift 3
   local log=$out/log/build_$name.log began=$SECONDS opt_fast=-O1
   # The other testbenches run tests of seconds, so their builds are unoptimized.
-  # tb_wme_fme took 241 CPU seconds so and unit_fme_s1 ran in 20 s. The ctl
+  # Unoptimized, tb_wme_fme took 241 CPU seconds and unit_fme_s1 ran in 20 s. The ctl
   # testbench's directed cases inline into one coroutine of about 800,000 lines,
   # which gcc at -O1 had not compiled after 32 CPU minutes.
   [ "$top" = tb_wme_top ] || opt_fast=-O0
