@@ -27,10 +27,16 @@ SLANG ?= slang
 
 all: lint test elab coverage formal mutants
 
-# Verilator -Wall and slang on the shipped build
+# Verilator -Wall and slang on the shipped build, and on the chroma submodules that
+# are not yet instantiated in it
+CHROMA_FILES_wme_fme_chroma := rtl/common/files.f rtl/fme/chroma.f
+CHROMA_FILES_wme_swm_chroma := rtl/common/files.f rtl/swm/chroma.f
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(FILES)
 	$(SLANG) --top $(TOP) -f $(FILES) --error-limit=50
+	$(foreach top,wme_fme_chroma wme_swm_chroma,$(VERILATOR) --lint-only -Wall --top-module $(top) \
+	  $(CHROMA_FILES_$(top):%=-f %) && $(SLANG) --top $(top) $(CHROMA_FILES_$(top):%=-f %) \
+	  --error-limit=50 &&) true
 
 # Tests of the per-landing list in the simulator, and the four targets projected
 # from its 8-bit measurements. project.py is given the first of its sets only.
@@ -79,6 +85,8 @@ formal:
 # Structural check: no latch, loop, undriven or multiply driven net
 elab:
 	$(ELAB_RUN) $(TOP) $(FILES) $(BUILD)/elab
+	$(ELAB_RUN) wme_fme_chroma $(FILES) $(BUILD)/elab_fme_chroma
+	$(ELAB_RUN) wme_swm_chroma syn/wme_swm_chroma.f $(BUILD)/elab_swm_chroma
 
 # Full-size synthesis and timing at the slow corner
 ASAP7_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM
