@@ -24,6 +24,13 @@ hold repair after routing. Every unit and every piece of fme is proved against i
 times slower per core, and `make regress` runs the rest at each release (see the
 known issues).
 
+Release 1.4 will add a chroma term to the cost of the fractional refinement. It is
+specified (interface specification, Chroma term in the cost) and in the reference
+model, and its two largest parts, fme's chroma engine and swm's chroma copy, exist as
+submodules with their own unit tests, linted and synthesized alone. They are not yet
+part of the block, which still searches luma only, and the twelve top-level chroma
+tests that need the term fail (see the known issues).
+
 ```
             +---------------------------------------------------------------+
  AXI4-Lite  |  ctl ---job table---> sched --stripes--> mvp --searches--+     |
