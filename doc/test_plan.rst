@@ -1394,10 +1394,16 @@ No 8-core run was made, because the other cores were in use. From the CPU time a
 the longest chain of jobs we expect about 15 minutes on 8 cores: the 5,104 CPU
 seconds need 11 minutes on eight cores that scale perfectly, and the longest jobs are
 swm's bounded check (524 s) and the coverage chain of ``tb_wme_top`` (about 55 s of
-Verilator, the C++ spread over the cores, then its runs). ``make regress`` was not run
-as a whole. Its parts add up to about 15,000 CPU seconds (about 8,700 in the
-simulator, 5,500 in coverage and 940 in the proved mutants), which we expect to take
-45 minutes or more on 8 cores.
+Verilator, the C++ spread over the cores, then its runs). ``make regress`` on a2e9bc6, which adds
+the chroma submodules, their unit tests and the top-level chroma tests, took 35 minutes
+8 seconds on 8 cores with nothing else running, and 15,759 user and 817 system CPU
+seconds. Its simulator runs counted 8,717 CPU seconds in 287 tests (268 passed, 19
+known failures), and its coverage over the full list measured lines 99.0% (1,533 of
+1,549), branches 98.3% (1,664 of 1,692) and 173 of 173 cover points. The four proved
+mutant rows were equivalent. The check of the per-landing list failed on 784 points of
+the chroma submodules that only their unit tests reach, because the list predated
+them. ``make landing-list`` wrote it again from that run (75 tests in its coverage
+part, 122 in all), and the check then reached all 6,617 points.
 
 Earlier runs
 ~~~~~~~~~~~~

@@ -162,7 +162,7 @@ share that the bytes read per search allow at the 13.1 bytes per cycle of
 | Cycles per search with aggregation, top rungs / 960x540 | | 64.0 / 326.0 | `top_perf_agg_top_47`, `top_perf_agg_small_48` |
 | SAD array busy with aggregation | at least 90% | 93.6% | `top_perf_agg_occupancy_49` |
 | Reference bytes with aggregation, Level C+ / pairing | at least 30% / 20% fewer | 32.4% / 26.6% fewer | `top_perf_agg_top_47`, `top_perf_top_c_42`, `top_perf_agg_top_nopair_50` |
-| Ladder load, 10-bit ladder | at most 85% of 480 MHz | 82.2% (394.6 Mcycles/s) | `top_perf_top10_313`, `top_perf_small10_316` |
+| Ladder load, 10-bit ladder | at most 85% of 480 MHz | 82.1% (394.3 Mcycles/s) | `top_perf_top10_313`, `top_perf_small10_316` |
 | Cycles per search, 10-bit top rungs / 960x540 | | 64.3 / 326.0 | `top_perf_top10_313`, `top_perf_small10_316` |
 | SAD array busy, 10-bit ladder | at least 90% | 92.4% | `top_perf_occupancy10_317` |
 | Reference bytes at 10 bits, Level C+ against Level C | at least 30% fewer | 32.6% fewer | `top_perf_top10_313`, `top_perf_top_c10_314` |
@@ -170,10 +170,10 @@ share that the bytes read per search allow at the 13.1 bytes per cycle of
 | Bytes read per search at 10 bits, top rungs (8 bits) | | 747.5 (617.1), 57.1 port cycles | `top_perf_top10_313`, `top_perf_top_41` |
 | Read bandwidth at 300-cycle latency, 64 / 32 bursts | | 13.1 / 6.6 bytes per cycle | `unit_rdma_s1`, `unit_rdma_32_s3` |
 | Job overhead, top rungs at 20 blocks wide | | 2.0 cycles a job (271 before the double-buffered cost table and fills across jobs) | `top_perf_top_41` |
-| Top rungs, Level C: cycles per search, busy, bound | | 72.1, 83.7%, 92.8% | `top_perf_top_c_42` |
+| Top rungs, Level C: cycles per search, busy, bound | | 72.2, 83.7%, 92.8% | `top_perf_top_c_42` |
 | Top rungs, pairing off: cycles per search, busy | | 64.0, 92.4% | `top_perf_top_nopair_43` |
 | 10-bit top rungs, Level C: cycles per search, busy, bound | | 87.6, 68.8%, 76.5% | `top_perf_top_c10_314` |
-| 10-bit top rungs, pairing off: cycles per search, busy, bound | | 77.0, 77.0%, 85.7% | `top_perf_top_nopair10_315` |
+| 10-bit top rungs, pairing off: cycles per search, busy, bound | | 76.9, 77.0%, 85.7% | `top_perf_top_nopair10_315` |
 | Top rungs at 32 bursts: cycles per search, busy | | 103.5, 58.8% | `top_perf_top_32_46` |
 | SAD array busy, one reference at ±48 / ±40 / ±33 by ±24 (bound 79.0%) | at least 90% | 70.8% / 70.8% / 70.9% (missed) | `top_range_p48_61`, `_p40_63`, `_p33_64` |
 | SAD array busy, two references at ±48 / ±40 / ±33 by ±24 (bound 90.5%) | at least 90% | 79.4% / 79.9% / 79.5% (missed) | `top_range_b48_62`, `top_fill_b40_139`, `top_fill_b33_140` |
@@ -214,10 +214,18 @@ notes.
 The figures of `top_perf_top_41` to `top_perf_occupancy_45` and of the unit tests are
 measured by `make test` at every landing. The other figures of the table come from
 runs that only `make regress` makes: the aggregation, 10-bit, 32-burst and
-further-reference measurements and the range shapes. They were last measured by `.ci/run` on a fresh clone of 25fefd0, before
-the split, which passed every target on 8 cores in 23 minutes 14 seconds (260 tests,
-none failing and the 7 occupancy shapes of the known issues reported). `make regress`
-itself has not yet been run as a whole.
+further-reference measurements and the range shapes. `make regress` on a2e9bc6, on 8
+cores with nothing else running, took 35 minutes 8 seconds (16,575 CPU seconds): 268
+tests passed, none failed and the 19 known failures were reported (the 7 occupancy
+shapes and the 12 chroma tests that need the term), every projection passed with the
+figures of the table, coverage over the full list gave 99.0% of lines and 98.3% of
+branches with 173 of 173 cover points, and the four proved mutant rows were
+equivalent. Its check of the per-landing list failed, as it must, because the list
+predated the chroma unit tests, which alone reach the lines of the chroma submodules.
+`make landing-list` then wrote the list again from that run (a55769b), and the check
+passes on it. Against the last whole run, three figures moved in the last digit:
+10-bit ladder load 82.2% to 82.1%, Level C cycles per search 72.1 to 72.2 and 10-bit
+unpaired 77.0 to 76.9.
 
 On 2 cores (`taskset -c 0,1`) a fresh clone of 96ff513 with an empty HOME passed
 every target of `.ci/run` in 42 minutes 37 seconds, with 5,104 CPU seconds, 2,156 of
