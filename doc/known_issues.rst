@@ -75,7 +75,11 @@ model and the tests' own independent checks.
 Targets and checks not met
 --------------------------
 
-- ``.ci/run`` misses its 40 minutes on 2 cores after two attempts. On 96ff513 a fresh
+- ``.ci/run`` misses its 40 minutes on 2 cores after two attempts. On 23a4c10, with the
+  chroma submodules, their tests and mutants, a fresh clone with an empty HOME passed
+  every target on 2 cores (``taskset -c 0,1``) in 46 minutes 40 seconds with 5,588 CPU
+  seconds, 2,318 of them in the 122 tests of the test target, and on 6 cores in 15
+  minutes 34 seconds. The best figure came before them. On 96ff513 a fresh
   clone with an empty HOME passed every target on 2 cores (``taskset -c 0,1``) in 42
   minutes 37 seconds with 5,104 CPU seconds, 2,156 of them in the 115 tests of the
   test target. The run is bound by its CPU time, so a machine 2.5 times slower per

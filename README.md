@@ -19,8 +19,8 @@ one picture on four windows takes 64.00 cycles per search, as the same searches 
 jobs without further references. Every unit whose RTL changed was laid out again and
 meets setup and hold at both corners, three of them after a second attempt with a
 hold repair after routing. Every unit and every piece of fme is proved against its RTL (see
-[Layout and netlists](#layout-and-netlists)). `.ci/run` runs a per-landing list and takes 42 minutes
-37 seconds on 2 cores, over the 40 minutes that would leave room for a machine 2.5
+[Layout and netlists](#layout-and-netlists)). `.ci/run` runs a per-landing list and takes 46 minutes
+40 seconds on 2 cores, over the 40 minutes that would leave room for a machine 2.5
 times slower per core, and `make regress` runs the rest at each release (see the
 known issues).
 
@@ -197,18 +197,19 @@ clips of the same ladder, and the 8-bit figures are those of version 1.1. At 10 
 the top rungs read about a quarter more, which still fits the read port on the
 paired Level C+ workload but leaves Level C and unpaired top-rung jobs port bound.
 
-`make coverage` measures 98.8% of the RTL's lines (1,328 of 1,344) and 98.3% of its
-branches (1,478 of 1,504), and every one of the test plan's 173 functional cover
-points is hit. It runs the 68 tests of the per-landing list that reach every point
-that the whole list reaches, and the full list's coverage in `make regress` gave the
-same figures on 0c45565 (see the test plan). `make formal` runs 8 jobs: it proves the
+`make coverage` measures 99.0% of the RTL's lines (1,533 of 1,549) and 98.3% of its
+branches (1,664 of 1,692), the chroma submodules included, and every one of the test
+plan's 173 functional cover points is hit. It runs the 75 tests of the per-landing list
+that reach every point that the whole list reaches, and the full list's coverage in
+`make regress` gave the same figures on a2e9bc6 (see the test plan). `make formal` runs
+12 tasks: it proves the
 read engine's burst tracking and the bounded wait of each read client by k-induction
 at depth 4, proves that agg writes exactly one record per closed area and search by
 k-induction at depth 2 (pictures of up to 5 by 5 blocks), checks the window memory's
-slot reuse for 20 cycles (cover at depth 14) and wdma's sum writes and completion
-order for 16 cycles. Of the 78 mutant rows of `dv/mutants`, 73 are killed by their
-tests and m36 is waived at every landing, and m18, m29, m30 and m77 are proved
-equivalent in `make regress` (all 78 ran so on 0c45565); the rows and their results are in the mutant
+slot reuse for 20 cycles in five tasks (cover at depth 14) and wdma's sum writes and completion
+order for 16 cycles. Of the 88 mutant rows of `dv/mutants`, 82 are killed by their
+tests and m36 and m101 are waived at every landing, and m18, m29, m30 and m77 are proved
+equivalent in `make regress` (on a2e9bc6); the rows and their results are in the mutant
 notes.
 
 The figures of `top_perf_top_41` to `top_perf_occupancy_45` and of the unit tests are
@@ -227,7 +228,10 @@ passes on it. Against the last whole run, three figures moved in the last digit:
 10-bit ladder load 82.2% to 82.1%, Level C cycles per search 72.1 to 72.2 and 10-bit
 unpaired 77.0 to 76.9.
 
-On 2 cores (`taskset -c 0,1`) a fresh clone of 96ff513 with an empty HOME passed
+On 23a4c10 a fresh clone with an empty HOME passed every target of `.ci/run` in 46
+minutes 40 seconds on 2 cores (`taskset -c 0,1`, 5,588 CPU seconds, 2,318 in the 122
+tests of the test target) and in 15 minutes 34 seconds on 6 cores. Before the chroma
+submodules, a fresh clone of 96ff513 with an empty HOME passed
 every target of `.ci/run` in 42 minutes 37 seconds, with 5,104 CPU seconds, 2,156 of
 them in the 115 tests of the test target. That is over the 40 minutes that would leave
 room for a machine 2.5 times slower per core (see the known issues). To compare a run
