@@ -677,8 +677,12 @@ copy is wired in.
        the luma credits
    * - ``edge_ready_o``, ``pad_ready_o``
      - out
-     - per ring and side, the same rules as the luma write side, ANDed with luma's
-       in the sequencer's start condition for a chroma job
+     - per ring and side, ANDed with luma's in the sequencer's start condition for a
+       chroma job. Fills of a command start in column order, so its left pads start
+       before its left edge tile fill and are painted once that fill completes, and
+       its right pads start after its right edge tile fill. An edge tile fill waits
+       for ``edge_ready_o`` of each edge side it has, and a left pad for
+       ``pad_ready_o`` of its ring
    * - ``beat_valid_i``, ``beat_i``
      - in
      - chroma beats (``chroma_beat_t``) split from the fill beats by the read tag,

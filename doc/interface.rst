@@ -46,16 +46,14 @@ Every read is one 64-byte burst (ARLEN 3, ARSIZE 4, ARBURST INCR) at a 64-byte
 aligned address. Up to ``Cfg.ReadBursts`` reads are outstanding, each with its own
 ARID from 0 to ``Cfg.ReadBursts - 1``. An ARID is reused only after the last beat
 of its burst has been accepted. Read data may return in any ID order and interleaved
-beat by beat. RREADY is high whenever the block is out of reset.
+beat by beat. RREADY is high from the first clock edge after ``rst_ni`` rises.
 
 The requirement names 32 outstanding bursts. At 300 cycles of memory latency, 32
 bursts deliver at most 6.8 bytes per cycle, while the top rungs of the target
 workload need about 9.4 bytes per cycle for a 64-cycle search. The default is
 therefore 64 outstanding bursts (13.6 bytes per cycle) and a 6-bit ARID. With
-``Cfg.ReadBursts`` set to 32 and a 5-bit ID the block works unchanged but the top
-rungs become port bound: on the top-rung pair workload a search then takes 100.8
-cycles instead of 64.0 and the SAD array is busy 59% of the stripe cycles instead of
-93% (``make test``, tests ``top_perf_top_32_46`` and ``top_perf_top_41``).
+``Cfg.ReadBursts`` set to 32 and a 5-bit ID the block works unchanged, but the top
+rungs become port bound and a search takes longer than the 64 cycles of the array.
 
 Writes use AWID 0, so their responses return in order. A record is one 64-byte burst
 (AWLEN 3), a completion entry one 32-byte burst (AWLEN 1) and a sum write into a
@@ -405,7 +403,9 @@ The descriptor ring holds DESC_SIZE entries of 128 bytes at DESC_BASE; entry i l
 ``DESC_BASE + 128 i``. Software writes entries from DESC_PROD on and then advances
 DESC_PROD modulo DESC_SIZE. While ENABLE is set, the block fetches entries from its
 fetch index up to DESC_PROD, keeping at most four fetched jobs that have no
-completion. The fetch index starts at DESC_CONS when ENABLE is set. DESC_CONS moves
+completion. When ENABLE is set, fetch continues after the last entry fetched, which
+is DESC_CONS once every fetched job has its completion entry, and after reset, INIT or
+an abort. DESC_CONS moves
 past an entry when its completion entry has been written. Software must not rewrite
 entries from DESC_CONS up to DESC_PROD, nor their search tables.
 
@@ -575,7 +575,8 @@ The source vector of a block is the partition 0 vector of its record in the sour
 field. The spatial co-located block is
 ``sbx = min(((16 bx + 8) * pos_scale_x) >> 20, src_blocks_x - 1)`` and likewise sby with
 ``pos_scale_y`` and ``src_blocks_y``; the spatial field's records are in raster order
-with ``src_blocks_x`` records per row. A spatial vector v is scaled to
+with ``src_blocks_x`` records per row, and the temporal field's with ``bw`` records
+per row. A spatial vector v is scaled to
 ``sat16((v.x * mv_scale_x + 128) >>> 8)`` and likewise y. A temporal vector is scaled
 with ``f = dist_cur * sign(dist_src) * recip[|dist_src|]`` to ``sat16((v.x * f + 8192)
 >>> 14)``, where ``recip[k] = round(16384 / k)``:
@@ -1394,10 +1395,12 @@ A job with read error still writes all its block and area records and its sum wr
 The job still runs to its end with the data that arrived, and later jobs are
 unaffected. An error on a descriptor or search table read or on a completion write is
 a fault: the block sets FAULT_STATUS, FAULT_ADDR, HALTED and the FAULT interrupt,
-leaves CMPL_PROD and DESC_CONS unchanged, and stops fetching and completing. No
-descriptor or table read is requested after the one that faults; a read already
-requested completes and its data is discarded, and a job whose descriptor or table
-read returned an error never runs. Jobs that passed validation before the fault keep
+leaves CMPL_PROD and DESC_CONS unchanged, and stops fetching and completing. The
+block takes the fault two cycles after the first error beat is accepted, and requests
+no descriptor or table read after that. A descriptor or table read requested up to
+then is still presented, in order behind at most one other queued read, completes,
+and its data is discarded. A job whose descriptor or table read returned an error
+never runs. Jobs that passed validation before the fault keep
 running and their records are written, but they cannot complete, so BUSY stays set.
 Descriptors fetched but not yet checked are dropped. A completion entry whose address
 was accepted before the fault still moves CMPL_PROD on an OKAY response. While HALTED
@@ -1409,12 +1412,18 @@ Abort
 
 Writing CTRL.ABORT sets STATUS.ABORTING and clears ENABLE. The block stops fetching
 descriptors and issuing reads and searches, drops the work of every job that has no
-completion entry yet, and discards read data that returns, chroma bursts included.
+completion entry yet, and discards read data that returns, chroma bursts included,
+and an error response among it is no fault. The abort begins in the cycle after the
+handshake of the ABORT write. A write address queued before then is presented in that
+cycle, and up to two reads queued before then are presented in order, each once
+ARREADY has taken the one ahead. No other read or write address is presented during
+the abort.
 Queued block and area records and sum writes whose write address has not been issued
 are dropped, and so are area results still being aggregated and passes not yet walked.
 A record or sum write whose write address was accepted gets all its data beats. A beat
-first presented after the abort began carries WSTRB zero, and a beat already presented
-keeps its data and strobes until it is accepted, as AXI requires. A completion entry
+of a record or sum write first presented in a cycle after the abort began carries
+WSTRB zero, and a beat already presented keeps its data and strobes until it is
+accepted, as AXI requires. A completion entry
 whose address was accepted is completed normally and moves CMPL_PROD if its response
 is OKAY. An entry whose address was not accepted when the abort began is not written:
 if its address is already presented, the burst completes with WSTRB zero and CMPL_PROD

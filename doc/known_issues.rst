@@ -191,7 +191,7 @@ Weaknesses
   40 by 32 bits, below the wrapper's 4,096-bit limit each), 85,192 registers and 42,454
   um2 of the copy's registers and macros in ``make synth``. Register files would take
   about 18,000 um2 for them but add 64 macros to the 144 of swm, whose layout is
-  already the hardest to route and misses the clock. The FME copy's low banks use
+  already the hardest to route. The FME copy's low banks use
   only half the width of their 32 register files, because the wrapper has no write mask.
 - fme grew with 10-bit samples to 1.16 million cells after synthesis (134,583
   registers), which is why it is laid out and proved by pieces.

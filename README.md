@@ -145,9 +145,11 @@ tools used for each step are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Measured by `make test` in the simulator, at 300-cycle read latency with random
-write backpressure, on the ladder's real heights with reduced widths, and projected
-to the full ladder by `dv/perf/project.py`. The read-port bound is the array's busy
+Measured in the simulator at 300-cycle read latency, on the ladder's real heights
+with reduced widths, and projected to the full ladder by `dv/perf/project.py`. The
+runs that measure how busy the SAD array is (the occupancy and range runs) write
+under random backpressure, with write ready in about half of the cycles. The ladder load,
+cycles per search, traffic and further-reference runs write with ready always high. The read-port bound is the array's busy
 share that the bytes read per search allow at the 13.1 bytes per cycle of
 `unit_rdma_s1`.
 
@@ -184,7 +186,7 @@ share that the bytes read per search allow at the 13.1 bytes per cycle of
 | The same, B picture with four per list on eight pictures, two passes / as four jobs | within 1% | 64.00 / 64.00 | `top_perf_refs_b_542` |
 | The same, pair with two per list, pairing on / off, against pair jobs | within 1% | 64.00 / 64.00 against 64.00 | `top_perf_refs_pair_543` |
 
-The top-rung tests run 720 rows by 320 pixels and the 960x540 test 540 rows by 128
+The top-rung tests run 720 rows by 320 pixels and the 960x540 test 188 rows by 128
 pixels. The measurements of further references run 256 rows by 320 pixels with the
 top rung's settings, each job beside the jobs without further references that search
 the same references, and their 1% margin is the test's own (the architecture sets no
