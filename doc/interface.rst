@@ -381,7 +381,12 @@ ENABLE allows descriptor fetch. Clearing it stops fetch; jobs already fetched ru
 completion. INIT, when STATUS.BUSY is clear, sets DESC_CONS and CMPL_PROD to zero,
 clears HALTED and the fault registers, and forgets the group and layer of earlier
 descriptors; it is ignored while busy. INIT and CLEAR_COUNTERS read as zero. CLEAR_COUNTERS sets
-all counters to zero; an event in the same cycle is lost. ABORT starts an abort (see
+all counters to zero in the cycle of the CTRL write's handshake, and each counter then
+holds exactly the events of the cycles after that one. A read beat counts in the cycle
+of its R handshake and a written beat in the cycle of its W handshake, so a beat
+accepted in the clear's cycle or before is not counted, whenever it reaches the
+counter. Array-busy and stripe cycles count in the cycle in which they occur.
+ABORT starts an abort (see
 Abort); it reads as one until the abort is done.
 
 BUSY is set while any descriptor is fetched but not completed, or any unit holds

@@ -128,7 +128,7 @@ module wme_ctl_fetch #(
           end else if (loaded_i[request_slot_q]) begin
             if (!table_needed) begin
               state_q <= FetchIdle;
-            end else if (halted_i) begin
+            end else if (halted_i || fault_o) begin
               state_q <= FetchIdle;
               stuck_q[request_slot_q] <= 1'b1;
             end else begin
@@ -241,6 +241,9 @@ module wme_ctl_fetch #(
                              outstanding_q[beat_tag.slot][beat_tag.part[0]]));
   no_fetch_when_halted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(desc_req_valid_o) |-> !halted_i);
+  no_request_after_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fault_o |=> !(state_q inside {FetchDesc, FetchTable}) || $stable(state_q));
   fetch_ends_when_halted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       halted_i && desc_req_valid_o && desc_req_ready_i |=> !desc_req_valid_o);

@@ -292,9 +292,15 @@ module wme_ctl_regs #(
     read_beat_i[ClientSwm]
   };
 
+  // Read beats reach the units two cycles after their R handshake, and wdma
+  // registers its W handshake once
+  localparam int unsigned ReadBeatDelay = 2;
+  localparam int unsigned WriteBeatDelay = 1;
+
   for (genvar counter = 0; counter < NumCounters; counter++) begin : gen_counter
     wme_ctl_counter #(
-        .Step(counter < 5 ? 16 : 1)
+        .Step(counter < 5 ? 16 : 1),
+        .EventDelay(counter < 4 ? ReadBeatDelay : counter == 4 ? WriteBeatDelay : 0)
     ) u_counter (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

@@ -1644,12 +1644,119 @@ module tb_wme_ctl;
     value = 0;
   endtask
 
+  // CLEAR_COUNTERS against events in the cycles around it. Bit ClearSpan + d of a
+  // counter's pattern is an event at the AXI port in cycle t + d, for a clear taken in
+  // cycle t. After the clear a counter holds exactly the events of the cycles after t.
+  localparam int ClearSpan = 3;
+  localparam int PatternBits = 2 * ClearSpan + 1;
+  localparam int MaxEventDelay = 2;
+
+  typedef logic [NumCounters-1:0][PatternBits-1:0] clear_pattern_t;
+
+  logic [NumCounters-1:0] clear_inputs = '0;
+
+  // A read beat reaches us two cycles after its R handshake, and wdma registers its
+  // W handshake once
+  function automatic int event_delay(int counter);
+    return counter < 4 ? 2 : counter == 4 ? 1 : 0;
+  endfunction
+
+  function automatic int counter_step(int counter);
+    return counter < 5 ? 16 : 1;
+  endfunction
+
+  function automatic longint unsigned count_after_clear(clear_pattern_t pattern, int counter);
+    longint unsigned count = 0;
+    for (int d = 1; d <= ClearSpan; d++) count += 64'(pattern[counter][ClearSpan+d]);
+    return count * 64'(counter_step(counter));
+  endfunction
+
+  function automatic void clear_patterns(output clear_pattern_t patterns[$]);
+    clear_pattern_t pattern;
+    patterns.delete();
+
+    // One event on every counter, in each cycle in turn
+    for (int d = -ClearSpan; d <= ClearSpan; d++) begin
+      pattern = '0;
+      for (int c = 0; c < NumCounters; c++) pattern[c][ClearSpan+d] = 1'b1;
+      patterns.push_back(pattern);
+    end
+
+    // Every cycle, and runs of a different length on each counter
+    patterns.push_back('1);
+    for (int c = 0; c < NumCounters; c++) pattern[c] = PatternBits'((1 << (c + 1)) - 1);
+    patterns.push_back(pattern);
+    for (int c = 0; c < NumCounters; c++) begin
+      pattern[c] = ~PatternBits'((1 << (PatternBits - 1 - c)) - 1);
+    end
+    patterns.push_back(pattern);
+
+    // Random
+    repeat (8) begin
+      for (int c = 0; c < NumCounters; c++) pattern[c] = PatternBits'($urandom);
+      patterns.push_back(pattern);
+    end
+  endfunction
+
+  // Drive one pattern around a CTRL write of CLEAR_COUNTERS and check every counter
+  task automatic clear_case(input clear_pattern_t pattern, input string what);
+    logic [31:0] low;
+    logic [31:0] high;
+    longint unsigned expected;
+    int port_cycle;
+    @(negedge clk);
+    force read_beat = clear_inputs[3:0];
+    force write_beat = clear_inputs[4];
+    force array_busy = clear_inputs[5];
+    force stripe_active = clear_inputs[6];
+
+    // Input cycle k carries the port event of cycle k minus the counter's delay
+    for (int k = -ClearSpan; k <= ClearSpan + MaxEventDelay; k++) begin
+      for (int c = 0; c < NumCounters; c++) begin
+        port_cycle = k - event_delay(c);
+        clear_inputs[c] = port_cycle >= -ClearSpan && port_cycle <= ClearSpan &&
+            pattern[c][ClearSpan+port_cycle];
+      end
+      reg_req.aw_valid = k == 0;
+      reg_req.w_valid  = k == 0;
+      if (k == 0) begin
+        reg_req.aw_addr = RegCtrl;
+        reg_req.w_data  = CtrlClear;
+        reg_req.w_strb  = 4'hF;
+        #1;
+        check(reg_rsp.aw_ready && reg_rsp.w_ready, {what, ": clear taken in its cycle"});
+      end
+      @(negedge clk);
+    end
+
+    clear_inputs = '0;
+    release read_beat;
+    release write_beat;
+    release array_busy;
+    release stripe_active;
+    write_beat = 1'b0;
+    array_busy = 1'b0;
+    stripe_active = 1'b0;
+    wait_cycles(4);
+    for (int c = 0; c < NumCounters; c++) begin
+      read_reg(RegCounters + 12'(8 * c), low);
+      read_reg(RegCounters + 12'(8 * c + 4), high);
+      expected = count_after_clear(pattern, c);
+      check({high, low} == expected, $sformatf("%s: counter %0d is %0d, expected %0d (events %b)",
+                                               what, c, {high, low}, expected, pattern[c]));
+    end
+  endtask
+
   // Counters: byte and cycle counts, low-word capture, carry and clear
   task automatic test_counters();
     logic [31:0] low;
     logic [31:0] high;
+    clear_pattern_t patterns[$];
     for (int c = 0; c < NumCounters; c++) event_count[c] = 0;
     lite_write(RegCtrl, CtrlClear);
+    // A read beat at our input up to two cycles after the clear stands for a handshake
+    // before it, so the events start only after that
+    wait_cycles(MaxEventDelay);
     for (int c = 0; c < NumCounters; c++) event_count[c] = 0;
     events_on = 1;
     wait_cycles(300);
@@ -1699,52 +1806,9 @@ module tb_wme_ctl;
     read_reg(RegCounters + 12'd36, high);
     check({high, low} == 64'h3_FFFF_FF80 + 64'd16 * 40, $sformatf(
           "byte counter carry: %08h_%08h", high, low));
-    // An event in the cycle of CLEAR_COUNTERS is lost
-    @(negedge clk);
-    force array_busy = 1'b1;
-    reg_req.aw_valid = 1'b1;
-    reg_req.aw_addr  = RegCtrl;
-    reg_req.w_valid  = 1'b1;
-    reg_req.w_data   = CtrlClear;
-    reg_req.w_strb   = 4'hF;
-    do @(posedge clk); while (!reg_rsp.aw_ready);
-    @(negedge clk);
-    reg_req.aw_valid = 1'b0;
-    reg_req.w_valid  = 1'b0;
-    release array_busy;
-    array_busy = 1'b0;
-    wait_cycles(4);
-    read_reg(RegCounters + 12'd40, low);
-    read_reg(RegCounters + 12'd44, high);
-    check(low == 0 && high == 0, $sformatf("clear wins over an event: %0d", low));
-    // An event in the cycle before CLEAR_COUNTERS still counts, on a cycle counter and
-    // on a byte counter
-    @(negedge clk);
-    force array_busy = 1'b1;
-    force write_beat = 1'b1;
-    @(negedge clk);
-    release array_busy;
-    release write_beat;
-    array_busy = 1'b0;
-    write_beat = 1'b0;
-    reg_req.aw_valid = 1'b1;
-    reg_req.aw_addr  = RegCtrl;
-    reg_req.w_valid  = 1'b1;
-    reg_req.w_data   = CtrlClear;
-    reg_req.w_strb   = 4'hF;
-    #1;
-    check(reg_rsp.aw_ready && reg_rsp.w_ready, "clear taken in the cycle after the event");
-    @(posedge clk);
-    @(negedge clk);
-    reg_req.aw_valid = 1'b0;
-    reg_req.w_valid  = 1'b0;
-    wait_cycles(4);
-    read_reg(RegCounters + 12'd40, low);
-    read_reg(RegCounters + 12'd44, high);
-    check(low == 1 && high == 0, $sformatf("event before the clear counts: %0d", low));
-    read_reg(RegCounters + 12'd32, low);
-    read_reg(RegCounters + 12'd36, high);
-    check(low == 16 && high == 0, $sformatf("beat before the clear counts: %0d bytes", low));
+    // Clear against events around it, on every counter
+    clear_patterns(patterns);
+    foreach (patterns[n]) clear_case(patterns[n], $sformatf("clear pattern %0d", n));
   endtask
 
   // Every validation reason in order, each followed by a valid job
@@ -3178,6 +3242,108 @@ module tb_wme_ctl;
     clear_irq();
   endtask
 
+  // Requests for a table that must not be read
+  logic [39:0] watch_first = '0;
+  logic [39:0] watch_end = '0;
+  bit watch_hit = 0;
+
+  always @(posedge clk) begin
+    if (rst_ni && desc_req_valid && desc_req.addr >= watch_first && desc_req.addr < watch_end)
+      watch_hit = 1;
+  end
+
+  // A job with a table becomes loaded in the cycle of the faulting beat of the table
+  // read before it. We hold rdma so that the two meet exactly. The fault stops fetch
+  // in its own cycle, so the second table is never requested.
+  task automatic test_refs_fault_at_load();
+    desc_t faulting;
+    desc_t loaded;
+    table_row_t rows[$];
+    logic [39:0] first_line;
+    logic [39:0] loaded_line;
+    logic [39:0] error_line;
+    int index;
+    int first;
+    int guard;
+    int unsigned requests;
+    clear_irq();
+    index = desc_prod_shadow;
+    faulting = with_more_refs(refs_desc(134, 1, 2, 0), 1, 1, 0, 0);
+    plain_rows(faulting, rows);
+    faulting = place_table(faulting, rows);
+    loaded = with_more_refs(refs_desc(134, 1, 2, 0), 1, 1, 0, 0);
+    plain_rows(loaded, rows);
+    loaded = place_table(loaded, rows);
+    first_line = desc_base_addr + 40'(128 * index);
+    loaded_line = desc_base_addr + 40'(128 * ((index + 1) % desc_size));
+    error_line = table_byte_addr(faulting);
+    desc_error_line[error_line[39:6]] = 1;
+    watch_first = table_byte_addr(loaded);
+    watch_end = watch_first + 40'd64;
+    watch_hit = 0;
+
+    // First descriptor returns; its table and the second descriptor wait in rdma
+    rdma_hold = 1;
+    release_line[first_line[39:6]] = 1;
+    release_line[first_line[39:6]+1] = 1;
+    requests = desc_bursts_accepted;
+    submit(faulting);
+    submit(loaded);
+    ring_doorbell();
+    guard = 0;
+    while (desc_bursts_accepted < requests + 5 && guard < 1000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(desc_bursts_accepted == requests + 5, "first table and second descriptor requested");
+    wait_cycles(30);
+    check(bursts.size() == 3, $sformatf("three bursts held, %0d seen", bursts.size()));
+
+    // Second descriptor, then the faulting table beat in the next cycle
+    line_returned.delete(loaded_line[39:6]);
+    line_returned.delete(loaded_line[39:6] + 1);
+    release_line[loaded_line[39:6]] = 1;
+    release_line[loaded_line[39:6]+1] = 1;
+    guard = 0;
+    do begin
+      @(negedge clk);
+      guard++;
+    end while ((!line_returned.exists(loaded_line[39:6]) ||
+                !line_returned.exists(loaded_line[39:6] + 1)) && guard < 100);
+    check(desc_beat_valid && !desc_beat.error && desc_beat.beat == 2'd3,
+          "last beat of the second descriptor");
+    release_line[error_line[39:6]] = 1;
+    @(negedge clk);
+    check(desc_beat_valid && desc_beat.error, "faulting table beat in the next cycle");
+    check(u_dut.u_fetch.fault_o && u_dut.u_fetch.loaded_i[u_dut.u_fetch.request_slot_q],
+          "fault in the cycle the second descriptor is loaded");
+    rdma_hold = 0;
+    release_line.delete();
+    wait_cycles(200);
+    check(!watch_hit, "no table request of the second job after the fault");
+    expect_reg(RegStatus, 32'h2, "HALTED and idle after the fault at a load");
+    expect_reg(RegFaultStatus, 32'h9, "FAULT_STATUS table read, SLVERR");
+    expect_reg(RegFaultAddrLow, error_line[31:0], "FAULT_ADDR_LO of the first table");
+    expect_reg(RegFaultAddrHigh, 32'(error_line[39:32]), "FAULT_ADDR_HI of the first table");
+    expect_reg(RegIrqStatus, 32'(IrqFault), "FAULT interrupt alone");
+    expect_reg(RegDescCons, index, "DESC_CONS unchanged by the fault at a load");
+    check(slot_of(index) < 0 && slot_of((index + 1) % desc_size) < 0,
+          "neither job enters the table");
+    desc_error_line.delete();
+    recover_from_halt("fault at a load");
+
+    // After recovery the same job reads its table, and the watch sees it
+    first = read_log.size();
+    index = desc_prod_shadow;
+    submit_expect(loaded, 0, "job after the fault at its load");
+    ring_doorbell();
+    drain();
+    check_job_reads(first, index, loaded, "job after the fault at its load");
+    check(watch_hit, "table request seen after recovery");
+    watch_end = watch_first;
+    clear_irq();
+  endtask
+
   // Own field, distance and producer rules over the table searches, and their order
   function automatic desc_t four_table_searches();
     return with_more_refs(refs_desc(134, 1, 2, 2), 1, 1, 1, 1);
@@ -3576,6 +3742,7 @@ module tb_wme_ctl;
     test_refs_rule15();
     test_refs_bursts();
     test_refs_fault();
+    test_refs_fault_at_load();
     test_refs_validation();
     test_refs_merged();
     test_refs_plans();
