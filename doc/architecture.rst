@@ -1256,7 +1256,8 @@ the new fields the later step adds in brackets.
    * - ``half_best_i``
      - select's ``half_vec_q`` [a new output of select]
    * - ``final_valid_i``, ``final_vec_i``
-     - the registered level-0 final of select, ``final_vec[0]``
+     - fme's register of select's level-0 final (``collect_best_q`` of the 16x16
+       partition), not select's ``final_vec_o``, which is combinational
    * - ``term_*``
      - select's cost stage, nine cycles after today's; the tags (level, pass, neighbour,
        buffer) must match the candidate
@@ -1272,9 +1273,37 @@ Synthesis
 """""""""
 
 The engine was synthesized alone with the script of ``make synth`` at the 2080 ps
-clock and the slow corner, with ``syn/wme_fme_chroma.sdc``::
+clock and the slow corner, on commit d20953f::
 
-  tools/synth.sh wme_fme_chroma rtl/wme.f syn/wme_fme_chroma.sdc build/synth_chroma
+  tools/synth.sh wme_fme_chroma rtl/wme.f syn/wme_fme_chroma.sdc build/chroma_synth
+
+Its constraints (``syn/wme_fme_chroma.sdc``) follow the wiring above. Each input
+arrives when the fme signal that drives it does, that is at the signal's link time
+in the unit constraints of the layout plus 100 ps for the wire between units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input delay
+     - Inputs
+     - Driven by
+   * - 500 ps
+     - ``flush_i``, ``load_buffer_i``, ``start_buffer_i``, ``half_best_i``,
+       ``final_valid_i``, ``final_vec_i``
+     - registers: abort, ``fetch_ptr_q``, ``pass_ptr_q``, select's ``half_vec_q`` and
+       fme's copy of the level-0 final
+   * - 900 ps
+     - ``filter_i``, ``read_data_i``, ``load_i`` but for the job fields
+     - the engine settings, swm's chroma copy and ime's result, all inputs of fme
+   * - 1250 ps
+     - ``start_i``, ``load_valid_i``, and the ranges and chroma weight in ``load_i``
+     - ``pass_start``, ``accept`` (which follows ime's result valid), and the job
+       table read at the result's slot
+
+The outputs go to registers of fme and must be valid 1480 ps after the edge, except
+``ready_o``. It is ANDed into ``pass_start``, so it must be valid by 800 ps, as
+select's start ready is. Inputs hold for 30 ps after the edge, and outputs must not
+change earlier than 30 ps after it.
 
 .. list-table::
    :header-rows: 1
@@ -1282,21 +1311,24 @@ clock and the slow corner, with ``syn/wme_fme_chroma.sdc``::
    * - wme_fme_chroma
      - Figure
    * - Cells
-     - 652,462
+     - 656,580
    * - Registers
      - 85,575 (fetch 35,319, horizontal stage 37,398, wide lane 9,691, narrow lane
        2,748, the rest 419)
    * - Area (um2)
-     - 91,975
+     - 91,906
    * - Slack at 2080 ps
-     - 23 ps, the synthesis tool's layout estimate
+     - 37 ps, the synthesis tool's layout estimate
 
 The registers by instance come from ``syn/area_report.py`` on the netlist. The worst
 path runs from a quadrant copy of the wide lane's selects through the plane
-multiplexers into the halves of the vertical sums. We also synthesized the engine with
-a select copy per block row (8 copies) and per four pairs of a row (16): 98,891 um2
-with 11 ps to spare and 99,845 um2 with 66 ps. The quadrant copies are kept as the
-smallest, but their margin is thin for layout. The engine has not been laid out.
+multiplexers into the halves of the vertical sums. The latest path from an input is
+``load_valid_i``, which enables the fetch's copy of the search through two inverters
+of some 180 loads each and has 216 ps to spare. ``start_i`` passes three gates into
+the pass counter. We also synthesized the engine with a select copy per block row (8
+copies) and per four pairs of a row (16), with every input at 600 ps: 98,891 um2
+with 11 ps to spare and 99,845 um2 with 66 ps. The quadrant copies are kept as the smallest, but their margin is thin
+for layout. The engine has not been laid out.
 
 Verification
 """"""""""""

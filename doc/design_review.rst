@@ -477,7 +477,7 @@ wired into the block, so the top-level parts of their rows are not yet covered.
        in the chroma engine, a submodule of its own, synthesized alone before it is
        wired in.
      - Synthesis of ``wme_fme_chroma`` alone at 2080 ps (design description, Chroma
-       engine): 652,462 cells, 91,975 um2, 23 ps to spare by the estimate. Not yet
+       engine): 656,580 cells, 91,906 um2, 37 ps to spare by the estimate. Not yet
        covered: make pnr and make equiv of fme's pieces with chroma
    * - D3
      - 10-bit chroma needs more bytes a cycle for a 64-cycle top-rung pair search than
