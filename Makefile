@@ -11,7 +11,8 @@ LANDING_PERF := top_perf_top_41 top_perf_top_c_42 top_perf_top_nopair_43 top_per
 PERF_LOGS := top_perf_top_41 top_perf_top_c_42 top_perf_top_nopair_43 top_perf_small_44 \
 	top_perf_occupancy_45 top_perf_agg_top_47 top_perf_agg_small_48 top_perf_agg_occupancy_49 \
 	top_perf_agg_top_nopair_50 top_perf_top10_313 top_perf_top_c10_314 \
-	top_perf_top_nopair10_315 top_perf_small10_316 top_perf_occupancy10_317
+	top_perf_top_nopair10_315 top_perf_small10_316 top_perf_occupancy10_317 \
+	top_perf_top_32_46 top_perf_small_32_446
 REGRESS := $(BUILD)/regress
 # Every job of CI and make regress (a test, a build, a proof) fails past this limit
 JOB_TIMEOUT ?= 900

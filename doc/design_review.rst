@@ -43,8 +43,9 @@ wired into the block, so the top-level parts of their rows are not yet covered.
        by top-rung pair searches, so the ladder projects above 100% of 480 MHz.
      - high
      - 64 read bursts in flight by default as a configuration field, ID width to match;
-       the interface specification states the departure and the figures at 32.
-     - ``unit_rdma_s1`` and ``unit_rdma_32_s3`` (13.1 bytes per cycle at 64 bursts, 6.6 at 32, 300-cycle latency); ``top_perf_top_41`` at 64 bursts (64.0 cycles per search, 93% busy) against ``top_perf_top_32_46`` at 32 (100.8 cycles, 59% busy)
+       the interface specification states the departure, and the known issues list
+       the throughput target as missed at 32.
+     - ``unit_rdma_s1`` and ``unit_rdma_32_s3`` (13.1 bytes per cycle at 64 bursts, 6.6 at 32, 300-cycle latency); ``top_perf_top_41`` and ``top_perf_small_44`` at 64 bursts against ``top_perf_top_32_46`` and ``top_perf_small_32_446`` at 32, projected by ``dv/perf/project.py`` (figures in the README's measured results)
    * - 3
      - IME issued the next search's predictor pass before the current refinement; at a
        stripe boundary the next region's slots were held by the current search, so

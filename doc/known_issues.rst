@@ -75,6 +75,18 @@ model and the tests' own independent checks.
 Targets and checks not met
 --------------------------
 
+- The block does not meet the required 32 outstanding read bursts and the throughput
+  target together. The default build keeps 64 bursts, with which the ladder projects
+  to 81.8% of 480 MHz. With 32 (``Cfg.ReadBursts``) the top rungs take 103.5 cycles
+  per search (``top_perf_top_32_46``) and 960x540 326.0 (``top_perf_small_32_446``),
+  which projects the ladder to 588.2 Mcycles/s, 122.5% of 480 MHz against at most 85%
+  (``make regress``). The top rungs read 617.1 bytes per search at the port, and 32
+  bursts at 300 cycles of latency carry 6.6 bytes per cycle (``unit_rdma_32_s3``), so
+  a top-rung search cannot take fewer than 93.5 cycles. At 32 bursts the target needs
+  about 67 cycles per search on the top rungs, which is at most about 440 bytes per
+  search at the port, 28% fewer than the block reads. The projection reports this
+  miss and does not fail on it.
+
 - ``.ci/run`` misses its 40 minutes on 2 cores after two attempts. On 23a4c10, with the
   chroma submodules, their tests and mutants, a fresh clone with an empty HOME passed
   every target on 2 cores (``taskset -c 0,1``) in 46 minutes 40 seconds with 5,588 CPU
@@ -162,8 +174,13 @@ Weaknesses
 - ``top_perf_top_32_46`` (32 read bursts) went from 101.0 to 103.5 cycles per search
   with next-stripe fills, the double-buffered cost table and the new fractional
   search; which change costs the 2.5 cycles has not been isolated. The read-port bound
-  it prints uses the 64-burst rate; at 32 bursts ``unit_rdma_32_s3`` measures 6.6
-  bytes per cycle, which puts the bound near 64%.
+  that its log prints uses the 64-burst rate, and the projection works it out again at
+  the 6.6 bytes per cycle of ``unit_rdma_32_s3`` (64.2%). The projection tells a
+  32-burst log by its list name alone (``_32_`` before the seed).
+- fme's chroma engine, synthesized alone, meets 2080 ps with 37 ps to spare only by
+  the synthesis tool's layout estimate. The same tool's timing report without that
+  estimate gives -178 ps, in the horizontal stage from ``hor_level_q`` into the
+  planes, and the engine has not been laid out.
 - ime reloads a lambda-table bank only after every result of the job before last has
   left it, so a job of one or two searches can still wait up to the 66-cycle load.
 - The layout-wait deadlock that the review of the ring rotation predicted (design

@@ -176,7 +176,9 @@ share that the bytes read per search allow at the 13.1 bytes per cycle of
 | Top rungs, pairing off: cycles per search, busy | | 64.0, 92.4% | `top_perf_top_nopair_43` |
 | 10-bit top rungs, Level C: cycles per search, busy, bound | | 87.6, 68.8%, 76.5% | `top_perf_top_c10_314` |
 | 10-bit top rungs, pairing off: cycles per search, busy, bound | | 76.9, 77.0%, 85.7% | `top_perf_top_nopair10_315` |
-| Top rungs at 32 bursts: cycles per search, busy | | 103.5, 58.8% | `top_perf_top_32_46` |
+| Ladder load at 32 read bursts | at most 85% of 480 MHz | 122.5% (588.2 Mcycles/s, missed) | `top_perf_top_32_46`, `top_perf_small_32_446` |
+| Top rungs at 32 bursts: cycles per search, busy, bound | | 103.5, 58.8%, 64.2% | `top_perf_top_32_46` |
+| 960x540 at 32 bursts: cycles per search | | 326.0 | `top_perf_small_32_446` |
 | SAD array busy, one reference at ±48 / ±40 / ±33 by ±24 (bound 79.0%) | at least 90% | 70.8% / 70.8% / 70.9% (missed) | `top_range_p48_61`, `_p40_63`, `_p33_64` |
 | SAD array busy, two references at ±48 / ±40 / ±33 by ±24 (bound 90.5%) | at least 90% | 79.4% / 79.9% / 79.5% (missed) | `top_range_b48_62`, `top_fill_b40_139`, `top_fill_b33_140` |
 | SAD array busy, merged ±96 by ±24 (bound 79.0%) | at least 90% | 66.4% (missed) | `top_range_merged96_65` |
