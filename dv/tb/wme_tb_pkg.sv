@@ -86,6 +86,8 @@ package wme_tb_pkg;
     maddr_t lo;
     maddr_t hi;
     bit [1:0] resp;
+    // Read bursts of the range return this many cycles late
+    int delay;
   endclass
 
   class wme_read_burst;
@@ -142,8 +144,11 @@ package wme_tb_pkg;
     int w_ready_pct;
     int b_delay_max;
     bit w_stall;
+    bit r_stall;
     // Whole bursts, oldest first, for runs that must repeat cycle for cycle
     bit read_in_order;
+    // A read burst once begun keeps the data bus to its last beat
+    bit read_whole_bursts;
     int read_bursts;
     wme_range read_errors[$];
     wme_range write_errors[$];
@@ -190,6 +195,12 @@ package wme_tb_pkg;
       return RespOkay;
     endfunction
 
+    function int delay_of(wme_range ranges[$], maddr_t addr, int bytes);
+      foreach (ranges[i])
+      if (addr + maddr_t'(bytes) > ranges[i].lo && addr <= ranges[i].hi) return ranges[i].delay;
+      return 0;
+    endfunction
+
     function int outstanding();
       return reads.size() + aws.size() + bq.size();
     endfunction
@@ -212,6 +223,7 @@ package wme_tb_pkg;
       wme_read_burst rb;
       wme_write_burst wb;
       int ready[$];
+      int begun;
       longint unsigned now;
       req = vif.mem_req;
       nxt = cur;
@@ -230,6 +242,7 @@ package wme_tb_pkg;
         rb.addr = maddr_t'(req.ar.addr);
         rb.due = now + read_latency + $urandom_range(0, read_spread);
         rb.resp = error_of(read_errors, rb.addr, 64);
+        rb.due += longint'(delay_of(read_errors, rb.addr, 64));
         rb.log_index = -1;
         if (log_on) begin
           rb.log_index = read_log.size();
@@ -321,7 +334,13 @@ package wme_tb_pkg;
       nxt.w_ready  = !w_stall && ($urandom_range(0, 99) < w_ready_pct);
       if (!(cur.r_valid && !req.r_ready)) begin
         nxt.r_valid = 0;
-        foreach (reads[i]) if (reads[i].due <= now) ready.push_back(i);
+        if (!r_stall) foreach (reads[i]) if (reads[i].due <= now) ready.push_back(i);
+        begun = -1;
+        if (read_whole_bursts) foreach (ready[k]) if (reads[ready[k]].beat > 0) begun = ready[k];
+        if (begun >= 0) begin
+          ready.delete();
+          ready.push_back(begun);
+        end
         if (ready.size() > 0) begin
           r_sel = read_in_order ? ready[0] : ready[$urandom_range(0, ready.size()-1)];
           rb = reads[r_sel];

@@ -1433,6 +1433,7 @@ package wme_test_pkg;
     `include "wme_tests_share.svh"
     `include "wme_tests_perf_refs.svh"
     `include "wme_tests_chroma.svh"
+    `include "wme_tests_defects.svh"
 
     task run(string name);
       int count;
@@ -1496,6 +1497,7 @@ package wme_test_pkg;
           if (!found) run_share(name, found);
           if (!found) run_perf_refs(name, found);
           if (!found) run_chroma(name, found);
+          if (!found) run_defects(name, found);
           env.check(found, {"unknown test ", name});
         end
       endcase

@@ -460,7 +460,7 @@ module wme_agg_area #(
     // verilog_format: off
     carried_costs_fit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      carry_write && list_i[place].valid |->
+      carry_write && CountWidth'(place) < carry_write_data.count |->
         32'(key_cost(list_i[place].key)) < 2 ** HalfCostWidth &&
         32'(list_i[place].left_cost) < 2 ** QuadCostWidth &&
         32'(list_i[place].right_cost) < 2 ** QuadCostWidth);
