@@ -314,6 +314,11 @@ ones expected to hit the row's points; other tests may hit them as well.
      - ``read_error_descriptor``, ``fault_descriptor_read``, ``status_halted``,
        ``irq_fault``, ``ctrl_init``
      - desc_read_error, stage_rderr_desc
+   * - Search table read fault with descriptors and tables of later jobs in flight,
+       the error answered 0 to 47 cycles late: no read presented beyond those that
+       the specification still allows, fault registers and interrupt
+     - ``fault_descriptor_read``
+     - table_fault_sweep
    * - Completion write fault, abort and INIT
      - ``write_error_completion``, ``fault_completion_write``
      - cmpl_write_error
@@ -366,6 +371,14 @@ ones expected to hit the row's points; other tests may hit them as well.
    * - Byte counters, CLEAR_COUNTERS
      - ``counters_read``, ``counters_cleared``
      - traffic, p_single, cplus_pairing, ladder
+   * - CLEAR_COUNTERS taken with W and R beats in the cycles around it, each counter
+       against the handshakes after the clear's cycle
+     - ``counters_cleared``
+     - counter_clear
+   * - Aggregating Level C+ jobs on pictures of fewer than four block columns or one
+       block row (32x32, 48x48, 80x16), from a random state of wme_agg
+     - none
+     - agg_small_pictures
    * - Read data out of order and interleaved, 32 and 64 reads outstanding,
        backpressure on AR, AW and W, write responses delayed
      - ``read_out_of_order``, ``read_interleaved``, ``read_outstanding_32``,
