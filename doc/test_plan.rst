@@ -1571,8 +1571,14 @@ data until the next read. They return x for a read of a word written at the same
 and x on an enable or an enabled address spoils the read data or the whole memory, so
 a netlist that relies on either shows it.
 
-Measured by ``make gl`` on the netlist of ``make synth`` from the RTL of release 1.3
-(3562e2c; 2,064,208 cells, 349,281 of them registers): all seven runs pass.
+Measured by ``make gl`` on the netlist of ``make synth`` from the RTL of adc567f
+(ctl's counter clear and fetch mends; 2,064,547 cells, 349,296 of them registers),
+with the testbench of that commit: all seven runs pass. gl_one_block_4 passed all 262
+checks in 51 s of wall time with a peak of 4.0 GB, gl_agg_one_area_220 all 663 in
+26 s, gl_depth_one_block_300 all 290 in 67 s with 4.5 GB, gl_refs_b_two_502 all 861
+in 40 s, gl_reset_x in 6 s with 2.9 GB, and rtl_reset_x and rtl_macros_one_block_4
+passed. On the netlist of release 1.3
+(3562e2c; 2,064,208 cells, 349,281 of them registers) all seven runs passed too.
 gl_one_block_4 passed all 262 checks in 47 s of wall time with a peak of 4.9 GB,
 gl_agg_one_area_220 all 663 in 39 s, gl_depth_one_block_300 all 290 in 53 s,
 gl_refs_b_two_502 all 861 in 33 s with 4.4 GB, gl_reset_x in 9 s with 2.9 GB, and rtl_reset_x and

@@ -245,11 +245,12 @@ fresh compile cache (on 0c45565). The CI time per target is in the test plan.
 ## Layout and netlists
 
 `make synth` maps the full-size design of release 1.3 to ASAP7 at the slow corner
-with the register-file and RAM macros: 2.06 million cells (349,281 registers),
-386,853 um2, and the 2080 ps clock met with 62 ps to spare by the synthesis tool's
-layout estimate (on commit 3562e2c; release 1.2 had 2,005,092 cells, 336,933
-registers, 361,429 um2 and 64 ps). Its latest path runs from sched's window
-information to a window centre register. It also writes `area.txt`, the registers,
+with the register-file and RAM macros: 2,064,547 cells (349,296 registers),
+386,656 um2, and the 2080 ps clock met with 52 ps to spare by the synthesis tool's
+layout estimate (on commit adc567f with the agg assertion of 7f41582, which synthesis
+does not read; release 1.2 had 2,005,092 cells, 336,933 registers, 361,429 um2 and
+64 ps). Its latest path runs from a rounding register of fme's filter into its
+stage-5 diagonal register. It also writes `area.txt`, the registers,
 macros and area of each unit.
 The window memory has 144 register files: the IME copy 64 for its high banks and
 81,920 bits of low banks in flops (85,192 registers and 42,454 um2 of registers and
@@ -266,20 +267,22 @@ configuration and one set of port budgets (`syn/layout`). wme_fme is laid out by
 submodules, as six pieces from the same configuration and constraints, because laid
 out whole it peaked at 22.6 GB of the machine's 23.5 GB; by pieces the largest peak
 is 9.3 GB. On the RTL of release 1.3 (3562e2c) every unit was laid out again except
-wme_rdma and wme_swm, whose RTL is that of release 1.2, and wme_sched again on e49c763,
-which holds the stripe request behind a stripe on four windows. Every unit and piece routed
+wme_rdma and wme_swm, whose RTL is that of release 1.2, wme_sched again on e49c763,
+which holds the stripe request behind a stripe on four windows, and wme_ctl again on
+e876765, whose counters drop the events in flight at a clear and whose fetch starts no
+table read in the cycle of a fault. Every unit and piece routed
 with every net connected and no router DRC fault, and every one meets setup at the
 slow and fast corners with extracted wires, and hold at both corners too. At the
 first attempt wme_cur, wme_bip and fme's top missed hold at the fast corner by 0.7 to
 4.6 ps at one endpoint each. A second attempt repaired hold once more on the extracted
 wires after routing and closed all three (see the layout notes). bip and ime were
 given a lower utilization so that their wider ports fit the die's edge. `make equiv` proved the routed netlists of every
-unit laid out on 3562e2c equal to the RTL, and of fme's pieces those of its top,
+unit laid out on 3562e2c, sched on e49c763 and ctl on e876765 equal to the RTL, and of fme's pieces those of its top,
 sad, filter, select and both views, each against its RTL with the same
 submodules as boxes. The port budgets leave 100 ps between
 units for the wires of the full chip, which no run has checked.
-`make gl` runs the full-size netlist of `make synth` in the simulator: on 3562e2c
-the one-block test, a one-area aggregation test, a 10-bit one-block test and a B
+`make gl` runs the full-size netlist of `make synth` in the simulator: on the
+netlist above the one-block test, a one-area aggregation test, a 10-bit one-block test and a B
 picture with two references in each list pass on it against the model, and started
 from unknown state it leaves reset with every control output known. Figures per unit are in [syn/layout/README.rst](syn/layout/README.rst) and
 [doc/test_plan.rst](doc/test_plan.rst).
