@@ -1400,15 +1400,18 @@ A job with read error still writes all its block and area records and its sum wr
 The job still runs to its end with the data that arrived, and later jobs are
 unaffected. An error on a descriptor or search table read or on a completion write is
 a fault: the block sets FAULT_STATUS, FAULT_ADDR, HALTED and the FAULT interrupt,
-leaves CMPL_PROD and DESC_CONS unchanged, and stops fetching and completing. The
+leaves CMPL_PROD and DESC_CONS unchanged but for a completion entry already
+begun, and stops fetching and completing. The
 block takes the fault two cycles after the first error beat is accepted, and requests
 no descriptor or table read after that. A descriptor or table read requested up to
 then is still presented, in order behind at most one other queued read, completes,
 and its data is discarded. A job whose descriptor or table read returned an error
 never runs. Jobs that passed validation before the fault keep
 running and their records are written, but they cannot complete, so BUSY stays set.
-Descriptors fetched but not yet checked are dropped. A completion entry whose address
-was accepted before the fault still moves CMPL_PROD on an OKAY response. While HALTED
+Descriptors fetched but not yet checked are dropped. A completion entry begun up to
+the cycle of the fault is still written and moves CMPL_PROD and DESC_CONS on an OKAY
+response. Its address is presented at most three cycles after the fault, or later only
+behind writes queued before it, and no other completion entry is presented. While HALTED
 is set, a further error leaves FAULT_STATUS and FAULT_ADDR unchanged. To recover,
 software writes ABORT, waits for ABORT_DONE and then writes INIT.
 
