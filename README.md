@@ -13,9 +13,10 @@ memory; all picture, record and ring traffic goes through one AXI4 128-bit maste
 This is release 1.3, which lets each list of a current picture name up to four
 references (ID register 0x574D0103). The further references come from a search table,
 and a job is walked in passes of up to eight searches. A job with one reference per
-list gives the same reads, records and sums as in release 1.2. Every test of the suite passes
-apart from the occupancy shapes and the twelve chroma tests listed in the known issues. A pass of four searches of
-one picture on four windows takes 64.00 cycles per search, as the same searches do as
+list gives the same reads, records and sums as in release 1.2. Every test of the suite
+passes apart from the occupancy shapes and the twelve chroma tests listed in the known
+issues. A pass of four searches of one picture on four windows takes 64.00 cycles per
+search, as the same searches do as
 jobs without further references. Every unit whose RTL changed was laid out again and
 meets setup and hold at both corners, three of them after a second attempt with a
 hold repair after routing. Every unit and every piece of fme is proved against its RTL (see
